@@ -1,0 +1,53 @@
+// Round-robin arbiter, one grant per cycle, pointer moves past an accepted grant.
+module imd_rr_arb #(
+  parameter int unsigned N = 4,
+  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
+) (
+  input  logic            clk_i,
+  input  logic            rst_ni,
+  input  logic [N-1:0]    req_i,
+  input  logic            accept_i,   // the grant was taken this cycle
+  output logic [N-1:0]    gnt_o,
+  output logic [IdxW-1:0] idx_o,
+  output logic            valid_o
+);
+
+  logic [N-1:0]    mask_q;     // requesters after the last winner
+  logic [N-1:0]    masked;
+  logic [N-1:0]    pick_from;
+  logic [N-1:0]    one_hot;
+
+  assign masked    = req_i & mask_q;
+  assign pick_from = (masked != '0) ? masked : req_i;
+  assign one_hot   = pick_from & (~pick_from + 1'b1);
+  assign gnt_o     = one_hot;
+  assign valid_o   = (req_i != '0);
+
+  always_comb begin
+    idx_o = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (one_hot[i]) begin
+        idx_o = IdxW'(i);
+      end
+    end
+  end
+
+  // POINTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else if (valid_o && accept_i) begin
+      // mask keeps requesters strictly above the winner
+      mask_q <= ~((one_hot << 1) - 1'b1);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  onehot_grant: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(gnt_o) && ((gnt_o & ~req_i) == '0));
+  grant_when_req: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (req_i != '0) |-> (gnt_o != '0));
+`endif
+
+endmodule
