@@ -1,0 +1,1158 @@
+Imaichi-DPI interface specification
+===================================
+
+The block scans reassembled L4 payload for exact byte patterns on behalf of up
+to 64 tenants. Segments enter on an AXI4-Stream slave, every match is written
+as a 16-byte report into its tenant's ring in host memory through an AXI4
+master, and every segment then leaves as a completion record on a second
+AXI4-Stream. Rule images are read from host memory through the same AXI4
+master. Registers sit on APB. Everything runs on one clock, ``clk_i``, with one
+active-low asynchronous reset, ``rst_ni``.
+
+This document is what verification works from. The reduced configuration
+(``ImdCfgSmall`` in ``imd_pkg``) changes only the counts named in the
+configuration table, never a format or a rule.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced
+     - Meaning
+   * - ``NumLanes``
+     - 16
+     - 4
+     - matcher lanes
+   * - ``NumCtx``
+     - 12
+     - 12
+     - contexts per lane
+   * - ``NumBanks``
+     - 16
+     - 4
+     - rule-memory banks of 32 KiB, 512 lines each
+   * - ``NumTenants``
+     - 64
+     - 8
+     - tenants
+   * - ``NumFlows``
+     - 16,384
+     - 1,024
+     - flow contexts
+   * - ``NumBlocks``
+     - 1,024
+     - 256
+     - 64-byte segment-buffer blocks
+   * - ``NumRecords``
+     - 1,024
+     - 256
+     - segment records
+   * - ``NumPieces``
+     - 1,024
+     - 256
+     - piece records
+   * - ``RptQueueDepth``
+     - 16
+     - 16
+     - report entries per tenant
+   * - ``MaxSegBytes``
+     - 9,216
+     - 9,216
+     - longest accepted segment
+
+Ports
+-----
+
+All external buses are packed structs from ``imd_pkg`` passed as type
+parameters of ``imd_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - clock, 450 MHz target
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low, released synchronously to ``clk_i``
+   * - ``s_seg_req_i``
+     - in
+     - ``seg_req_t``
+     - segment stream: TVALID, TDATA (128), TKEEP (16), TLAST, TUSER
+   * - ``s_seg_rsp_o``
+     - out
+     - ``seg_rsp_t``
+     - segment stream TREADY
+   * - ``m_axi_req_o``
+     - out
+     - ``axi_req_t``
+     - AXI4 master AW, W, AR channels, BREADY, RREADY
+   * - ``m_axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - AXI4 master AWREADY, WREADY, B, ARREADY, R channels
+   * - ``m_cpl_req_o``
+     - out
+     - ``cpl_req_t``
+     - completion stream: TVALID, TDATA (64), TLAST
+   * - ``m_cpl_rsp_i``
+     - in
+     - ``cpl_rsp_t``
+     - completion stream TREADY
+   * - ``s_apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB: PSEL, PENABLE, PWRITE, PADDR (16), PWDATA (32), PSTRB, PPROT
+   * - ``s_apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - APB: PREADY, PRDATA (32), PSLVERR
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt, high while an enabled cause is pending
+
+Segment stream
+~~~~~~~~~~~~~~
+
+The stream follows AXI4-Stream handshake rules. A segment is a packet ending
+with TLAST. TUSER is sampled on the first beat of a segment and ignored on
+later beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER field
+     - Bits
+     - Meaning
+   * - ``close``
+     - 0
+     - the flow closes after this segment
+   * - ``open``
+     - 1
+     - the flow opens (or re-opens) with this segment
+   * - ``flow``
+     - 15:2
+     - flow index
+   * - ``tenant``
+     - 21:16
+     - tenant index
+
+TKEEP must be all ones on every beat but the last. The last beat must be
+packed from byte 0, so its TKEEP is ``2**k - 1`` for k from 1 to 16. Byte 0 of
+a beat is TDATA[7:0]. A zero-length segment is a single beat with TKEEP zero
+and TLAST set; it carries only its flags. Any other TKEEP makes the segment
+malformed.
+
+TREADY is low while ``rst_ni`` is low and until the initialization sweeps have
+ended (``RegStatus`` bit 0). It can also drop when the segment buffer's write
+port, the piece channel or the flow store is busy. The flow store takes one
+segment every four cycles, so segments of 64 bytes and more run at 16 bytes
+per cycle and shorter ones can see TREADY low. TREADY never waits on one
+tenant's allotment of blocks or records.
+
+AXI4 master
+~~~~~~~~~~~
+
+The master writes report bursts and reads images. Data is 128 bits, addresses
+are 64 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - ID
+     - Burst
+     - Size
+     - Length
+     - Outstanding
+   * - ring writes
+     - AWID 0
+     - INCR
+     - 16 bytes
+     - 1 to 16 beats
+     - 8 bursts awaiting B
+   * - image reads
+     - ARID 1
+     - INCR
+     - 16 bytes
+     - 1 to 16 beats
+     - 4 bursts awaiting R
+
+Bursts never cross a 4 KiB boundary. WSTRB is all ones. AxCACHE and AxPROT are
+zero. The W beats of a burst follow the order of the AW requests, and W may
+be presented in the cycle its AW is. Responses are taken in order per ID, and
+the slave may interleave B and R freely because each channel uses one ID. A
+response with RESP other than OKAY is an error (see Errors).
+
+Completion stream
+~~~~~~~~~~~~~~~~~
+
+Each record is two 64-bit beats, beat 0 first, with TLAST on beat 1. TVALID
+stays high until TREADY. There is no TKEEP.
+
+APB
+~~~
+
+APB4 with 16-bit addresses and 32-bit data. PREADY is high in the access
+phase, so every transfer completes without wait states. PSTRB is ignored and
+a write replaces the whole register. PSLVERR is raised, and a write has no
+effect, for an address outside the register map, a per-tenant register of a
+tenant at or above ``NumTenants``, a write to a read-only register, and a
+write to ``RegCmd`` while a command is busy. Reads of write-only registers
+return zero.
+
+Segments and refusals
+---------------------
+
+Every segment of an in-range tenant gets the tenant's next 16-bit sequence
+number, whether it is accepted or refused. A segment that gets a record
+produces exactly one completion record. A refused segment's beats are always
+taken and dropped, so a refusal never stalls the stream.
+
+Admission is charged per tenant in three kinds of record. Each tenant has a
+floor and a cap for each, and the global registers size the shared pools.
+
+- A segment record is taken at the first beat. A tenant below its floor takes
+  from its floor, otherwise it takes from the shared pool while below its cap.
+  A tenant with no record left has the segment refused without a record. Its
+  count of such segments (12 bits, saturating) goes into the ``unrec`` field of
+  its next record and then restarts.
+- Buffer blocks are taken as beats arrive, by the same rule. A segment whose
+  next block cannot be granted is refused with ``StNoBuffer``. Its blocks are
+  freed at once and the rest of its beats are dropped.
+- Piece records are taken at the end of the segment, one per piece, by the
+  same rule. A segment whose pieces cannot be granted is refused with
+  ``StNoBuffer``.
+
+The checks below are made in this order, and the first that fails gives the
+record's status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Status
+     - Record
+   * - tenant index at or above ``NumTenants``
+     - none
+     - no record, ``RegBadTenant`` counts it
+   * - no segment record left
+     - none
+     - no record, counted into the next record
+   * - TKEEP not packed
+     - ``StBadKeep`` (2)
+     - yes
+   * - longer than ``MaxSegBytes``
+     - ``StTooLong`` (3)
+     - yes
+   * - tenant disabled or global enable off
+     - ``StTenantOff`` (4)
+     - yes
+   * - tenant stopped by a malformed image
+     - ``StImageErr`` (8)
+     - yes
+   * - no buffer block or piece record
+     - ``StNoBuffer`` (1)
+     - yes
+   * - tenant has no active image
+     - ``StNoImage`` (9)
+     - yes
+   * - open on a flow open for another tenant, or no open on a flow owned by another tenant
+     - ``StNotOwner`` (5)
+     - yes
+   * - open when the tenant has ``flow_max`` open flows
+     - ``StFlowQuota`` (7)
+     - yes
+   * - no open on a flow that is not open
+     - ``StNotOpen`` (6)
+     - yes
+
+Flows
+-----
+
+A flow context holds its owner tenant, whether it is open, the owner's
+generation, the pinned image slot, the saved automaton state, the next flow
+offset and the chain fields. A flow is open from an accepted segment with
+``open`` up to and including the next accepted segment with ``close``.
+
+- ``open`` on a closed flow, or on a flow the same tenant holds open, starts a
+  new instance: the offset restarts at 0, the state is the root and the flow
+  pins the tenant's active slot. Re-opening abandons the old instance, and a
+  final state of the old instance that arrives later is discarded.
+- A segment's first byte has the flow's next offset. The offset advances by the
+  segment's length modulo 2^32, for refused segments too, as long as the flow is
+  open and owned by the segment's tenant.
+- ``close`` takes effect after the segment that carries it. A later segment
+  without ``open`` is refused with ``StNotOpen``.
+- A tenant reset closes every flow of the tenant at once.
+
+Chain and gaps
+~~~~~~~~~~~~~~
+
+Every segment of an open flow is a member of the flow's chain, in arrival
+order. Matches may span segments, so the state at the end of one segment is
+the start state of the next.
+
+- The segment's final state comes from its state piece if it has one,
+  otherwise from its last scan piece. Scan piece 0 of the next member starts
+  from that state. The hand-off happens when the final state is known, so the
+  next member's other pieces can run before it.
+- A zero-length member passes the state on unchanged after applying its flags.
+- A member refused after it was linked (any status other than ``StOk`` on an
+  open flow of the same tenant) makes a gap. The next member starts from the
+  root and its record carries ``FlagGap``. A final state from a member before
+  the gap that arrives after it is discarded, so no match is reported that
+  spans the refused bytes.
+- A record whose segment yields a final state is retired only after the flow
+  store has consumed that state. A record index therefore never returns to
+  use while a state addressed to it is still in flight.
+
+Pieces
+------
+
+A piece is a byte range of one segment, scanned on one context from either a
+given state or the root, with a range of end offsets that it owns. The end
+offset of a match is the segment index of its last byte.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Bytes
+     - Owns end offsets
+     - Starts from
+   * - scan piece k (n bytes, k < max(1, ceil(n/512)))
+     - [max(0, 512k-63), min(n, 512k+512))
+     - [512k, min(n, 512k+512))
+     - the flow's state for k = 0, the root otherwise
+   * - state piece (n > 1,024)
+     - [n-64, n)
+     - none
+     - the root
+   * - bridge piece (migrating segment, n >= 64)
+     - [0, 63)
+     - [0, 63)
+     - the flow's state on the old image
+
+A match is reported only by the piece that owns its end offset. A 64-byte
+match that ends on the first owned byte of scan piece k starts on that
+piece's first byte. The final state is exact from any start 64 bytes or more
+before the end, because no state is deeper than 64.
+
+A segment of at most 1,024 bytes takes its final state from its last scan
+piece. A longer segment gets a state piece, which is dispatched ahead of the
+segment's other pieces so that the next member waits on 64 bytes of scanning
+rather than a whole piece. Zero-length and refused segments have no piece.
+
+Segment data sits in 64-byte blocks from byte 0. Scan piece 0 reads blocks 0
+to 7 and scan piece k >= 1 reads blocks 8k-1 to 8k+7, at most nine blocks.
+Each block carries a reference count of the pieces that read it, set when the
+segment is cut. A migrating segment's bridge piece holds one extra reference
+on block 0. The reference is taken for every segment of at least 64 bytes at
+cutting and dropped by the flow store when the segment does not migrate, so
+block 0 cannot be freed and reused while a bridge piece still has to read it.
+
+Image format
+------------
+
+An image is a sequence of 64-byte lines loaded into a region of rule memory.
+Every pointer in an image is a 13-bit line index relative to the region base.
+A line's bits are numbered from 0, and bit 8i to 8i+7 of a line is byte i in
+host memory. Every line begins with a 4-bit kind and, except the header, a
+7-bit depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Line
+   * - 0
+     - invalid
+   * - 1
+     - bitmap node
+   * - 2
+     - path-compressed node
+   * - 3
+     - match-list line
+   * - 4
+     - header
+   * - 5 to 15
+     - invalid
+
+Header line
+~~~~~~~~~~~
+
+Relative line 0. The root is always relative line 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 3:0
+     - kind
+     - 4
+   * - 39:8
+     - magic
+     - 0x494D4431
+   * - 47:40
+     - version
+     - 1
+   * - 71:56
+     - n_lines
+     - lines in the image, header included
+   * - 119:88
+     - n_patterns
+     - patterns in the rule set, for software
+   * - others
+     - reserved
+     - zero
+
+Bitmap node
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - kind
+     - 1
+   * - 10:4
+     - depth
+     - length of the state's string, 0 for the root
+   * - 11
+     - out
+     - the state has at least one output, its own or by dictionary suffix
+   * - 15:12
+     - n_inline
+     - own rule IDs held inline, 0 to 8
+   * - 28:16
+     - child
+     - child base
+   * - 44:32
+     - fail
+     - failure pointer, ignored at the root
+   * - 60:48
+     - list
+     - first match-list line to read after the inline IDs
+   * - 63
+     - list_vld
+     - ``list`` is valid
+   * - 223:64
+     - ids
+     - inline rule IDs, 20 bits each, ID i at bits 64+20i
+   * - 511:256
+     - bitmap
+     - bit b set when the state has a child on byte b
+
+The child on byte b is the line ``child + rank(b)``, where rank(b) counts the
+set bitmap bits below b, so a node's children are consecutive lines in byte
+order.
+
+Path-compressed node
+~~~~~~~~~~~~~~~~~~~~
+
+A path-compressed node holds a chain of states s_0 to s_(n-1), each with a
+single child. State s_i has depth ``depth + i`` and its only goto is on byte
+``byte_i`` to s_(i+1). The goto of s_(n-1) leads to the line ``next``, which
+has depth ``depth + n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - kind
+     - 2
+   * - 10:4
+     - depth
+     - depth of s_0
+   * - 16:11
+     - n
+     - states in the chain, 1 to 36
+   * - 31:19
+     - next
+     - line reached from s_(n-1)
+   * - 63:32
+     - reserved
+     - zero
+   * - 99:64
+     - out
+     - bit i set when s_i has an output
+   * - 171:100
+     - fcode
+     - failure code of s_i at bits 100+2i
+   * - 223:172
+     - ptr
+     - four explicit 13-bit pointers at bits 172+13j
+   * - 511:224
+     - bytes
+     - byte_i at bits 224+8i
+
+The failure code of a state is 0 for the root, 1 for the depth-1 node of the
+byte that was consumed to reach the state (found from the cached root bitmap
+without a read), and 2 for an explicit failure pointer. Code 3 is invalid.
+Explicit pointers are used in chain order: every state with code 2 takes the
+next one as its failure pointer, then every state with ``out`` set takes the
+next one as its first match-list line. An image whose chain needs more than
+four pointers splits the chain into two nodes.
+
+Match-list line
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - kind
+     - 3
+   * - 10:4
+     - depth
+     - length of the pattern whose IDs the line holds
+   * - 15:12
+     - n_ids
+     - rule IDs in the line, 1 to 8
+   * - 28:16
+     - next
+     - continuation or dictionary-suffix link
+   * - 31
+     - next_vld
+     - ``next`` is valid
+   * - 37:32
+     - cont
+     - further lines of the same pattern's list
+   * - 223:64
+     - ids
+     - rule IDs, 20 bits each, ID i at bits 64+20i
+   * - others
+     - reserved
+     - zero
+
+A pattern's IDs beyond its node's inline slots sit in one or more list lines
+of the pattern's depth, chained by ``next`` with ``cont`` falling by one per
+line. The last line of a pattern's list (``cont`` 0) links by ``next`` to the
+first list line of the longest proper suffix that is also a pattern (its
+dictionary suffix), or has ``next_vld`` clear. A pattern that is some state's
+dictionary suffix therefore has all its IDs in list lines, even where they are
+also inline in its own node.
+
+Walk
+~~~~
+
+For each byte the lane looks up the byte in the current node. A set bitmap
+bit leads to the child, which is read. A miss at the root keeps the root and
+costs no read. A miss elsewhere follows the failure pointer and looks the same
+byte up again. A failure to the root is resolved on the cached root bitmap in
+the same pass. On arriving at a state with ``out`` set, at an end offset the
+piece owns, the lane reports the node's inline IDs and then every ID of the
+list lines from ``list``, one line per step of the context.
+
+Malformed images
+~~~~~~~~~~~~~~~~
+
+A lane stops its context and reports a malformed image for the tenant when it
+finds any of these.
+
+- A line of invalid kind where a node or a list line is expected, or a root
+  that is not a bitmap node of depth 0.
+- A goto that does not lead to a node exactly one deeper.
+- A failure pointer that does not lead to a strictly shallower node.
+- A first list line deeper than the node, a continuation line whose depth
+  differs from the previous line or whose ``cont`` is not one less, a
+  dictionary-suffix link to a line that is not strictly shallower, or more than
+  256 list lines read for one output.
+- A pointer, absolute or relative, outside the region (the rule-memory region
+  check, with no read made).
+- ``n_inline`` or ``n_ids`` above 8, or a path node with ``n`` out of range, a
+  code of 3 or too few pointers.
+
+Each failure is strictly shallower and each suffix link strictly shorter, so
+a loop of either kind is found within 64 steps.
+
+The header is checked when the image is loaded: kind 4, the magic, version 1
+and ``n_lines`` at most the region's length. A load that fails the check
+leaves its slot failed.
+
+Reports
+-------
+
+Each report is one 16-byte ring entry. Bytes are little-endian in host memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 19:0
+     - rule ID
+   * - 31:20
+     - reserved, zero
+   * - 45:32
+     - flow
+   * - 63:46
+     - reserved, zero
+   * - 95:64
+     - end offset: flow offset of the match's last byte, modulo 2^32
+   * - 111:96
+     - sequence number of the segment
+   * - 127:112
+     - reserved, zero
+
+Ring
+~~~~
+
+Each tenant has a ring of ``2**ring_log2`` entries (16 to 32,768) at a
+64-byte aligned base. The head and the tail are 16-bit counters that wrap. An
+entry goes to position ``head mod size``. The hardware advances the head as
+entries are written and acknowledged. Software consumes entries up to the head
+and writes the tail when it has consumed them. The ring holds ``size - (head -
+tail)`` free entries, which is the tenant's write credit.
+
+Reports of one piece enter the tenant's queue in scan order, and the queue is
+written in order. The order of entries between different pieces and different
+segments is free. A completion record leaves only after every report of its
+segment is written, so software that reads a record may read every ring entry
+up to the record's ``head`` field.
+
+Stall and truncate
+~~~~~~~~~~~~~~~~~~
+
+A tenant whose report queue is close to full is held. In stall mode
+(``RegTCtrl`` bit 1 clear) its contexts stop at their next output and resume
+once ring credits return, and no report is lost. In truncate mode the reports
+of an output found while the tenant is held are dropped and counted per piece.
+The record carries the count and ``FlagTrunc``.
+
+Completion records
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - sequence number
+   * - 0
+     - 21:16
+     - tenant
+   * - 0
+     - 37:24
+     - flow
+   * - 0
+     - 43:40
+     - status
+   * - 0
+     - 51:44
+     - flags
+   * - 0
+     - 63:52
+     - segments of the tenant refused without a record just before this one, saturating at 4,095
+   * - 1
+     - 15:0
+     - segment length in bytes
+   * - 1
+     - 31:16
+     - reports written to the ring for the segment
+   * - 1
+     - 47:32
+     - reports dropped (truncate mode or ring error)
+   * - 1
+     - 63:48
+     - ring head after the segment's reports
+
+Reserved bits are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Name
+     - Meaning
+   * - 0
+     - ``StOk``
+     - scanned
+   * - 1
+     - ``StNoBuffer``
+     - refused, no buffer block or piece record
+   * - 2
+     - ``StBadKeep``
+     - refused, TKEEP not packed
+   * - 3
+     - ``StTooLong``
+     - refused, longer than the maximum
+   * - 4
+     - ``StTenantOff``
+     - refused, tenant or block disabled
+   * - 5
+     - ``StNotOwner``
+     - refused, flow owned by another tenant
+   * - 6
+     - ``StNotOpen``
+     - refused, flow not open
+   * - 7
+     - ``StFlowQuota``
+     - refused, flow maximum reached
+   * - 8
+     - ``StImageErr``
+     - refused or its pieces discarded, tenant stopped by a malformed image
+   * - 9
+     - ``StNoImage``
+     - refused, no active image
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag bit
+     - Name
+     - Meaning
+   * - 0
+     - ``FlagOpen``
+     - TUSER open
+   * - 1
+     - ``FlagClose``
+     - TUSER close
+   * - 2
+     - ``FlagGap``
+     - scanned from the root after a gap
+   * - 3
+     - ``FlagTrunc``
+     - reports dropped in truncate mode
+   * - 4
+     - ``FlagRingErr``
+     - the ring was disabled by a write error
+   * - 5
+     - ``FlagMigrate``
+     - the flow moved to the active image with this segment
+
+Records of one tenant leave in arrival order, refused ones included. Between
+tenants the order is free. A segment's record leaves when every piece has
+ended, its final state has been consumed and the tenant's acknowledged report
+count has reached the snapshot taken at the piece end that completed the
+segment's piece count, whichever piece that was.
+
+Registers
+---------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``RegId``
+     - RO
+     - 0x494D4431
+     - block identifier
+   * - 0x004
+     - ``RegCfg0``
+     - RO
+     - configuration
+     - [7:0] lanes, [15:8] banks, [23:16] tenants, [31:24] contexts per lane
+   * - 0x008
+     - ``RegCfg1``
+     - RO
+     - configuration
+     - [15:0] flows, [31:16] blocks
+   * - 0x00C
+     - ``RegStatus``
+     - RO
+     - 0
+     - [0] initialization done, [1] command busy
+   * - 0x010
+     - ``RegCtrl``
+     - RW
+     - 0
+     - [0] global enable
+   * - 0x014
+     - ``RegIrqStatus``
+     - W1C
+     - 0
+     - [0] command done, [1] tenant stopped, [2] ring error, [3] slot freed
+   * - 0x018
+     - ``RegIrqEnable``
+     - RW
+     - 0
+     - same bits as ``RegIrqStatus``
+   * - 0x020
+     - ``RegBlkShared``
+     - RW
+     - NumBlocks/2
+     - [10:0] shared block pool
+   * - 0x024
+     - ``RegRecShared``
+     - RW
+     - NumRecords/2
+     - [10:0] shared record pool
+   * - 0x028
+     - ``RegPieceShared``
+     - RW
+     - NumPieces/2
+     - [10:0] shared piece-record pool
+   * - 0x030
+     - ``RegCmd``
+     - WO
+     - none
+     - [2:0] op, [13:8] tenant, [16] slot, [29:24] attach source tenant, [30] attach source slot
+   * - 0x034
+     - ``RegCmdHostLo``
+     - RW
+     - 0
+     - load source address [31:0], 64-byte aligned
+   * - 0x038
+     - ``RegCmdHostHi``
+     - RW
+     - 0
+     - load source address [63:32]
+   * - 0x03C
+     - ``RegCmdRegion``
+     - RW
+     - 0
+     - [12:0] region base line, [28:16] region length in lines
+   * - 0x040
+     - ``RegCmdStatus``
+     - RO
+     - 0
+     - [0] busy, [7:4] result of the last command
+   * - 0x044
+     - ``RegBadTenant``
+     - RO
+     - 0
+     - segments with an out-of-range tenant, wrapping
+   * - 0x048
+     - ``RegStoppedLo``
+     - RO
+     - 0
+     - stopped tenants 31 to 0
+   * - 0x04C
+     - ``RegStoppedHi``
+     - RO
+     - 0
+     - stopped tenants 63 to 32
+   * - 0x050
+     - ``RegRingErrLo``
+     - RO
+     - 0
+     - tenants 31 to 0 with a ring error
+   * - 0x054
+     - ``RegRingErrHi``
+     - RO
+     - 0
+     - tenants 63 to 32 with a ring error
+
+Per-tenant registers
+~~~~~~~~~~~~~~~~~~~~
+
+Tenant t's registers sit at 0x1000 + 0x80 t plus the offset below. Fair share
+means the configured total divided by ``NumTenants``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``RegTCtrl``
+     - RW
+     - 0
+     - [0] enable, [1] truncate mode, [2] ring enable
+   * - 0x04
+     - ``RegTStatus``
+     - RO
+     - 0
+     - [0] stopped, [1] ring error, [2] active image, [3] active slot
+   * - 0x08
+     - ``RegTReadQuantum``
+     - RW
+     - 256
+     - [15:0] node-read quantum (weight)
+   * - 0x0C
+     - ``RegTRptQuantum``
+     - RW
+     - 16
+     - [7:0] report quantum (weight)
+   * - 0x10
+     - ``RegTCtxLimits``
+     - RW
+     - half and twice the fair share
+     - [7:0] minimum contexts, [15:8] maximum contexts
+   * - 0x14
+     - ``RegTBlkLimits``
+     - RW
+     - quarter of the fair share, total
+     - [10:0] block floor, [26:16] block cap
+   * - 0x18
+     - ``RegTRecLimits``
+     - RW
+     - quarter of the fair share, total
+     - [10:0] record floor, [26:16] record cap
+   * - 0x1C
+     - ``RegTPieceLimits``
+     - RW
+     - quarter of the fair share, total
+     - [10:0] piece floor, [26:16] piece cap
+   * - 0x20
+     - ``RegTFlowMax``
+     - RW
+     - NumFlows
+     - [14:0] open flows allowed
+   * - 0x24
+     - ``RegTRingBaseLo``
+     - RW
+     - 0
+     - ring base [31:6], bits 5:0 read as zero
+   * - 0x28
+     - ``RegTRingBaseHi``
+     - RW
+     - 0
+     - ring base [63:32]
+   * - 0x2C
+     - ``RegTRingSize``
+     - RW
+     - 4
+     - [3:0] log2 of the ring entries, 4 to 15
+   * - 0x30
+     - ``RegTRingTail``
+     - RW
+     - 0
+     - [15:0] tail counter
+   * - 0x34
+     - ``RegTRingHead``
+     - RO
+     - 0
+     - [15:0] head counter
+   * - 0x38, 0x3C
+     - ``RegTSlot0``, ``RegTSlot1``
+     - RO
+     - 0
+     - [2:0] slot state, [15:8] epoch, [31:16] pinned flows and unretired segments
+   * - 0x40, 0x44
+     - ``RegTSlotRegion0``, ``RegTSlotRegion1``
+     - RO
+     - 0
+     - [12:0] region base, [28:16] region length
+   * - 0x60
+     - ``RegTCntSegs``
+     - RO
+     - 0
+     - segments taken from the stream, wrapping
+   * - 0x64
+     - ``RegTCntReports``
+     - RO
+     - 0
+     - reports entered into the queue, wrapping
+   * - 0x68
+     - ``RegTCntDrops``
+     - RO
+     - 0
+     - reports dropped, wrapping
+   * - 0x6C
+     - ``RegTCntReads``
+     - RO
+     - 0
+     - node reads charged, wrapping
+
+Software keeps the floors of all tenants plus the shared pool within the
+configured total of each kind, and each cap at or above its floor. Changing a
+limit while traffic runs takes effect on the next admission. Writing the ring
+base or size while the ring holds unwritten reports is not supported.
+
+Slot states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - State
+   * - 0
+     - free
+   * - 1
+     - loading
+   * - 2
+     - ready
+   * - 3
+     - active
+   * - 4
+     - draining
+   * - 5
+     - failed
+
+Commands
+~~~~~~~~
+
+Software writes ``RegCmdHostLo``, ``RegCmdHostHi`` and ``RegCmdRegion`` as
+needed and then ``RegCmd``. One command runs at a time. When it ends,
+``RegCmdStatus`` holds the result and ``RegIrqStatus`` bit 0 is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Command
+     - Effect
+   * - 1
+     - load
+     - reads ``length`` lines from the host address into the region and makes the slot ready
+   * - 2
+     - activate
+     - makes a ready slot the tenant's active image, the previous active slot drains
+   * - 3
+     - attach
+     - gives a free slot the region of a ready or active slot, without writing it
+   * - 4
+     - drain
+     - retires a slot at once, flows pinned to it take a gap at their next segment
+   * - 5
+     - tenant reset
+     - closes the tenant's flows, clears its stop and ring error, empties its report queue and sets its head to zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Name
+     - Meaning
+   * - 0
+     - ``CmdOk``
+     - done
+   * - 1
+     - ``CmdSlotBusy``
+     - slot not free or failed
+   * - 2
+     - ``CmdOverlap``
+     - region overlaps a slot of any tenant that is not free
+   * - 3
+     - ``CmdBadRegion``
+     - zero length, or the region runs past the rule memory
+   * - 4
+     - ``CmdDmaErr``
+     - an image read returned an error, the slot is failed
+   * - 5
+     - ``CmdBadHeader``
+     - the header check failed, the slot is failed
+   * - 6
+     - ``CmdNotReady``
+     - activate or attach of a slot that is not ready
+   * - 7
+     - ``CmdBadOp``
+     - unknown op or tenant out of range
+
+A slot counts the flows pinned to it and its unretired segments. A draining
+slot whose count reaches zero becomes free and sets ``RegIrqStatus`` bit 3. A
+migrating segment counts on both its old and its new slot until its bridge
+piece has ended or been discarded, so the old image stays in place while the
+bridge piece reads it.
+
+Generation numbers of tenant reset and epoch numbers of the slots are never
+reused while a flow context still holds them. A background sweep of the flow
+store invalidates contexts of retired generations and epochs, and a number is
+not reused until a full sweep has passed since its retirement.
+
+Errors
+------
+
+- A malformed image found by a lane stops its tenant. Its queued and in-flight
+  pieces end with ``StImageErr``, its new segments are refused with
+  ``StImageErr``, its records still leave in order, and ``RegIrqStatus`` bit 1
+  is set. The tenant stays stopped until a tenant reset. Other tenants are not
+  affected.
+- An error response on a ring write disables the tenant's ring. The reports
+  of the failed burst and every later report of the tenant are dropped and
+  counted, its records carry ``FlagRingErr``, and ``RegIrqStatus`` bit 2 is
+  set. The ring stays disabled until a tenant reset.
+- An error response on an image read fails the load with ``CmdDmaErr``. The
+  tenant keeps its active image.
+
+Reset and initialization
+------------------------
+
+``rst_ni`` is asserted asynchronously and must be released synchronously to
+``clk_i``. A reset clears every register to its reset value, frees every slot,
+empties every queue and sets every ring head to zero. Rule memory and ring
+contents are not cleared, but no slot refers to them after reset, so images
+must be loaded again.
+
+While ``rst_ni`` is low, TREADY, AWVALID, WVALID, ARVALID, BREADY, RREADY and
+the completion TVALID are low and PREADY is low. After release, registers
+respond at once, and TREADY stays low until the initialization sweeps of the
+flow store, the buffer, the scheduler and the completion unit have ended,
+which ``RegStatus`` bit 0 shows.
+
+A reset of the block while AXI transactions are outstanding abandons them.
+After release the master takes any B response or R beat for which it has no
+outstanding transaction and ignores it, so a host memory that completes old
+transactions late does no harm. Ring entries written before the reset and
+records not yet sent are lost, and software restarts every ring from head 0.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where requests meet
+     - Outcome
+   * - segments of one flow
+     - take effect in stream order: offsets, open, close, gaps and state hand-off follow arrival order
+   * - a final state and a later gap, close or re-open of its flow
+     - the state is discarded and the next member starts from the root
+   * - two final states for one flow
+     - each goes to the member that follows its own segment, never to another
+   * - reports of one piece
+     - enter the ring in scan order
+   * - reports of different pieces or segments of one tenant
+     - order free, every report before its segment's record
+   * - records of one tenant
+     - arrival order, refused records included
+   * - records of different tenants
+     - order free
+   * - reports of different tenants
+     - each tenant's ring is its own, the interleaving of their bursts is free
+   * - software tail write and a hardware ring write
+     - credits follow the latest tail written
+   * - two commands
+     - run one at a time in write order, a write while busy is refused with PSLVERR
+   * - a load and live slots of any tenant
+     - the overlap check sees slot states at the command's start, a load never writes a region that any non-free slot holds
+   * - lane reads and load writes on one bank half
+     - reads first, a load write waits at most 16 cycles
+   * - lanes on one bank half
+     - round robin across lanes, one read per half per cycle
+   * - ingress writes and lane fetches on one buffer bank
+     - both bounded, see doc/architecture.rst
+   * - record indices
+     - an index is reused only after its record has left and its final state was consumed
+   * - buffer blocks
+     - a block is reused only after every piece that reads it has released it
