@@ -24,7 +24,7 @@ package imd_pkg;
     NumBlocks:     1024,
     NumRecords:    1024,
     NumPieces:     1024,
-    RptQueueDepth: 16,
+    RptQueueDepth: 32,
     MaxSegBytes:   9216
   };
 
@@ -37,7 +37,7 @@ package imd_pkg;
     NumBlocks:     256,
     NumRecords:    256,
     NumPieces:     256,
-    RptQueueDepth: 16,
+    RptQueueDepth: 32,
     MaxSegBytes:   9216
   };
 
@@ -471,6 +471,7 @@ package imd_pkg;
   typedef struct packed {
     slot_state_e state;
     logic [7:0]  epoch;
+    logic [15:0] count;    // pinned flows and unretired segments, saturating
     line_t       base;
     line_t       limit;
   } slot_info_t;

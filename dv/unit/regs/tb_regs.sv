@@ -1,0 +1,908 @@
+// Register block testbench: APB traffic against a cycle model built from the register header.
+module tb_regs;
+  import imd_pkg::*;
+
+  localparam imd_cfg_t Cfg = ImdCfg;
+  localparam int unsigned NumTenants = Cfg.NumTenants;
+  localparam int unsigned NumCycles = 40000;
+
+  // HEADER ACCESS
+  import "DPI-C" function int unsigned hdr_const(
+    input  string name,
+    output int    found
+  );
+  import "DPI-C" function int unsigned hdr_mask(input string name);
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic irq;
+  global_cfg_t global_cfg;
+  tenant_cfg_t tenant_cfg[NumTenants];
+  logic cmd_valid;
+  cmd_t cmd;
+  logic cmd_ready;
+  logic cmd_done;
+  cmd_result_e cmd_result;
+  logic init_done;
+  slot_info_t slot_info[NumTenants][2];
+  logic [NumTenants-1:0] cur_valid;
+  logic [NumTenants-1:0] cur_slot;
+  logic [NumTenants-1:0] tenant_stop;
+  logic [NumTenants-1:0] ring_err;
+  logic [15:0] ring_head[NumTenants];
+  logic [31:0] bad_tenant_count;
+  logic irq_stopped;
+  logic irq_slot_free;
+  logic cnt_valid[4];
+  tenant_t cnt_tenant[4];
+  count_t drop_amount;
+  logic [8:0] read_amount;
+
+  imd_regs #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_ni),
+      .s_apb_req_i        (apb_req),
+      .s_apb_rsp_o        (apb_rsp),
+      .irq_o              (irq),
+      .global_cfg_o       (global_cfg),
+      .tenant_cfg_o       (tenant_cfg),
+      .cmd_valid_o        (cmd_valid),
+      .cmd_o              (cmd),
+      .cmd_ready_i        (cmd_ready),
+      .cmd_done_i         (cmd_done),
+      .cmd_result_i       (cmd_result),
+      .init_done_i        (init_done),
+      .slot_info_i        (slot_info),
+      .cur_valid_i        (cur_valid),
+      .cur_slot_i         (cur_slot),
+      .tenant_stop_i      (tenant_stop),
+      .ring_err_i         (ring_err),
+      .ring_head_i        (ring_head),
+      .bad_tenant_count_i (bad_tenant_count),
+      .irq_stopped_i      (irq_stopped),
+      .irq_slot_free_i    (irq_slot_free),
+      .seg_count_valid_i  (cnt_valid[0]),
+      .seg_count_tenant_i (cnt_tenant[0]),
+      .rpt_count_valid_i  (cnt_valid[1]),
+      .rpt_count_tenant_i (cnt_tenant[1]),
+      .drop_count_valid_i (cnt_valid[2]),
+      .drop_count_tenant_i(cnt_tenant[2]),
+      .drop_count_i       (drop_amount),
+      .read_count_valid_i (cnt_valid[3]),
+      .read_count_tenant_i(cnt_tenant[3]),
+      .read_count_i       (read_amount)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("FAILED: %s (time %0t)", msg, $time);
+    end
+  endfunction
+
+  // HEADER FIELDS
+  class header_t;
+    int unsigned masks[string];
+
+    function int unsigned addr(string name);
+      int found;
+      int unsigned value;
+      value = hdr_const(name, found);
+      if (found == 0) begin
+        fail($sformatf("header has no %s", name));
+      end
+      return value;
+    endfunction
+
+    function int unsigned mask(string name);
+      if (!masks.exists(name)) begin
+        masks[name] = hdr_mask(name);
+        if (masks[name] == 0) begin
+          fail($sformatf("header has no field %s", name));
+        end
+      end
+      return masks[name];
+    endfunction
+
+    function int unsigned get(string name, logic [31:0] word);
+      int unsigned m;
+      m = mask(name);
+      return (word & m) >> $clog2(m & -m);
+    endfunction
+
+    function logic [31:0] put(string name, int unsigned value);
+      int unsigned m;
+      m = mask(name);
+      return (value << $clog2(m & -m)) & m;
+    endfunction
+  endclass
+
+  header_t hdr = new();
+
+  // REGISTER MODEL
+  // One entry per register: writable bits from the header's fields, the
+  // reset value from the specification's rules, and the access kind.
+  typedef enum {
+    AccRW,
+    AccRO,
+    AccWO,
+    AccW1C
+  } access_e;
+
+  class reg_def_t;
+    logic [15:0] offset;
+    access_e access;
+    logic [31:0] rw_mask;
+    logic [31:0] reset;
+    function new(logic [15:0] offset, access_e access, logic [31:0] rw_mask, logic [31:0] reset);
+      this.offset  = offset;
+      this.access  = access;
+      this.rw_mask = rw_mask;
+      this.reset   = reset;
+    endfunction
+  endclass
+
+  class regs_model_t;
+    reg_def_t gdefs[logic [15:0]];
+    reg_def_t tdefs[logic [15:0]];
+    logic [31:0] gword[logic [15:0]];
+    logic [31:0] tword[NumTenants][logic [15:0]];
+    logic [3:0] irq_status;
+    logic irq_expect;
+    logic busy;
+    logic cmd_valid;
+    cmd_t cmd_expect;
+    logic [3:0] last_result;
+    logic [31:0] counters[4][NumTenants];
+    logic [31:0] cnt_delay[4][NumTenants];
+    logic [NumTenants-1:0] ring_err_prev;
+
+    function void add_global(logic [15:0] a, access_e acc, logic [31:0] m, logic [31:0] r);
+      reg_def_t d = new(a, acc, m, r);
+      gdefs[a] = d;
+    endfunction
+
+    function void add_tenant(logic [15:0] a, access_e acc, logic [31:0] m, logic [31:0] r);
+      reg_def_t d = new(a, acc, m, r);
+      tdefs[a] = d;
+    endfunction
+
+    // Floor a quarter of the fair share, cap the whole pool
+    function logic [31:0] pool(int unsigned total);
+      return hdr.put("IMD_T_FLOOR", total / NumTenants / 4) | hdr.put("IMD_T_CAP", total);
+    endfunction
+
+    function new();
+      logic [31:0] ctx_mask;
+      int unsigned fair;
+      int unsigned ctx_min;
+      logic [31:0] cfg0;
+      logic [31:0] cfg1;
+      logic [31:0] limits;
+      logic [31:0] region;
+      logic [31:0] tctrl;
+      logic [31:0] ctx;
+      fair = (Cfg.NumLanes * Cfg.NumCtx) / NumTenants;
+      ctx_min = (fair > 1) ? fair / 2 : 1;
+      cfg0 = hdr.put("IMD_CFG0_LANES", Cfg.NumLanes) | hdr.put("IMD_CFG0_BANKS", Cfg.NumBanks);
+      cfg0 = cfg0 | hdr.put("IMD_CFG0_TENANTS", NumTenants) | hdr.put("IMD_CFG0_CTX", Cfg.NumCtx);
+      cfg1 = hdr.put("IMD_CFG1_FLOWS", Cfg.NumFlows) | hdr.put("IMD_CFG1_BLOCKS", Cfg.NumBlocks);
+      limits = hdr.mask("IMD_T_FLOOR") | hdr.mask("IMD_T_CAP");
+      region = hdr.mask("IMD_REGION_BASE") | hdr.mask("IMD_REGION_LIMIT");
+      tctrl = hdr.mask("IMD_T_CTRL_ENABLE") | hdr.mask("IMD_T_CTRL_TRUNC");
+      tctrl = tctrl | hdr.mask("IMD_T_CTRL_RING_EN");
+      ctx_mask = hdr.mask("IMD_T_CTX_MIN") | hdr.mask("IMD_T_CTX_MAX");
+      ctx = hdr.put("IMD_T_CTX_MIN", ctx_min) | hdr.put("IMD_T_CTX_MAX", 2 * fair);
+
+      add_global(RegId, AccRO, 0, hdr.addr("IMD_ID_VALUE"));
+      add_global(RegCfg0, AccRO, 0, cfg0);
+      add_global(RegCfg1, AccRO, 0, cfg1);
+      add_global(RegStatus, AccRO, 0, 0);
+      add_global(RegCtrl, AccRW, hdr.mask("IMD_CTRL_ENABLE"), 0);
+      add_global(RegIrqStatus, AccW1C, hdr.addr("IMD_IRQ_ALL_MASK"), 0);
+      add_global(RegIrqEnable, AccRW, hdr.addr("IMD_IRQ_ALL_MASK"), 0);
+      add_global(RegBlkShared, AccRW, hdr.mask("IMD_SHARED"), Cfg.NumBlocks / 2);
+      add_global(RegRecShared, AccRW, hdr.mask("IMD_SHARED"), Cfg.NumRecords / 2);
+      add_global(RegPieceShared, AccRW, hdr.mask("IMD_SHARED"), Cfg.NumPieces / 2);
+      add_global(RegCmd, AccWO, 0, 0);
+      add_global(RegCmdHostLo, AccRW, hdr.mask("IMD_CMD_HOST_LO"), 0);
+      add_global(RegCmdHostHi, AccRW, 32'hFFFF_FFFF, 0);
+      add_global(RegCmdRegion, AccRW, region, 0);
+      add_global(RegCmdStatus, AccRO, 0, 0);
+      add_global(RegBadTenant, AccRO, 0, 0);
+      add_global(RegStoppedLo, AccRO, 0, 0);
+      add_global(RegStoppedHi, AccRO, 0, 0);
+      add_global(RegRingErrLo, AccRO, 0, 0);
+      add_global(RegRingErrHi, AccRO, 0, 0);
+
+      add_tenant(16'(RegTCtrl), AccRW, tctrl, 0);
+      add_tenant(16'(RegTStatus), AccRO, 0, 0);
+      add_tenant(16'(RegTReadQuantum), AccRW, hdr.mask("IMD_T_READ_QUANTUM"), 256);
+      add_tenant(16'(RegTRptQuantum), AccRW, hdr.mask("IMD_T_RPT_QUANTUM"), 16);
+      add_tenant(16'(RegTCtxLimits), AccRW, ctx_mask, ctx);
+      add_tenant(16'(RegTBlkLimits), AccRW, limits, pool(Cfg.NumBlocks));
+      add_tenant(16'(RegTRecLimits), AccRW, limits, pool(Cfg.NumRecords));
+      add_tenant(16'(RegTPieceLimits), AccRW, limits, pool(Cfg.NumPieces));
+      add_tenant(16'(RegTFlowMax), AccRW, hdr.mask("IMD_T_FLOW_MAX"), Cfg.NumFlows);
+      add_tenant(16'(RegTRingBaseLo), AccRW, hdr.mask("IMD_T_RING_BASE_LO"), 0);
+      add_tenant(16'(RegTRingBaseHi), AccRW, 32'hFFFF_FFFF, 0);
+      add_tenant(16'(RegTRingSize), AccRW, hdr.mask("IMD_T_RING_LOG2"), hdr.addr("IMD_RING_LOG2_MIN"
+                 ));
+      add_tenant(16'(RegTRingTail), AccRW, hdr.mask("IMD_T_RING_PTR"), 0);
+      add_tenant(16'(RegTRingHead), AccRO, 0, 0);
+      add_tenant(16'(RegTSlot0), AccRO, 0, 0);
+      add_tenant(16'(RegTSlot1), AccRO, 0, 0);
+      add_tenant(16'(RegTSlotRegion0), AccRO, 0, 0);
+      add_tenant(16'(RegTSlotRegion1), AccRO, 0, 0);
+      add_tenant(16'(RegTCntSegs), AccRO, 0, 0);
+      add_tenant(16'(RegTCntReports), AccRO, 0, 0);
+      add_tenant(16'(RegTCntDrops), AccRO, 0, 0);
+      add_tenant(16'(RegTCntReads), AccRO, 0, 0);
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (gdefs[a]) gword[a] = gdefs[a].reset;
+      for (int t = 0; t < NumTenants; t++) begin
+        foreach (tdefs[a]) tword[t][a] = tdefs[a].reset;
+      end
+      irq_status    = '0;
+      irq_expect    = 1'b0;
+      busy          = 1'b0;
+      cmd_valid     = 1'b0;
+      cmd_expect    = '0;
+      last_result   = '0;
+      ring_err_prev = '0;
+      for (int c = 0; c < 4; c++) begin
+        for (int t = 0; t < NumTenants; t++) begin
+          counters[c][t]  = '0;
+          cnt_delay[c][t] = '0;
+        end
+      end
+    endfunction
+
+    // Address class: global register, tenant register or none.
+    function reg_def_t lookup(logic [15:0] a, output int tenant);
+      logic [15:0] offset;
+      tenant = -1;
+      if (a[1:0] != 0) return null;
+      if (a < RegTenantBase) begin
+        return gdefs.exists(a) ? gdefs[a] : null;
+      end
+      if (int'((a - RegTenantBase) / RegTenantStride) >= NumTenants) return null;
+      tenant = int'((a - RegTenantBase) / RegTenantStride);
+      offset = 16'((a - RegTenantBase) % RegTenantStride);
+      return tdefs.exists(offset) ? tdefs[offset] : null;
+    endfunction
+
+    function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) old[8*b+:8] = data[8*b+:8];
+      end
+      return old;
+    endfunction
+
+    // Read value and error of a transfer seen in its setup phase
+    function logic [31:0] read_value(reg_def_t d, int tenant);
+      logic [31:0] v;
+      int s;
+      v = '0;
+      if (tenant < 0) begin
+        unique case (d.offset)
+          RegStatus:
+          v = hdr.put("IMD_STATUS_INIT_DONE", init_done) | hdr.put("IMD_STATUS_CMD_BUSY", busy);
+          RegIrqStatus: v = 32'(irq_status);
+          RegCmd: v = '0;
+          RegCmdStatus:
+          v = hdr.put("IMD_CMD_STATUS_BUSY", busy) | hdr.put("IMD_CMD_STATUS_RESULT", last_result);
+          RegBadTenant: v = bad_tenant_count;
+          RegStoppedLo: v = 32'(64'(tenant_stop));
+          RegStoppedHi: v = 32'(64'(tenant_stop) >> 32);
+          RegRingErrLo: v = 32'(64'(ring_err));
+          RegRingErrHi: v = 32'(64'(ring_err) >> 32);
+          default: v = gword[d.offset];
+        endcase
+      end else begin
+        s = (d.offset == 16'(RegTSlot1) || d.offset == 16'(RegTSlotRegion1)) ? 1 : 0;
+        unique case (d.offset)
+          16'(RegTStatus):
+          v = hdr.put("IMD_T_STATUS_STOPPED", tenant_stop[tenant]) |
+              hdr.put("IMD_T_STATUS_RING_ERR", ring_err[tenant]) |
+              hdr.put("IMD_T_STATUS_CUR_VALID", cur_valid[tenant]) |
+              hdr.put("IMD_T_STATUS_CUR_SLOT", cur_slot[tenant]);
+          16'(RegTRingHead): v = hdr.put("IMD_T_RING_PTR", ring_head[tenant]);
+          16'(RegTSlot0), 16'(RegTSlot1):
+          v = hdr.put("IMD_T_SLOT_STATE", slot_info[tenant][s].state) |
+              hdr.put("IMD_T_SLOT_EPOCH", slot_info[tenant][s].epoch) |
+              hdr.put("IMD_T_SLOT_COUNT", slot_info[tenant][s].count);
+          16'(RegTSlotRegion0), 16'(RegTSlotRegion1):
+          v = hdr.put("IMD_REGION_BASE", slot_info[tenant][s].base) |
+              hdr.put("IMD_REGION_LIMIT", slot_info[tenant][s].limit);
+          16'(RegTCntSegs): v = counters[0][tenant];
+          16'(RegTCntReports): v = counters[1][tenant];
+          16'(RegTCntDrops): v = counters[2][tenant];
+          16'(RegTCntReads): v = counters[3][tenant];
+          default: v = tword[tenant][d.offset];
+        endcase
+      end
+      return v;
+    endfunction
+
+    // Errors known at the setup phase. A busy command register is checked at access.
+    function bit setup_error(logic [15:0] a, logic write, logic [31:0] data, logic [3:0] strb);
+      reg_def_t d;
+      int tenant;
+      d = lookup(a, tenant);
+      if (d == null) return 1;
+      if (write && d.access == AccRO) return 1;
+      if (write && tenant >= 0 && d.offset == 16'(RegTRingSize)) begin
+        int unsigned log2;
+        log2 = hdr.get("IMD_T_RING_LOG2", merge(tword[tenant][d.offset], data, strb));
+        if (log2 < hdr.addr("IMD_RING_LOG2_MIN")) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void write(logic [15:0] a, logic [31:0] data, logic [3:0] strb);
+      reg_def_t d;
+      int tenant;
+      d = lookup(a, tenant);
+      if (tenant >= 0) begin
+        tword[tenant][d.offset] = merge(tword[tenant][d.offset], data, strb) & d.rw_mask;
+      end else if (d.access == AccRW) begin
+        gword[d.offset] = merge(gword[d.offset], data, strb) & d.rw_mask;
+      end
+    endfunction
+
+    function cmd_t command(logic [31:0] word);
+      cmd_t c;
+      c.op         = cmd_op_e'(hdr.get("IMD_CMD_OP", word));
+      c.tenant     = tenant_t'(hdr.get("IMD_CMD_TENANT", word));
+      c.slot       = 1'(hdr.get("IMD_CMD_SLOT", word));
+      c.src_tenant = tenant_t'(hdr.get("IMD_CMD_SRC_TENANT", word));
+      c.src_slot   = 1'(hdr.get("IMD_CMD_SRC_SLOT", word));
+      c.host_addr  = {gword[RegCmdHostHi], gword[RegCmdHostLo]};
+      c.base       = line_t'(hdr.get("IMD_REGION_BASE", gword[RegCmdRegion]));
+      c.limit      = line_t'(hdr.get("IMD_REGION_LIMIT", gword[RegCmdRegion]));
+      return c;
+    endfunction
+  endclass
+
+  regs_model_t model;
+
+  // APB TRANSFER
+  class apb_xfer_t;
+    logic [15:0] addr;
+    logic write;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic [31:0] expect_data;
+    bit expect_err;
+    bit is_cmd;
+    int gap;
+  endclass
+
+  // Picks an address: mostly mapped registers, also holes, unaligned and
+  // tenants beyond the configured count.
+  function automatic apb_xfer_t random_xfer(regs_model_t m);
+    apb_xfer_t x = new();
+    int pick;
+    logic [15:0] keys[$];
+    pick = $urandom_range(0, 99);
+    if (pick < 30) begin
+      foreach (m.gdefs[a]) keys.push_back(a);
+      x.addr = keys[$urandom_range(0, keys.size()-1)];
+      if ($urandom_range(0, 3) == 0) x.addr = RegCmd;
+    end else if (pick < 75) begin
+      foreach (m.tdefs[a]) keys.push_back(a);
+      x.addr = RegTenantBase + 16'($urandom_range(0, NumTenants - 1) * RegTenantStride) +
+          keys[$urandom_range(0, keys.size()-1)];
+    end else if (pick < 83) begin
+      x.addr = 16'($urandom_range(0, 16'h0FFF) & ~3);
+    end else if (pick < 88) begin
+      x.addr = RegTenantBase + 16'($urandom_range(0, NumTenants - 1) * RegTenantStride) +
+          16'($urandom_range(0, 31) * 4);
+    end else if (pick < 93) begin
+      x.addr = 16'($urandom_range(RegTenantBase + NumTenants * RegTenantStride, 16'hFFFC));
+    end else begin
+      x.addr      = 16'($urandom_range(0, 16'hFFFF));
+      x.addr[1:0] = 2'($urandom_range(1, 3));
+    end
+    x.write = $urandom_range(0, 1);
+    x.data  = $urandom();
+    if ($urandom_range(0, 3) == 0) x.data[3:0] = 4'($urandom_range(0, 15));
+    x.strb   = ($urandom_range(0, 4) == 0) ? 4'($urandom_range(0, 15)) : 4'hF;
+    x.gap    = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 4) : 0;
+    x.is_cmd = (x.addr == RegCmd);
+    return x;
+  endfunction
+
+  // STIMULUS STATE
+  apb_xfer_t cur;
+  int phase;  // 0 idle gap, 1 setup, 2 access
+  int gap_left;
+  bit done_pending;
+  int done_delay;
+  bit last_write_ok;
+  apb_xfer_t last_write;
+  int cmds_started;
+  int cmds_refused;
+  int transfers;
+  int errors_seen;
+  logic cnt_valid_prev[4];
+  tenant_t cnt_tenant_prev[4];
+  int unsigned cnt_amount_prev[4];
+  logic cmd_done_prev;
+  logic [3:0] cmd_result_prev;
+  logic irq_stopped_prev;
+  logic irq_slot_free_prev;
+  logic cmd_fire_prev;
+  bit sweep_mode;
+  int sweep_index;
+  apb_xfer_t sweep_list[$];
+
+  task automatic drive_idle_inputs();
+    apb_req          = '0;
+    cmd_ready        = 1'b0;
+    cmd_done         = 1'b0;
+    cmd_result       = CmdOk;
+    irq_stopped      = 1'b0;
+    irq_slot_free    = 1'b0;
+    init_done        = 1'b0;
+    cur_valid        = '0;
+    cur_slot         = '0;
+    tenant_stop      = '0;
+    ring_err         = '0;
+    bad_tenant_count = '0;
+    drop_amount      = '0;
+    read_amount      = '0;
+    for (int c = 0; c < 4; c++) begin
+      cnt_valid[c]  = 1'b0;
+      cnt_tenant[c] = '0;
+    end
+    for (int t = 0; t < NumTenants; t++) begin
+      ring_head[t]    = '0;
+      slot_info[t][0] = '0;
+      slot_info[t][1] = '0;
+    end
+  endtask
+
+  // OUTPUT CHECKS
+  function automatic void check_field(int t, string what, int unsigned got, int unsigned want);
+    if (got != want) begin
+      fail($sformatf("tenant_cfg_o[%0d].%s is 0x%0h, expected 0x%0h", t, what, got, want));
+    end
+  endfunction
+
+  task automatic check_tenant_cfg(int t);
+    tenant_cfg_t c;
+    logic [31:0] w[logic [15:0]];
+    c = tenant_cfg[t];
+    w = model.tword[t];
+    check_field(t, "enable", c.enable, hdr.get("IMD_T_CTRL_ENABLE", w[RegTCtrl]));
+    check_field(t, "trunc", c.trunc, hdr.get("IMD_T_CTRL_TRUNC", w[RegTCtrl]));
+    check_field(t, "ring_en", c.ring_en, hdr.get("IMD_T_CTRL_RING_EN", w[RegTCtrl]));
+    check_field(t, "read_quantum", c.read_quantum, hdr.get("IMD_T_READ_QUANTUM", w[RegTReadQuantum]
+                ));
+    check_field(t, "rpt_quantum", c.rpt_quantum, hdr.get("IMD_T_RPT_QUANTUM", w[RegTRptQuantum]));
+    check_field(t, "ctx_min", c.ctx_min, hdr.get("IMD_T_CTX_MIN", w[RegTCtxLimits]));
+    check_field(t, "ctx_max", c.ctx_max, hdr.get("IMD_T_CTX_MAX", w[RegTCtxLimits]));
+    check_field(t, "blk_floor", c.blk_floor, hdr.get("IMD_T_FLOOR", w[RegTBlkLimits]));
+    check_field(t, "blk_cap", c.blk_cap, hdr.get("IMD_T_CAP", w[RegTBlkLimits]));
+    check_field(t, "rec_floor", c.rec_floor, hdr.get("IMD_T_FLOOR", w[RegTRecLimits]));
+    check_field(t, "rec_cap", c.rec_cap, hdr.get("IMD_T_CAP", w[RegTRecLimits]));
+    check_field(t, "piece_floor", c.piece_floor, hdr.get("IMD_T_FLOOR", w[RegTPieceLimits]));
+    check_field(t, "piece_cap", c.piece_cap, hdr.get("IMD_T_CAP", w[RegTPieceLimits]));
+    check_field(t, "flow_max", c.flow_max, hdr.get("IMD_T_FLOW_MAX", w[RegTFlowMax]));
+    check_field(t, "ring_base_lo", c.ring_base[31:0], w[RegTRingBaseLo]);
+    check_field(t, "ring_base_hi", c.ring_base[63:32], w[RegTRingBaseHi]);
+    check_field(t, "ring_log2", c.ring_log2, hdr.get("IMD_T_RING_LOG2", w[RegTRingSize]));
+    check_field(t, "ring_tail", c.ring_tail, hdr.get("IMD_T_RING_PTR", w[RegTRingTail]));
+  endtask
+
+  task automatic check_outputs(bit all_tenants, int tenant);
+    if (irq !== model.irq_expect) begin
+      fail($sformatf("irq_o %0b, expected %0b", irq, model.irq_expect));
+    end
+    if (cmd_valid !== model.cmd_valid) begin
+      fail($sformatf("cmd_valid_o %0b, expected %0b", cmd_valid, model.cmd_valid));
+    end else if (cmd_valid && cmd !== model.cmd_expect) begin
+      fail($sformatf("cmd_o %p, expected %p", cmd, model.cmd_expect));
+    end
+    if (global_cfg.enable != hdr.get("IMD_CTRL_ENABLE", model.gword[RegCtrl])) begin
+      fail("global_cfg_o.enable differs from the register model");
+    end
+    if (global_cfg.blk_shared != model.gword[RegBlkShared] ||
+        global_cfg.rec_shared != model.gword[RegRecShared] ||
+        global_cfg.piece_shared != model.gword[RegPieceShared]) begin
+      fail("global_cfg_o shared pools differ from the register model");
+    end
+    if (all_tenants) begin
+      for (int t = 0; t < NumTenants; t++) check_tenant_cfg(t);
+    end else if (tenant >= 0) begin
+      check_tenant_cfg(tenant);
+    end
+  endtask
+
+  // MODEL STEP
+  // Applies what the DUT sampled at the edge just past. Counter events take
+  // one more cycle, the specification's two-cycle counter latency.
+  task automatic model_step(apb_xfer_t access_xfer, bit access_ok);
+    logic [3:0] set;
+    logic [31:0] w1c;
+    model.irq_expect = |(model.irq_status & 4'(model.gword[RegIrqEnable]));
+
+    for (int c = 0; c < 4; c++) begin
+      for (int t = 0; t < NumTenants; t++) begin
+        model.counters[c][t] += model.cnt_delay[c][t];
+        model.cnt_delay[c][t] = 0;
+      end
+      if (cnt_valid_prev[c] && cnt_tenant_prev[c] < NumTenants) begin
+        model.cnt_delay[c][cnt_tenant_prev[c]] += cnt_amount_prev[c];
+      end
+    end
+
+    set                 = '0;
+    set[IrqCmdDone]     = cmd_done_prev;
+    set[IrqStopped]     = irq_stopped_prev;
+    set[IrqSlotFree]    = irq_slot_free_prev;
+    set[IrqRingErr]     = |(ring_err & ~model.ring_err_prev);
+    model.ring_err_prev = ring_err;
+
+    w1c                 = '0;
+    if (access_xfer != null && access_ok && access_xfer.write) begin
+      if (access_xfer.addr == RegIrqStatus) begin
+        w1c = model.merge('0, access_xfer.data, access_xfer.strb);
+      end else if (access_xfer.is_cmd) begin
+        model.cmd_expect = model.command(model.merge('0, access_xfer.data, access_xfer.strb));
+        model.cmd_valid  = 1'b1;
+        model.busy       = 1'b1;
+      end else begin
+        model.write(access_xfer.addr, access_xfer.data, access_xfer.strb);
+      end
+    end
+    model.irq_status = (model.irq_status & ~4'(w1c)) | set;
+
+    if (cmd_fire_prev) model.cmd_valid = 1'b0;
+    if (cmd_done_prev) begin
+      model.busy        = 1'b0;
+      model.last_result = cmd_result_prev;
+    end
+  endtask
+
+  // READ-BACK SWEEP
+  task automatic build_sweep();
+    sweep_list.delete();
+    foreach (model.gdefs[a]) begin
+      apb_xfer_t x = new();
+      x.addr   = a;
+      x.write  = 0;
+      x.data   = '0;
+      x.strb   = '0;
+      x.is_cmd = 0;
+      x.gap    = 0;
+      sweep_list.push_back(x);
+    end
+    for (int t = 0; t < NumTenants; t++) begin
+      foreach (model.tdefs[a]) begin
+        apb_xfer_t x = new();
+        x.addr   = RegTenantBase + 16'(t * RegTenantStride) + a;
+        x.write  = 0;
+        x.data   = '0;
+        x.strb   = '0;
+        x.is_cmd = 0;
+        x.gap    = 0;
+        sweep_list.push_back(x);
+      end
+    end
+    sweep_index = 0;
+  endtask
+
+  function automatic void check_const(string name, int unsigned value);
+    if (hdr.addr(name) != value) begin
+      fail($sformatf("header %s is 0x%0h, imd_pkg gives 0x%0h", name, hdr.addr(name), value));
+    end
+  endfunction
+
+  function automatic void check_mask(string name, int unsigned value);
+    if (hdr.mask(name) != value) begin
+      fail($sformatf("header %s mask is 0x%0h, imd_pkg gives 0x%0h", name, hdr.mask(name), value));
+    end
+  endfunction
+
+  // MAIN LOOP
+  int reset_at[$];
+  int first_access_after_reset;
+  int sweeps_done;
+
+  initial begin
+    apb_xfer_t access_xfer;
+    bit access_ok;
+    int touched_tenant;
+
+    drive_idle_inputs();
+    model = new();
+
+    // Header against the package
+    check_const("IMD_REG_ID", RegId);
+    check_const("IMD_REG_CFG0", RegCfg0);
+    check_const("IMD_REG_CFG1", RegCfg1);
+    check_const("IMD_REG_STATUS", RegStatus);
+    check_const("IMD_REG_CTRL", RegCtrl);
+    check_const("IMD_REG_IRQ_STATUS", RegIrqStatus);
+    check_const("IMD_REG_IRQ_ENABLE", RegIrqEnable);
+    check_const("IMD_REG_BLK_SHARED", RegBlkShared);
+    check_const("IMD_REG_REC_SHARED", RegRecShared);
+    check_const("IMD_REG_PIECE_SHARED", RegPieceShared);
+    check_const("IMD_REG_CMD", RegCmd);
+    check_const("IMD_REG_CMD_HOST_LO", RegCmdHostLo);
+    check_const("IMD_REG_CMD_HOST_HI", RegCmdHostHi);
+    check_const("IMD_REG_CMD_REGION", RegCmdRegion);
+    check_const("IMD_REG_CMD_STATUS", RegCmdStatus);
+    check_const("IMD_REG_BAD_TENANT", RegBadTenant);
+    check_const("IMD_REG_STOPPED_LO", RegStoppedLo);
+    check_const("IMD_REG_STOPPED_HI", RegStoppedHi);
+    check_const("IMD_REG_RING_ERR_LO", RegRingErrLo);
+    check_const("IMD_REG_RING_ERR_HI", RegRingErrHi);
+    check_const("IMD_TENANT_BASE", RegTenantBase);
+    check_const("IMD_TENANT_STRIDE", RegTenantStride);
+    check_const("IMD_T_CTRL", RegTCtrl);
+    check_const("IMD_T_STATUS", RegTStatus);
+    check_const("IMD_T_READ_QUANTUM", RegTReadQuantum);
+    check_const("IMD_T_RPT_QUANTUM", RegTRptQuantum);
+    check_const("IMD_T_CTX_LIMITS", RegTCtxLimits);
+    check_const("IMD_T_BLK_LIMITS", RegTBlkLimits);
+    check_const("IMD_T_REC_LIMITS", RegTRecLimits);
+    check_const("IMD_T_PIECE_LIMITS", RegTPieceLimits);
+    check_const("IMD_T_FLOW_MAX", RegTFlowMax);
+    check_const("IMD_T_RING_BASE_LO", RegTRingBaseLo);
+    check_const("IMD_T_RING_BASE_HI", RegTRingBaseHi);
+    check_const("IMD_T_RING_SIZE", RegTRingSize);
+    check_const("IMD_T_RING_TAIL", RegTRingTail);
+    check_const("IMD_T_RING_HEAD", RegTRingHead);
+    check_const("IMD_T_SLOT0", RegTSlot0);
+    check_const("IMD_T_SLOT1", RegTSlot1);
+    check_const("IMD_T_SLOT_REGION0", RegTSlotRegion0);
+    check_const("IMD_T_SLOT_REGION1", RegTSlotRegion1);
+    check_const("IMD_T_CNT_SEGS", RegTCntSegs);
+    check_const("IMD_T_CNT_REPORTS", RegTCntReports);
+    check_const("IMD_T_CNT_DROPS", RegTCntDrops);
+    check_const("IMD_T_CNT_READS", RegTCntReads);
+    check_const("T_REG_3_RING_TAIL", RegTenantBase + 3 * RegTenantStride + RegTRingTail);
+    check_const("FIELD_GET_TENANT", 'h16);
+    check_const("FIELD_SET_LIMIT", 'h1ABC_0000);
+    check_const("IMD_ID_VALUE", ImageMagic);
+    check_const("IMD_CMD_OP_NONE", CmdNone);
+    check_const("IMD_CMD_OP_LOAD", CmdLoad);
+    check_const("IMD_CMD_OP_ACTIVATE", CmdActivate);
+    check_const("IMD_CMD_OP_ATTACH", CmdAttach);
+    check_const("IMD_CMD_OP_DRAIN", CmdDrain);
+    check_const("IMD_CMD_OP_RESET", CmdReset);
+    check_const("IMD_CMD_OK", CmdOk);
+    check_const("IMD_CMD_SLOT_BUSY", CmdSlotBusy);
+    check_const("IMD_CMD_OVERLAP", CmdOverlap);
+    check_const("IMD_CMD_BAD_REGION", CmdBadRegion);
+    check_const("IMD_CMD_DMA_ERR", CmdDmaErr);
+    check_const("IMD_CMD_BAD_HEADER", CmdBadHeader);
+    check_const("IMD_CMD_NOT_READY", CmdNotReady);
+    check_const("IMD_CMD_BAD_OP", CmdBadOp);
+    check_const("IMD_SLOT_FREE", SlotFree);
+    check_const("IMD_SLOT_LOADING", SlotLoading);
+    check_const("IMD_SLOT_READY", SlotReady);
+    check_const("IMD_SLOT_ACTIVE", SlotActive);
+    check_const("IMD_SLOT_DRAINING", SlotDraining);
+    check_const("IMD_SLOT_FAILED", SlotFailed);
+    check_mask("IMD_IRQ_CMD_DONE", 1 << IrqCmdDone);
+    check_mask("IMD_IRQ_STOPPED", 1 << IrqStopped);
+    check_mask("IMD_IRQ_RING_ERR", 1 << IrqRingErr);
+    check_mask("IMD_IRQ_SLOT_FREE", 1 << IrqSlotFree);
+
+    // One reset in each middle quarter, so that the read-back sweep after
+    // each one completes before the next.
+    for (int r = 1; r <= 3; r++) begin
+      reset_at.push_back($urandom_range(r * NumCycles / 4 - 2000, r * NumCycles / 4 + 2000));
+    end
+    reset_at.sort();
+
+    repeat (3) @(negedge clk);
+    rst_ni             = 1'b1;
+    cur                = null;
+    phase              = 0;
+    gap_left           = 0;
+    done_pending       = 0;
+    cmd_done_prev      = 0;
+    irq_stopped_prev   = 0;
+    irq_slot_free_prev = 0;
+    cmd_fire_prev      = 0;
+    for (int c = 0; c < 4; c++) cnt_valid_prev[c] = 0;
+    first_access_after_reset = 0;
+    sweep_mode               = 1;
+    build_sweep();
+
+    for (int cycle = 0; cycle < NumCycles; cycle++) begin
+      @(negedge clk);
+      touched_tenant = -1;
+
+      // Reset in mid-traffic, asserted between edges and released on a
+      // falling edge, so the next transfer's setup phase is the first cycle.
+      if (reset_at.size() != 0 && cycle == reset_at[0]) begin
+        void'(reset_at.pop_front());
+        #2 rst_ni = 1'b0;
+        drive_idle_inputs();
+        repeat ($urandom_range(
+            1, 3
+        )) begin
+          @(negedge clk);
+          if (irq !== 1'b0 || cmd_valid !== 1'b0 || apb_rsp.pready !== 1'b1) begin
+            fail("outputs not idle in reset");
+          end
+        end
+        rst_ni = 1'b1;
+        model.reset();
+        cur                = null;
+        phase              = 0;
+        gap_left           = 0;
+        done_pending       = 0;
+        cmd_done_prev      = 0;
+        irq_stopped_prev   = 0;
+        irq_slot_free_prev = 0;
+        cmd_fire_prev      = 0;
+        for (int c = 0; c < 4; c++) cnt_valid_prev[c] = 0;
+        first_access_after_reset++;
+        sweep_mode = 1;
+        build_sweep();
+        check_outputs(1, -1);
+      end else begin
+        // Effects of the previous cycle
+        access_ok = (phase == 2) && (cur != null) && !cur.expect_err &&
+                    !(cur.is_cmd && cur.write && model.busy);
+        access_xfer = (phase == 2) ? cur : null;
+        model_step(access_xfer, access_ok);
+        if (phase == 2 && cur.write && access_ok && !cur.is_cmd) begin
+          int t;
+          void'(model.lookup(cur.addr, t));
+          touched_tenant = t;
+        end
+        check_outputs((cycle % 64) == 0, touched_tenant);
+        if (phase == 2) begin
+          phase    = 0;
+          gap_left = cur.gap;
+          cur      = null;
+        end
+      end
+
+      // Other ports: command agent, events, status inputs
+      cmd_done = 1'b0;
+      if (done_pending) begin
+        if (done_delay == 0) begin
+          cmd_done     = 1'b1;
+          cmd_result   = cmd_result_e'($urandom_range(0, 7));
+          done_pending = 0;
+        end else begin
+          done_delay--;
+        end
+      end
+      cmd_ready = cmd_valid && ($urandom_range(0, 3) == 0);
+      if (cmd_valid && cmd_ready) begin
+        done_pending = 1;
+        done_delay   = $urandom_range(0, 12);
+      end
+      cmd_fire_prev      = cmd_valid && cmd_ready;
+      cmd_done_prev      = cmd_done;
+      cmd_result_prev    = cmd_result;
+
+      irq_stopped        = ($urandom_range(0, 199) == 0);
+      irq_slot_free      = ($urandom_range(0, 199) == 0);
+      irq_stopped_prev   = irq_stopped;
+      irq_slot_free_prev = irq_slot_free;
+      if ($urandom_range(0, 299) == 0) ring_err[$urandom_range(0, NumTenants-1)] = 1'b1;
+      if ($urandom_range(0, 499) == 0) ring_err = '0;
+      if ($urandom_range(0, 99) == 0) begin
+        int t;
+        t                                  = $urandom_range(0, NumTenants - 1);
+        tenant_stop[t]                     = $urandom_range(0, 1);
+        cur_valid[t]                       = $urandom_range(0, 1);
+        cur_slot[t]                        = $urandom_range(0, 1);
+        ring_head[t]                       = 16'($urandom());
+        slot_info[t][$urandom_range(0, 1)] = slot_info_t'($urandom());
+        bad_tenant_count                   = bad_tenant_count + 1;
+        init_done                          = 1'b1;
+      end
+      for (int c = 0; c < 4; c++) begin
+        cnt_valid[c]  = ($urandom_range(0, 2) == 0);
+        cnt_tenant[c] = tenant_t'($urandom_range(0, (NumTenants < 64) ? NumTenants + 1 : 63));
+      end
+      drop_amount = count_t'($urandom());
+      read_amount = 9'($urandom());
+      for (int c = 0; c < 4; c++) begin
+        cnt_valid_prev[c]  = cnt_valid[c];
+        cnt_tenant_prev[c] = cnt_tenant[c];
+      end
+      cnt_amount_prev[0] = 1;
+      cnt_amount_prev[1] = 1;
+      cnt_amount_prev[2] = drop_amount;
+      cnt_amount_prev[3] = read_amount;
+
+      // APB master
+      if (phase == 1) begin
+        phase           = 2;
+        apb_req.penable = 1'b1;
+        // access phase: the response is visible now
+        #1;
+        if (apb_rsp.pready !== 1'b1) fail("PREADY low");
+        if (apb_rsp.pslverr !== (cur.expect_err || (cur.is_cmd && cur.write && model.busy))) begin
+          fail($sformatf(
+               "PSLVERR %0b at 0x%04h write %0b, expected %0b",
+               apb_rsp.pslverr,
+               cur.addr,
+               cur.write,
+               cur.expect_err || (cur.is_cmd && cur.write && model.busy)
+               ));
+        end
+        if (!cur.write && !cur.expect_err && apb_rsp.prdata !== cur.expect_data) begin
+          fail($sformatf(
+               "read 0x%04h gave 0x%08h, expected 0x%08h", cur.addr, apb_rsp.prdata, cur.expect_data
+               ));
+        end
+        transfers++;
+        if (cur.expect_err || (cur.is_cmd && cur.write && model.busy)) errors_seen++;
+        if (cur.is_cmd && cur.write) begin
+          if (model.busy) cmds_refused++;
+          else cmds_started++;
+        end
+      end else if (phase == 0 && gap_left > 0) begin
+        gap_left--;
+        apb_req = '0;
+      end else if (phase == 0) begin
+        if (sweep_mode) begin
+          cur = sweep_list[sweep_index];
+          sweep_index++;
+          if (sweep_index == sweep_list.size()) begin
+            sweep_mode = 0;
+            sweeps_done++;
+          end
+        end else begin
+          cur = random_xfer(model);
+        end
+        phase = 1;
+        begin
+          reg_def_t d;
+          int t;
+          d               = model.lookup(cur.addr, t);
+          cur.expect_err  = model.setup_error(cur.addr, cur.write, cur.data, cur.strb);
+          cur.expect_data = (d != null && !cur.write) ? model.read_value(d, t) : '0;
+        end
+        apb_req.psel    = 1'b1;
+        apb_req.penable = 1'b0;
+        apb_req.pwrite  = cur.write;
+        apb_req.paddr   = cur.addr;
+        apb_req.pwdata  = cur.data;
+        apb_req.pstrb   = cur.strb;
+        apb_req.pprot   = 3'($urandom());
+      end
+    end
+
+    $display(
+        "regs: %0d transfers, %0d error responses, %0d commands, %0d refused while busy, %0d sweeps",
+        transfers, errors_seen, cmds_started, cmds_refused, sweeps_done);
+    if (first_access_after_reset != 3) fail("not every reset was applied");
+    if (cmds_started < 50 || cmds_refused < 10 || errors_seen < 100 || sweeps_done != 4) begin
+      fail("traffic too thin to cover the register map");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
