@@ -1,0 +1,9 @@
+# Ingress unit tests with the segment buffer, reduced and full configuration
+INGRESS_SRC := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_ram_1r1w.sv rtl/imd_fifo.sv rtl/imd_rr_arb.sv \
+  rtl/imd_segbuf_freelist.sv rtl/imd_segbuf.sv rtl/imd_ingress_admit.sv rtl/imd_ingress_cut.sv \
+  rtl/imd_ingress.sv \
+  dv/unit/ingress/tb_ingress.sv
+
+$(eval $(call vtest,ingress_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,1,))
+$(eval $(call vtest,ingress_small_seed2,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,2,))
+$(eval $(call vtest,ingress_full,tb_ingress,$(INGRESS_SRC),,3,))
