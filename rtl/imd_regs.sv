@@ -129,7 +129,19 @@ module imd_regs
 
   assign apb         = s_apb_req_i;
   assign setup       = apb.psel && !apb.penable;
-  assign access      = apb.psel && apb.penable;
+  // PREADY is low in reset, so no transfer completes while the block is
+  // held. It rises at the first edge after release, ahead of any access phase.
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign access      = apb.psel && apb.penable && ready_q;
   assign tenant_addr = apb.paddr - RegTenantBase;
   assign sel_global  = (apb.paddr < RegTenantBase);
   assign sel_tenant  = !sel_global && (32'(tenant_addr[15:7]) < NumTenants);
@@ -302,7 +314,7 @@ module imd_regs
   assign wr_en = access && apb.pwrite && !access_err;
   assign wdata = apb.pwdata;
 
-  assign s_apb_rsp_o.pready = 1'b1;
+  assign s_apb_rsp_o.pready = ready_q;
   assign s_apb_rsp_o.prdata = rdata_q;
   assign s_apb_rsp_o.pslverr = access && access_err;
 

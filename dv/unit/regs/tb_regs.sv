@@ -744,7 +744,7 @@ module tb_regs;
             1, 3
         )) begin
           @(negedge clk);
-          if (irq !== 1'b0 || cmd_valid !== 1'b0 || apb_rsp.pready !== 1'b1) begin
+          if (irq !== 1'b0 || cmd_valid !== 1'b0 || apb_rsp.pready !== 1'b0) begin
             fail("outputs not idle in reset");
           end
         end
