@@ -1,0 +1,535 @@
+// Unit testbench of the completion unit with a record-level reference model.
+package tb_cpl_pkg;
+  import imd_pkg::*;
+
+`ifdef TB_FULL
+  localparam imd_cfg_t Cfg = ImdCfgFull;
+`else
+  localparam imd_cfg_t Cfg = ImdCfgSmall;
+`endif
+  localparam int unsigned NumT = Cfg.NumTenants;
+  localparam int unsigned NumR = Cfg.NumRecords;
+
+  int unsigned errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("FAILED: %s", msg);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // One segment record as the reference model sees it
+  class seg_rec;
+    rec_create_t rc;
+    int unsigned ended;
+    bit          sdone;
+    bit          piece_err;
+    int unsigned n_reports;
+    int unsigned n_drops;
+    rptcnt_t     snapshot;
+    int unsigned pieces_left;  // piece ends not yet generated
+    bit          sdone_sent;
+
+    function new(rec_create_t rc);
+      this.rc     = rc;
+      pieces_left = 32'(rc.n_pieces);
+    endfunction
+
+    function bit ready(rptcnt_t acked);
+      if (ended != 32'(rc.n_pieces)) return 1'b0;
+      if (rc.need_state && !sdone) return 1'b0;
+      if (rc.n_pieces == 0) return 1'b1;
+      return $signed(acked - snapshot) >= 0;
+    endfunction
+  endclass
+
+  class cpl_model;
+    seg_rec by_rec[NumR];
+    seg_rec list[NumT][$];  // arrival order per tenant
+    int unsigned free_q[$];
+    rptcnt_t enq[NumT];
+    rptcnt_t acked[NumT];
+    bit ack_stall[NumT];
+    logic [15:0] last_head[NumT];
+    seq_t seq[NumT];
+    int unsigned live;
+    int unsigned tenant_span;  // tenants 0 to span-1 get records
+    bit empty_only;  // records without pieces
+
+    function void reset();
+      free_q.delete();
+      for (int unsigned r = 0; r < NumR; r++) begin
+        free_q.push_back(r);
+        by_rec[r] = null;
+      end
+      free_q.shuffle();
+      for (int unsigned t = 0; t < NumT; t++) begin
+        list[t].delete();
+        // start near the wrap so the signed compare is exercised
+        enq[t]       = 32'hFFFF_FC00 + $urandom_range(0, 2048);
+        acked[t]     = enq[t];
+        ack_stall[t] = 1'b0;
+        last_head[t] = '0;
+        seq[t]       = '0;
+      end
+      live        = 0;
+      tenant_span = NumT;
+      empty_only  = 1'b0;
+    endfunction
+
+    function rec_create_t make_rc();
+      rec_create_t rc;
+      int unsigned t;
+      rc        = '0;
+      t         = $urandom_range(tenant_span - 1);
+      rc.rec    = rec_t'(free_q.pop_front());
+      rc.tenant = tenant_t'(t);
+      rc.flow   = flow_t'($urandom());
+      rc.seq    = seq[t];
+      seq[t]++;
+      rc.len      = len_t'($urandom_range(0, 9216));
+      rc.flags    = 8'($urandom()) & 8'h07;
+      rc.unrec    = chance(10) ? 12'($urandom()) : '0;
+      rc.slot     = 1'($urandom());
+      rc.slot_vld = chance(70);
+      if (chance(20) || empty_only) begin
+        rc.status   = status_e'($urandom_range(1, 9));
+        rc.n_pieces = '0;
+      end else begin
+        rc.status   = StOk;
+        rc.n_pieces = 5'($urandom_range(0, 5));
+      end
+      rc.need_state = (rc.n_pieces != 0) && chance(50);
+      return rc;
+    endfunction
+  endclass
+endpackage
+
+module tb_imd_cpl;
+  import imd_pkg::*;
+  import tb_cpl_pkg::*;
+
+  logic clk = 1'b0;
+  always #2 clk = ~clk;
+
+  logic                   rst_ni;
+  logic                   init_done;
+  logic                   rc_valid;
+  rec_create_t            rc;
+  logic                   rc_ready;
+  logic                   sdone_valid;
+  rec_t                   sdone_rec;
+  logic                   sdone_ready;
+  logic                   pend_valid;
+  piece_end_t             pend;
+  logic                   pend_ready;
+  rptcnt_t                acked             [NumT];
+  logic        [NumT-1:0] ring_err;
+  cpl_req_t               cpl_req;
+  cpl_rsp_t               cpl_rsp;
+  logic                   rec_free_valid;
+  rec_t                   rec_free_rec;
+  tenant_t                rec_free_tenant;
+  logic                   seg_pin_valid;
+  tenant_t                seg_pin_tenant;
+  logic                   seg_pin_slot;
+  logic                   retire_valid;
+  tenant_t                retire_tenant;
+  logic                   retire_slot;
+  logic                   drop_count_valid;
+  tenant_t                drop_count_tenant;
+  count_t                 drop_count;
+
+  imd_cpl #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_ni),
+      .init_done_o        (init_done),
+      .rc_valid_i         (rc_valid),
+      .rc_i               (rc),
+      .rc_ready_o         (rc_ready),
+      .sdone_valid_i      (sdone_valid),
+      .sdone_rec_i        (sdone_rec),
+      .sdone_ready_o      (sdone_ready),
+      .pend_valid_i       (pend_valid),
+      .pend_i             (pend),
+      .pend_ready_o       (pend_ready),
+      .acked_i            (acked),
+      .ring_err_i         (ring_err),
+      .m_cpl_req_o        (cpl_req),
+      .m_cpl_rsp_i        (cpl_rsp),
+      .rec_free_valid_o   (rec_free_valid),
+      .rec_free_rec_o     (rec_free_rec),
+      .rec_free_tenant_o  (rec_free_tenant),
+      .seg_pin_valid_o    (seg_pin_valid),
+      .seg_pin_tenant_o   (seg_pin_tenant),
+      .seg_pin_slot_o     (seg_pin_slot),
+      .retire_valid_o     (retire_valid),
+      .retire_tenant_o    (retire_tenant),
+      .retire_slot_o      (retire_slot),
+      .drop_count_valid_o (drop_count_valid),
+      .drop_count_tenant_o(drop_count_tenant),
+      .drop_count_o       (drop_count)
+  );
+
+  cpl_model model;
+  rec_create_t rc_q[$];  // offered, not yet accepted
+  seg_rec pend_pool[$];  // records with pieces or a state hand-off still to come
+  piece_end_t pend_q[$];
+  rec_t sdone_q[$];
+  int unsigned pin_exp_q[$];  // {tenant, slot} of pins and retires in order
+  int unsigned retire_exp_q[$];
+  int unsigned free_exp_q[$];
+  count_t drops_exp_q[$];
+  int unsigned drops_tenant_q[$];
+  int unsigned emitted;
+  int unsigned refused_emitted;
+  int unsigned ring_err_change[NumT];
+  int unsigned cycle;
+  int unsigned rc_rate;
+  int unsigned tready_pct;
+  int unsigned emit_cycle[NumT];
+  bit generate_on;
+  bit beat1_next;
+  cpl_beat0_t beat0_seen;
+  logic [63:0] last_tdata;
+  bit last_stalled;
+
+  task automatic drive_inputs();
+    // record creation, at most one every 4 cycles on average
+    if (generate_on && rst_ni && rc_q.size() == 0 && model.free_q.size() > 8 && chance(
+            rc_rate
+        )) begin
+      rc_q.push_back(model.make_rc());
+    end
+    rc_valid = (rc_q.size() != 0) && (chance(70) || rc_valid);
+    if (rc_q.size() != 0) rc = rc_q[0];
+
+    // piece ends in random order across a record's pieces
+    if (pend_pool.size() != 0 && chance(40)) begin
+      int unsigned i;
+      seg_rec      s;
+      i = $urandom_range(pend_pool.size() - 1);
+      s = pend_pool[i];
+      if (s.rc.need_state && !s.sdone_sent && (s.pieces_left == 0 || chance(20))) begin
+        sdone_q.push_back(s.rc.rec);
+        s.sdone_sent = 1'b1;
+      end else if (s.pieces_left != 0) begin
+        piece_end_t  p;
+        int unsigned t;
+        t           = 32'(s.rc.tenant);
+        p.rec       = s.rc.rec;
+        p.tenant    = s.rc.tenant;
+        p.n_reports = count_t'($urandom_range(0, 30));
+        p.n_drops   = chance(20) ? count_t'($urandom_range(1, 5)) : '0;
+        p.status    = chance(5) ? StImageErr : StOk;
+        model.enq[t] += rptcnt_t'(p.n_reports);
+        p.snapshot = model.enq[t];
+        pend_q.push_back(p);
+        s.pieces_left--;
+      end
+      if (s.pieces_left == 0 && (!s.rc.need_state || s.sdone_sent)) pend_pool.delete(i);
+    end
+    pend_valid = (pend_q.size() != 0) && (chance(80) || pend_valid);
+    if (pend_q.size() != 0) pend = pend_q[0];
+    sdone_valid = (sdone_q.size() != 0) && (chance(80) || sdone_valid);
+    if (sdone_q.size() != 0) sdone_rec = sdone_q[0];
+
+    // acknowledgements chase the enqueued counts, with long stalls
+    for (int unsigned t = 0; t < NumT; t++) begin
+      if (chance(1)) model.ack_stall[t] = !model.ack_stall[t];
+      if (!model.ack_stall[t] && model.acked[t] != model.enq[t] && chance(50)) begin
+        rptcnt_t gap;
+        gap = model.enq[t] - model.acked[t];
+        model.acked[t] += (gap < 4) ? gap : rptcnt_t'($urandom_range(1, 4));
+      end
+      acked[t] = model.acked[t];
+      if ($urandom_range(999) == 0) begin
+        ring_err[t]        = !ring_err[t];
+        ring_err_change[t] = cycle;
+      end
+    end
+
+    cpl_rsp.tready = chance(tready_pct);
+  endtask
+
+  task automatic check_record(cpl_beat0_t b0, cpl_beat1_t b1);
+    int unsigned        t;
+    seg_rec             s;
+    logic        [ 7:0] flags;
+    status_e            status;
+    logic        [15:0] head;
+    t = 32'(b0.tenant);
+    if (t >= NumT || model.list[t].size() == 0) begin
+      fail($sformatf("record for tenant %0d with none outstanding", t));
+      return;
+    end
+    s = model.list[t].pop_front();
+    if (!s.ready(model.acked[t])) begin
+      fail($sformatf(
+           "tenant %0d rec %0d emitted before it was complete (ended %0d/%0d sdone %0d acked %h snapshot %h)",
+           t,
+           s.rc.rec,
+           s.ended,
+           s.rc.n_pieces,
+           s.sdone,
+           model.acked[t],
+           s.snapshot
+           ));
+    end
+    flags = s.rc.flags;
+    if (s.n_drops != 0) flags[FlagTrunc] = 1'b1;
+    status = (s.rc.status == StOk && s.piece_err) ? StImageErr : s.rc.status;
+    head   = (s.rc.n_pieces == 0) ? model.last_head[t] : s.snapshot[15:0];
+    if (ring_err[t] || cycle - ring_err_change[t] < 20) begin
+      flags[FlagRingErr] = b0.flags[FlagRingErr];
+    end
+    if (b0.seq != s.rc.seq || b0.flow != s.rc.flow || b0.status != status || b0.flags != flags
+        || b0.unrec != s.rc.unrec || b0.rsvd0 != 0 || b0.rsvd1 != 0) begin
+      fail($sformatf(
+           "tenant %0d rec %0d beat 0 %p, expected seq %h flow %h status %0d flags %h unrec %h",
+           t,
+           s.rc.rec,
+           b0,
+           s.rc.seq,
+           s.rc.flow,
+           status,
+           flags,
+           s.rc.unrec
+           ));
+    end
+    if (b1.head != head || 32'(b1.n_reports) != s.n_reports || 32'(b1.n_drops) != s.n_drops
+        || b1.len != 16'(s.rc.len)) begin
+      fail($sformatf(
+           "tenant %0d rec %0d beat 1 %p, expected head %h reports %0d drops %0d len %0d",
+           t,
+           s.rc.rec,
+           b1,
+           head,
+           s.n_reports,
+           s.n_drops,
+           s.rc.len
+           ));
+    end
+    model.last_head[t] = head;
+    free_exp_q.push_back({t[15:0], 16'(s.rc.rec)});
+    if (s.rc.slot_vld) retire_exp_q.push_back({t[15:0], 15'd0, s.rc.slot});
+    if (s.n_drops != 0) begin
+      drops_exp_q.push_back(count_t'(s.n_drops));
+      drops_tenant_q.push_back(t);
+    end
+    model.by_rec[s.rc.rec] = null;
+    emitted++;
+    if (s.rc.n_pieces == 0) refused_emitted++;
+  endtask
+
+  task automatic sample_outputs();
+    // record creation
+    if (rc_valid && rc_ready) begin
+      seg_rec s;
+      s = new(rc_q.pop_front());
+      model.by_rec[s.rc.rec] = s;
+      model.list[s.rc.tenant].push_back(s);
+      if (s.pieces_left != 0 || s.rc.need_state) pend_pool.push_back(s);
+      if (s.rc.slot_vld) pin_exp_q.push_back({16'(s.rc.tenant), 15'd0, s.rc.slot});
+      model.live++;
+    end
+
+    // piece ends and state hand-offs
+    if (pend_valid && pend_ready) begin
+      piece_end_t p;
+      seg_rec     s;
+      p = pend_q.pop_front();
+      s = model.by_rec[p.rec];
+      s.ended++;
+      s.n_reports += 32'(p.n_reports);
+      s.n_drops += 32'(p.n_drops);
+      if (p.status != StOk) s.piece_err = 1'b1;
+      if (s.ended == 32'(s.rc.n_pieces)) s.snapshot = p.snapshot;
+    end
+    if (sdone_valid && sdone_ready) begin
+      seg_rec s;
+      s = model.by_rec[sdone_q.pop_front()];
+      s.sdone = 1'b1;
+    end
+
+    // completion stream
+    if (cpl_req.tvalid) begin
+      if (last_stalled && cpl_req.tdata != last_tdata) fail("TDATA changed while stalled");
+      if (cpl_req.tlast != beat1_next) fail("TLAST on the wrong beat");
+      if (cpl_rsp.tready) begin
+        if (!beat1_next) begin
+          beat0_seen = cpl_beat0_t'(cpl_req.tdata);
+        end else begin
+          check_record(beat0_seen, cpl_beat1_t'(cpl_req.tdata));
+        end
+        beat1_next = !beat1_next;
+      end
+    end else if (last_stalled) begin
+      fail("TVALID dropped before TREADY");
+    end
+    last_stalled = cpl_req.tvalid && !cpl_rsp.tready;
+    last_tdata   = cpl_req.tdata;
+
+    // side pulses
+    if (rec_free_valid) begin
+      int unsigned e;
+      if (free_exp_q.size() == 0) begin
+        fail("record freed before its emission");
+      end else begin
+        e = free_exp_q.pop_front();
+        if (e != {16'(rec_free_tenant), 16'(rec_free_rec)}) begin
+          fail($sformatf(
+               "rec_free %0d/%0d, expected %0d/%0d",
+               rec_free_tenant,
+               rec_free_rec,
+               e >> 16,
+               e & 16'hFFFF
+               ));
+        end
+        model.free_q.push_back(32'(rec_free_rec));
+        model.live--;
+      end
+    end
+    if (seg_pin_valid) begin
+      if (pin_exp_q.size() == 0 || pin_exp_q.pop_front() != {16'(seg_pin_tenant), 15'd0, seg_pin_slot}) begin
+        fail("seg_pin out of order");
+      end
+    end
+    if (retire_valid) begin
+      if (retire_exp_q.size() == 0
+          || retire_exp_q.pop_front() != {16'(retire_tenant), 15'd0, retire_slot}) begin
+        fail("retire out of order");
+      end
+    end
+    if (drop_count_valid) begin
+      if (drops_exp_q.size() == 0 || drops_exp_q.pop_front() != drop_count
+          || drops_tenant_q.pop_front() != 32'(drop_count_tenant)) begin
+        fail("drop count pulse wrong");
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    drive_inputs();
+    #1;
+    if (rst_ni) begin
+      sample_outputs();
+    end else if (cpl_req.tvalid || rc_ready || pend_ready || sdone_ready || rec_free_valid
+                 || seg_pin_valid || retire_valid || drop_count_valid || init_done) begin
+      fail("output active in reset");
+    end
+    cycle++;
+  endtask
+
+  task automatic full_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    model.reset();
+    rc_q.delete();
+    pend_pool.delete();
+    pend_q.delete();
+    sdone_q.delete();
+    pin_exp_q.delete();
+    retire_exp_q.delete();
+    free_exp_q.delete();
+    drops_exp_q.delete();
+    drops_tenant_q.delete();
+    beat1_next   = 1'b0;
+    last_stalled = 1'b0;
+    repeat (cycles) step();
+    @(negedge clk);
+    rst_ni = 1'b1;
+    // a record waits in the first cycle after reset
+    rc_q.push_back(model.make_rc());
+  endtask
+
+  task automatic drain(string phase);
+    generate_on = 1'b0;
+    for (int unsigned t = 0; t < NumT; t++) model.ack_stall[t] = 1'b0;
+    for (int unsigned i = 0; i < 20000; i++) begin
+      step();
+      if (model.live == 0 && rc_q.size() == 0) break;
+    end
+    repeat (20) step();
+    if (model.live != 0 || pin_exp_q.size() != 0 || retire_exp_q.size() != 0
+        || free_exp_q.size() != 0 || drops_exp_q.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d records never completed (pins %0d retires %0d frees %0d)",
+           phase,
+           model.live,
+           pin_exp_q.size(),
+           retire_exp_q.size(),
+           free_exp_q.size()
+           ));
+    end
+    generate_on = 1'b1;
+  endtask
+
+  initial begin
+    int unsigned init_wait;
+    model = new();
+    model.reset();
+    rst_ni       = 1'b0;
+    rc_valid     = 1'b0;
+    rc           = '0;
+    pend_valid   = 1'b0;
+    pend         = '0;
+    sdone_valid  = 1'b0;
+    sdone_rec    = '0;
+    ring_err     = '0;
+    cpl_rsp      = '0;
+    rc_rate      = 25;
+    tready_pct   = 70;
+    generate_on  = 1'b1;
+    beat1_next   = 1'b0;
+    last_stalled = 1'b0;
+    repeat (3) step();
+    @(negedge clk);
+    rst_ni = 1'b1;
+    rc_q.push_back(model.make_rc());
+    init_wait = 0;
+    while (!init_done && init_wait < 5000) begin
+      step();
+      init_wait++;
+    end
+    if (!init_done) fail("init_done never rose");
+
+    repeat (6000) step();
+    drain("steady");
+
+    // one tenant, records back to back behind a stalled stream, so links
+    // are written in the cycle their predecessor is emitted
+    model.tenant_span = 1;
+    model.empty_only  = 1'b1;
+    rc_rate    = 50;
+    tready_pct = 50;
+    repeat (3000) step();
+    drain("one tenant");
+    model.tenant_span = NumT;
+    model.empty_only  = 1'b0;
+    rc_rate    = 25;
+
+    // heavy output backpressure
+    tready_pct = 20;
+    repeat (3000) step();
+    tready_pct = 70;
+
+    // reset in mid-traffic
+    full_reset($urandom_range(1, 5));
+    repeat (4000) step();
+    drain("end");
+
+    $display("records %0d (refused or empty %0d)", emitted, refused_emitted);
+    if (emitted < 1000) fail($sformatf("too few records: %0d", emitted));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,621 @@
+// Unit testbench of the report path with lane, DMA and host-ring models.
+package tb_report_pkg;
+  import imd_pkg::*;
+
+`ifdef TB_FULL
+  localparam imd_cfg_t Cfg = ImdCfgFull;
+`else
+  localparam imd_cfg_t Cfg = ImdCfgSmall;
+`endif
+  localparam int unsigned NumL = Cfg.NumLanes;
+  localparam int unsigned NumT = Cfg.NumTenants;
+  localparam int unsigned CtxPerLane = 3;
+  localparam int unsigned BurstsAfterErr = 3;  // already past the error check
+
+  int unsigned errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("FAILED: %s", msg);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  typedef struct {
+    ring_entry_t entry;
+    bit          droppable;
+    int unsigned epoch;       // tenant resets before the take
+    int unsigned take_cycle;
+  } exp_entry_t;
+
+  // Host side: ring configuration, software tail, expected ring contents
+  class host_model;
+    tenant_cfg_t cfg           [NumT];
+    int unsigned head          [NumT];  // entries the DMA has taken for the ring
+    int unsigned ack_head      [NumT];  // entries written and acknowledged
+    exp_entry_t  exp_q         [NumT]                                            [$];
+    int unsigned taken         [NumT];  // report entries taken from the lanes
+    int unsigned acked         [NumT];  // done beats and drops
+    bit          ring_err      [NumT];
+    bit          stuck         [NumT];  // software does not advance the tail
+    int unsigned err_cycle     [NumT];
+    int unsigned reqs_after_err[NumT];
+    int unsigned epoch         [NumT];
+    int unsigned written;
+    int unsigned dropped;
+
+    function void reset();
+      for (int unsigned t = 0; t < NumT; t++) begin
+        cfg[t] = '0;
+        cfg[t].enable = 1'b1;
+        cfg[t].ring_en = 1'b1;
+        cfg[t].ring_log2 = 4'($urandom_range(4, 7));
+        cfg[t].ring_base = ({32'($urandom()), 32'($urandom())} & ~64'hFFF) |
+            (64'($urandom_range(63)) << 6);
+        cfg[t].rpt_quantum = 8'($urandom_range(0, 20));
+        head[t] = 0;
+        ack_head[t] = 0;
+        exp_q[t].delete();
+        taken[t]          = 0;
+        acked[t]          = 0;
+        ring_err[t]       = 1'b0;
+        stuck[t]          = 1'b0;
+        reqs_after_err[t] = 0;
+        epoch[t]          = 0;
+      end
+    endfunction
+
+    function void make_droppable(int unsigned t);
+      foreach (exp_q[t][i]) exp_q[t][i].droppable = 1'b1;
+    endfunction
+
+    // Software reads entries back and moves its tail up to the head
+    function void software(bit draining);
+      for (int unsigned t = 0; t < NumT; t++) begin
+        logic [15:0] pending;
+        pending = 16'(ack_head[t]) - cfg[t].ring_tail;
+        if (pending != 0 && (!stuck[t] || draining) && chance(draining ? 50 : 10)) begin
+          cfg[t].ring_tail = cfg[t].ring_tail + 16'($urandom_range(1, 32'(pending)));
+        end
+      end
+    endfunction
+
+    // Entries taken in the reset cycle or the one before survive the flush
+    function void tenant_reset(int unsigned t, int unsigned cycle);
+      epoch[t]++;
+      foreach (exp_q[t][i]) begin
+        if (exp_q[t][i].take_cycle + 1 >= cycle) exp_q[t][i].epoch = epoch[t];
+      end
+      head[t]           = 0;
+      ack_head[t]       = 0;
+      cfg[t].ring_tail  = '0;
+      ring_err[t]       = 1'b0;
+      reqs_after_err[t] = 0;
+      make_droppable(t);
+    endfunction
+
+    function void check_entry(int unsigned t, ring_entry_t got, int unsigned burst_epoch);
+      forever begin
+        exp_entry_t e;
+        if (exp_q[t].size() == 0) begin
+          fail($sformatf("tenant %0d: ring entry %h not expected", t, got));
+          return;
+        end
+        e = exp_q[t].pop_front();
+        if (e.entry == got) begin
+          if (e.epoch < burst_epoch) begin
+            fail($sformatf("tenant %0d: entry %h flushed by a tenant reset was written", t, got));
+          end
+          written++;
+          return;
+        end
+        if (!e.droppable) begin
+          fail($sformatf("tenant %0d: ring entry %h, expected %h", t, got, e.entry));
+          return;
+        end
+        dropped++;
+      end
+    endfunction
+  endclass
+
+  // One lane: a few contexts, each emitting its pieces' reports then a marker
+  class lane_agent;
+    int unsigned lane;
+    host_model   host;
+    lane_rpt_t   ctx_q       [CtxPerLane][$];
+    int unsigned offer_ctx;
+    bit          offering;
+    int unsigned serial;
+    int unsigned tenant_mask;
+
+    function new(int unsigned lane, host_model host);
+      this.lane   = lane;
+      this.host   = host;
+      tenant_mask = '1;
+    endfunction
+
+    function void reset();
+      for (int unsigned c = 0; c < CtxPerLane; c++) ctx_q[c].delete();
+      offering = 1'b0;
+    endfunction
+
+    function bit idle();
+      for (int unsigned c = 0; c < CtxPerLane; c++) if (ctx_q[c].size() != 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void new_piece(int unsigned c, logic [NumT-1:0] held);
+      int unsigned t;
+      int unsigned n;
+      lane_rpt_t   r;
+      t = $urandom_range(NumT - 1);
+      if (((tenant_mask >> t) & 1) == 0 || held[t]) return;
+      n = chance(20) ? 0 : $urandom_range(1, 24);
+      for (int unsigned i = 0; i < n; i++) begin
+        r        = '0;
+        r.kind   = RptEntry;
+        r.tenant = tenant_t'(t);
+        r.rec    = rec_t'(lane * 16 + c);
+        r.flow   = flow_t'($urandom());
+        r.seq    = seq_t'($urandom());
+        r.rule   = rule_t'({lane[3:0], serial[15:0]});
+        r.offset = $urandom();
+        serial++;
+        ctx_q[c].push_back(r);
+      end
+      r           = '0;
+      r.kind      = RptMarker;
+      r.tenant    = tenant_t'(t);
+      r.rec       = rec_t'(lane * 16 + c);
+      r.n_reports = count_t'(n);
+      r.n_drops   = count_t'($urandom_range(3));
+      r.status    = chance(5) ? StImageErr : StOk;
+      ctx_q[c].push_back(r);
+    endfunction
+
+    function void drive(output logic valid, output lane_rpt_t item, input bit enable,
+                        input logic [NumT-1:0] held, input int unsigned rate);
+      int unsigned picks[$];
+      if (enable) begin
+        for (int unsigned c = 0; c < CtxPerLane; c++) begin
+          if (ctx_q[c].size() == 0 && chance(rate)) new_piece(c, held);
+        end
+      end
+      for (int unsigned c = 0; c < CtxPerLane; c++) if (ctx_q[c].size() != 0) picks.push_back(c);
+      offering = (picks.size() != 0) && chance(85);
+      valid    = offering;
+      if (offering) begin
+        offer_ctx = picks[$urandom_range(picks.size()-1)];
+        item      = ctx_q[offer_ctx][0];
+      end else begin
+        item = lane_rpt_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+      end
+    endfunction
+  endclass
+endpackage
+
+module tb_imd_report;
+  import imd_pkg::*;
+  import tb_report_pkg::*;
+
+  logic clk = 1'b0;
+  always #2 clk = ~clk;
+
+  logic                    rst_ni;
+  tenant_cfg_t             tenant_cfg       [NumT];
+  logic         [NumT-1:0] tenant_reset;
+  logic         [NumT-1:0] tenant_held;
+  logic                    rpt_valid        [NumL];
+  lane_rpt_t               rpt              [NumL];
+  logic                    rpt_take         [NumL];
+  logic                    wr_req_valid;
+  dma_wr_req_t             wr_req;
+  logic                    wr_req_ready;
+  logic                    wr_data_valid;
+  logic         [   127:0] wr_data;
+  logic                    wr_data_last;
+  logic                    wr_data_ready;
+  logic                    wr_done_valid;
+  dma_wr_done_t            wr_done;
+  logic                    pend_valid;
+  piece_end_t              pend;
+  logic                    pend_ready;
+  rptcnt_t                 acked            [NumT];
+  logic         [NumT-1:0] ring_err;
+  logic         [    15:0] ring_head        [NumT];
+  logic                    rpt_count_valid;
+  tenant_t                 rpt_count_tenant;
+
+  imd_report #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_ni),
+      .tenant_cfg_i      (tenant_cfg),
+      .tenant_reset_i    (tenant_reset),
+      .tenant_held_o     (tenant_held),
+      .rpt_valid_i       (rpt_valid),
+      .rpt_i             (rpt),
+      .rpt_take_o        (rpt_take),
+      .wr_req_valid_o    (wr_req_valid),
+      .wr_req_o          (wr_req),
+      .wr_req_ready_i    (wr_req_ready),
+      .wr_data_valid_o   (wr_data_valid),
+      .wr_data_o         (wr_data),
+      .wr_data_last_o    (wr_data_last),
+      .wr_data_ready_i   (wr_data_ready),
+      .wr_done_valid_i   (wr_done_valid),
+      .wr_done_i         (wr_done),
+      .pend_valid_o      (pend_valid),
+      .pend_o            (pend),
+      .pend_ready_i      (pend_ready),
+      .acked_o           (acked),
+      .ring_err_o        (ring_err),
+      .ring_head_o       (ring_head),
+      .rpt_count_valid_o (rpt_count_valid),
+      .rpt_count_tenant_o(rpt_count_tenant)
+  );
+
+  // DMA MODEL
+  typedef struct {
+    int unsigned tenant;
+    int unsigned beats;
+    int unsigned left;
+    bit          stale;   // issued before a tenant reset
+    int unsigned epoch;
+  } burst_t;
+
+  typedef struct {
+    int unsigned tenant;
+    int unsigned beats;
+    int unsigned wait_cycles;
+    bit          stale;
+  } done_t;
+
+  host_model   host;
+  lane_agent   lanes           [NumL];
+  burst_t      burst_q         [   $];
+  done_t       done_q          [   $];
+  piece_end_t  exp_pend_q      [   $];
+  bit          stale_req       [NumT];
+  bit          done_stale_now;
+  int unsigned cycle;
+  int unsigned err_pct;
+  int unsigned dma_ready_pct;
+  int unsigned gen_rate;
+  int unsigned pend_count;
+  int unsigned takes_per_tenant[NumT];
+  int unsigned held_cycles     [NumT];
+  int unsigned count_pulses;
+  int unsigned takes_total;
+  bit          generate_on;
+  bit          draining;
+
+  task automatic drive_inputs();
+    // lanes
+    for (int unsigned l = 0; l < NumL; l++) begin
+      logic      v;
+      lane_rpt_t r;
+      lanes[l].drive(v, r, generate_on && rst_ni, tenant_held, gen_rate);
+      rpt_valid[l] = v;
+      rpt[l]       = r;
+    end
+
+    // DMA ports
+    // the DMA holds at most AxiMaxWrOut bursts awaiting their response
+    wr_req_ready  = chance(dma_ready_pct) && (burst_q.size() + done_q.size() < AxiMaxWrOut);
+    wr_data_ready = (burst_q.size() != 0) && chance(dma_ready_pct);
+    foreach (done_q[i]) if (done_q[i].wait_cycles != 0) done_q[i].wait_cycles--;
+    wr_done_valid  = 1'b0;
+    wr_done        = '0;
+    done_stale_now = 1'b0;
+    if (done_q.size() != 0 && done_q[0].wait_cycles == 0 && chance(60)) begin
+      done_t d;
+      d = done_q.pop_front();
+      done_stale_now = d.stale;
+      wr_done_valid = 1'b1;
+      wr_done.tenant = tenant_t'(d.tenant);
+      wr_done.beats  = 5'(d.beats);
+      wr_done.err    = chance(err_pct);
+    end
+    pend_ready   = chance(70);
+
+    // software
+    tenant_reset = '0;
+    if (rst_ni && !draining) begin
+      host.software(1'b0);
+      for (int unsigned t = 0; t < NumT; t++) begin
+        if ((host.ring_err[t] && chance(1)) || $urandom_range(3999) == 0) tenant_reset[t] = 1'b1;
+      end
+    end else if (rst_ni) begin
+      host.software(1'b1);
+    end
+    for (int unsigned t = 0; t < NumT; t++) tenant_cfg[t] = host.cfg[t];
+  endtask
+
+  task automatic sample_outputs();
+    // takes, in the order the report path sees them
+    for (int unsigned l = 0; l < NumL; l++) begin
+      if (rpt_take[l]) begin
+        lane_rpt_t   r;
+        int unsigned t;
+        if (!rpt_valid[l]) fail($sformatf("lane %0d taken without an offer", l));
+        r = lanes[l].ctx_q[lanes[l].offer_ctx].pop_front();
+        t = 32'(r.tenant);
+        if (r.kind == RptEntry) begin
+          exp_entry_t e;
+          e.entry        = '0;
+          e.entry.seq    = r.seq;
+          e.entry.offset = r.offset;
+          e.entry.flow   = r.flow;
+          e.entry.rule   = r.rule;
+          e.droppable    = host.ring_err[t] || !host.cfg[t].ring_en;
+          e.epoch        = host.epoch[t];
+          e.take_cycle   = cycle;
+          host.exp_q[t].push_back(e);
+          host.taken[t]++;
+          takes_per_tenant[t]++;
+          takes_total++;
+        end else begin
+          piece_end_t p;
+          p.rec       = r.rec;
+          p.tenant    = r.tenant;
+          p.n_reports = r.n_reports;
+          p.n_drops   = r.n_drops;
+          p.status    = r.status;
+          p.snapshot  = rptcnt_t'(host.taken[t]);
+          exp_pend_q.push_back(p);
+        end
+      end
+    end
+
+    // markers
+    if (pend_valid && pend_ready) begin
+      if (exp_pend_q.size() == 0) begin
+        fail("piece end with no marker taken");
+      end else begin
+        piece_end_t e;
+        e = exp_pend_q.pop_front();
+        if (pend != e) fail($sformatf("piece end %p, expected %p", pend, e));
+        pend_count++;
+      end
+    end
+
+    // ring write requests
+    if (wr_req_valid && wr_req_ready) begin
+      int unsigned t;
+      int unsigned beats;
+      int unsigned size;
+      int unsigned index;
+      logic [63:0] addr;
+      int unsigned cap;
+      logic [15:0] used;
+      t = 32'(wr_req.tenant);
+      beats = 32'(wr_req.len) + 1;
+      size = 1 << host.cfg[t].ring_log2;
+      index = host.head[t] & (size - 1);
+      addr = host.cfg[t].ring_base + 64'(index * 16);
+      cap   = (host.cfg[t].rpt_quantum == 0) ? 1
+              : (host.cfg[t].rpt_quantum > 16) ? 16 : 32'(host.cfg[t].rpt_quantum);
+      if (!stale_req[t]) begin
+        if (wr_req.addr != addr) begin
+          fail($sformatf("tenant %0d: burst at %h, expected %h", t, wr_req.addr, addr));
+        end
+        if (index + beats > size) fail($sformatf("tenant %0d: burst crosses the ring wrap", t));
+        used = 16'(host.head[t] + beats) - host.cfg[t].ring_tail;
+        if (32'(used) > size) begin
+          fail($sformatf("tenant %0d: burst beyond the ring credits", t));
+        end
+        host.head[t] += beats;
+      end
+      if (32'(wr_req.addr[11:0]) + beats * 16 > 4096) fail("burst crosses 4 KiB");
+      if (beats > cap) fail($sformatf("tenant %0d: burst of %0d over quantum %0d", t, beats, cap));
+      if (host.ring_err[t]) begin
+        host.reqs_after_err[t]++;
+        if (host.reqs_after_err[t] > BurstsAfterErr) begin
+          fail($sformatf("tenant %0d: ring written after its error", t));
+        end
+      end
+      burst_q.push_back('{tenant: t, beats: beats, left: beats, stale: stale_req[t],
+                        epoch: stale_req[t] ? host.epoch[t] - 1 : host.epoch[t]});
+      stale_req[t] = 1'b0;
+    end
+
+    // ring write data
+    if (wr_data_valid && wr_data_ready) begin
+      ring_entry_t got;
+      got = ring_entry_t'(wr_data);
+      burst_q[0].left--;
+      if (wr_data_last != (burst_q[0].left == 0)) fail("last beat flag wrong");
+      host.check_entry(burst_q[0].tenant, got, burst_q[0].epoch);
+      if (burst_q[0].left == 0) begin
+        burst_t b;
+        b = burst_q.pop_front();
+        done_q.push_back('{tenant: b.tenant, beats: b.beats, wait_cycles: $urandom_range(0, 20),
+                         stale: b.stale});
+      end
+    end
+
+    // write responses and errors
+    if (wr_done_valid) begin
+      int unsigned t;
+      t = 32'(wr_done.tenant);
+      host.acked[t] += 32'(wr_done.beats);
+      if (!done_stale_now && !wr_done.err) host.ack_head[t] += 32'(wr_done.beats);
+      if (!done_stale_now && wr_done.err && !host.ring_err[t]) begin
+        host.ring_err[t] = 1'b1;
+        host.reqs_after_err[t] = 0;
+        host.make_droppable(t);
+      end
+    end
+
+    // tenant resets by software
+    for (int unsigned t = 0; t < NumT; t++) begin
+      if (tenant_reset[t]) begin
+        host.tenant_reset(t, cycle);
+        stale_req[t] = wr_req_valid && !wr_req_ready && (32'(wr_req.tenant) == t);
+        foreach (burst_q[i]) if (burst_q[i].tenant == t) burst_q[i].stale = 1'b1;
+        foreach (done_q[i]) if (done_q[i].tenant == t) done_q[i].stale = 1'b1;
+      end
+    end
+
+    // counters and held cycles
+    if (rpt_count_valid) count_pulses++;
+    for (int unsigned t = 0; t < NumT; t++) if (tenant_held[t]) held_cycles[t]++;
+  endtask
+
+  // Checks of state outputs against the models, made before this cycle's events
+  task automatic check_state();
+    for (int unsigned t = 0; t < NumT; t++) begin
+      if (ring_err[t] != host.ring_err[t]) begin
+        fail($sformatf("tenant %0d: ring_err %0d, expected %0d", t, ring_err[t], host.ring_err[t]));
+      end
+      if (32'(acked[t]) > host.taken[t]) begin
+        fail($sformatf("tenant %0d: acked %0d over taken %0d", t, acked[t], host.taken[t]));
+      end
+      if (32'(acked[t]) < host.acked[t]) begin
+        fail($sformatf("tenant %0d: acked %0d under done beats %0d", t, acked[t], host.acked[t]));
+      end
+      if (32'(ring_head[t]) != (host.ack_head[t] & 32'hFFFF)) begin
+        fail($sformatf("tenant %0d: head %0d, expected %0d", t, ring_head[t], host.ack_head[t]));
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    drive_inputs();
+    #1;
+    if (rst_ni) begin
+      check_state();
+      sample_outputs();
+    end else begin
+      for (int unsigned l = 0; l < NumL; l++) begin
+        if (rpt_take[l]) fail("lane taken in reset");
+      end
+      if (wr_req_valid || wr_data_valid || pend_valid) fail("valid asserted in reset");
+    end
+    cycle++;
+  endtask
+
+  task automatic full_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    host.reset();
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].reset();
+    burst_q.delete();
+    done_q.delete();
+    exp_pend_q.delete();
+    count_pulses = 0;
+    takes_total  = 0;
+    for (int unsigned t = 0; t < NumT; t++) stale_req[t] = 1'b0;
+    repeat (cycles) step();
+    @(negedge clk);
+    rst_ni = 1'b1;
+    // a report waits on lane 0 in the first cycle after reset
+    lanes[0].new_piece(0, '0);
+  endtask
+
+  task automatic drain_and_check(string phase);
+    generate_on = 1'b0;
+    draining    = 1'b1;
+    for (int unsigned i = 0; i < 20000; i++) begin
+      bit idle;
+      step();
+      idle = (burst_q.size() == 0) && (done_q.size() == 0) && (exp_pend_q.size() == 0);
+      for (int unsigned l = 0; l < NumL; l++) idle &= lanes[l].idle();
+      if (idle && i > 100) break;
+    end
+    repeat (50) step();
+
+    for (int unsigned t = 0; t < NumT; t++) begin
+      int unsigned left;
+      if (32'(acked[t]) != host.taken[t]) begin
+        fail($sformatf("%s: tenant %0d: acked %0d, taken %0d", phase, t, acked[t], host.taken[t]));
+      end
+      left = 0;
+      foreach (host.exp_q[t][i]) if (!host.exp_q[t][i].droppable) left++;
+      if (left != 0) fail($sformatf("%s: tenant %0d: %0d reports never written", phase, t, left));
+      host.exp_q[t].delete();
+    end
+    for (int unsigned l = 0; l < NumL; l++) begin
+      if (!lanes[l].idle()) fail($sformatf("%s: lane %0d still has reports", phase, l));
+    end
+    if (count_pulses != takes_total) begin
+      fail($sformatf("%s: %0d report count pulses for %0d reports", phase, count_pulses, takes_total
+           ));
+    end
+    generate_on = 1'b1;
+    draining    = 1'b0;
+  endtask
+
+  int unsigned others_before;
+  int unsigned others_after;
+
+  initial begin
+    host = new();
+    for (int unsigned l = 0; l < NumL; l++) lanes[l] = new(l, host);
+    rst_ni        = 1'b0;
+    tenant_reset  = '0;
+    err_pct       = 0;
+    dma_ready_pct = 80;
+    gen_rate      = 30;
+    generate_on   = 1'b1;
+    draining      = 1'b0;
+    wr_done_valid = 1'b0;
+    wr_done       = '0;
+    host.reset();
+    repeat (3) step();
+    @(negedge clk);
+    rst_ni = 1'b1;
+    lanes[0].new_piece(0, '0);
+
+    // normal traffic with backpressure everywhere
+    repeat (3000) step();
+
+    // tenant 0 stops reading its ring: it is held and the others keep going
+    host.stuck[0] = 1'b1;
+    repeat (1500) step();
+    if (!tenant_held[0]) fail("tenant 0 not held with its ring full");
+    others_before = 0;
+    for (int unsigned t = 1; t < NumT; t++) others_before += takes_per_tenant[t];
+    repeat (1000) step();
+    others_after = 0;
+    for (int unsigned t = 1; t < NumT; t++) others_after += takes_per_tenant[t];
+    if (others_after - others_before < 200) begin
+      fail($sformatf(
+           "other tenants starved while tenant 0 held: %0d reports", others_after - others_before));
+    end
+    host.stuck[0] = 1'b0;
+
+    // write errors, a disabled ring and tenant resets
+    err_pct = 5;
+    host.cfg[1].ring_en = 1'b0;
+    host.make_droppable(1);
+    repeat (3000) step();
+    host.cfg[1].ring_en = 1'b1;
+    err_pct = 0;
+    repeat (200) step();
+    drain_and_check("after errors");
+    repeat (500) step();
+
+    // reset in mid-traffic
+    full_reset($urandom_range(1, 5));
+    dma_ready_pct = 100;
+    gen_rate = 80;
+    repeat (2000) step();
+
+    drain_and_check("end");
+    if (host.written < 2000 || pend_count < 200) begin
+      fail($sformatf("too little traffic: %0d written, %0d markers", host.written, pend_count));
+    end
+    $display("written %0d, dropped %0d, markers %0d, count pulses %0d, held cycles t0 %0d",
+             host.written, host.dropped, pend_count, count_pulses, held_cycles[0]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,643 @@
+// Segment records, per-tenant completion order and the completion stream.
+module imd_cpl
+  import imd_pkg::*;
+#(
+    parameter imd_cfg_t Cfg = ImdCfgFull,
+    parameter type cpl_req_t = imd_pkg::cpl_req_t,
+    parameter type cpl_rsp_t = imd_pkg::cpl_rsp_t
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    output logic                             init_done_o,
+    input  logic                             rc_valid_i,
+    input  rec_create_t                      rc_i,
+    output logic                             rc_ready_o,
+    input  logic                             sdone_valid_i,
+    input  rec_t                             sdone_rec_i,
+    output logic                             sdone_ready_o,
+    input  logic                             pend_valid_i,
+    input  piece_end_t                       pend_i,
+    output logic                             pend_ready_o,
+    input  rptcnt_t                          acked_i            [Cfg.NumTenants],
+    input  logic        [Cfg.NumTenants-1:0] ring_err_i,
+    output cpl_req_t                         m_cpl_req_o,
+    input  cpl_rsp_t                         m_cpl_rsp_i,
+    output logic                             rec_free_valid_o,
+    output rec_t                             rec_free_rec_o,
+    output tenant_t                          rec_free_tenant_o,
+    output logic                             seg_pin_valid_o,
+    output tenant_t                          seg_pin_tenant_o,
+    output logic                             seg_pin_slot_o,
+    output logic                             retire_valid_o,
+    output tenant_t                          retire_tenant_o,
+    output logic                             retire_slot_o,
+    output logic                             drop_count_valid_o,                   // counters
+    output tenant_t                          drop_count_tenant_o,
+    output count_t                           drop_count_o
+);
+
+  localparam int unsigned NumT = Cfg.NumTenants;
+  localparam int unsigned NumR = Cfg.NumRecords;
+  localparam int unsigned TIdxW = clog2_min1(NumT);
+  localparam int unsigned RIdxW = clog2_min1(NumR);
+  localparam int unsigned ListCntW = $clog2(NumR + 1);
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCntW = $clog2(OutDepth + 1);
+
+  typedef logic [TIdxW-1:0] tidx_t;
+  typedef logic [RIdxW-1:0] ridx_t;
+  typedef logic [ListCntW-1:0] lcnt_t;
+
+  typedef enum logic [2:0] {
+    OpCreate = 3'd0,
+    OpPend   = 3'd1,
+    OpSdone  = 3'd2,
+    OpLoad   = 3'd3,
+    OpEmit   = 3'd4
+  } op_e;
+
+  // Requesters of the shared record pipeline after record creation
+  localparam int unsigned ReqLoad = 0;
+  localparam int unsigned ReqEmit = 1;
+  localparam int unsigned ReqPend = 2;
+  localparam int unsigned ReqSdone = 3;
+
+  typedef struct packed {
+    tenant_t           tenant;
+    flow_t flow;
+    seq_t              seq;
+    len_t              len;
+    status_e           status;
+    logic [7:0]        flags;
+    logic [UnrecW-1:0] unrec;
+    logic [SlotW-1:0]  slot;
+    logic              slot_vld;
+    logic [4:0]        n_pieces;
+    logic              need_state;
+    logic [4:0]        ended;       // pieces whose marker has passed
+    logic              sdone;
+    logic              piece_err;   // a piece ended with an error status
+    count_t            n_reports;
+    count_t            n_drops;
+    rptcnt_t           snapshot;
+  } rec_word_t;
+
+  typedef struct packed {
+    cpl_beat0_t       beat0;
+    cpl_beat1_t       beat1;
+    rec_t             rec;
+    tenant_t          tenant;
+    logic [SlotW-1:0] slot;
+    logic             slot_vld;
+  } out_rec_t;
+
+  // RESET AND INIT
+  // Every table entry is written before it is read, so no sweep is needed.
+  logic init_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b0;
+    end else begin
+      init_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_q;
+
+  // TENANT HEADS
+  lcnt_t              list_cnt_q                                               [NumT];
+  ridx_t              head_rec_q                                               [NumT];
+  ridx_t              tail_rec_q                                               [NumT];
+  rptcnt_t            snap_q                                                   [NumT];
+  logic    [    15:0] last_head_q                                              [NumT];
+  logic    [NumT-1:0] loaded_q;  // head flags below are valid
+  logic    [NumT-1:0] done_q;  // every piece of the head ended
+  logic    [NumT-1:0] sdone_ok_q;
+  logic    [NumT-1:0] nosnap_q;  // head has no pieces, no acknowledgement wait
+  logic    [NumT-1:0] ack_ok_q;
+  logic    [NumT-1:0] need_load_q;
+  logic    [NumT-1:0] busy_q;  // head record in the emit pipeline
+  logic    [NumT-1:0] ready;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumT; t++) begin
+      ready[t] = loaded_q[t] && done_q[t] && sdone_ok_q[t] && (nosnap_q[t] || ack_ok_q[t])
+                 && !busy_q[t];
+    end
+  end
+
+  // OP SELECTION
+  logic                p1_valid_q;
+  op_e                 p1_op_q;
+  logic                out_room;
+  logic  [OutCntW-1:0] out_count;
+
+  logic  [   NumT-1:0] load_gnt;
+  tidx_t               load_idx;
+  logic                load_any;
+  logic  [   NumT-1:0] emit_gnt;
+  tidx_t               emit_idx;
+  logic                emit_any;
+  logic  [        3:0] op_req;
+  logic  [        3:0] op_gnt;
+  logic  [        1:0] op_idx;
+  logic                op_any;
+  logic                take_rc;
+  logic                take_other;
+
+  assign out_room = (32'(out_count) + 32'(p1_valid_q && p1_op_q == OpEmit)) < OutDepth;
+
+  imd_rr_arb #(
+      .N(NumT)
+  ) u_load_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (need_load_q),
+      .accept_i(take_other && op_gnt[ReqLoad]),
+      .gnt_o   (load_gnt),
+      .idx_o   (load_idx),
+      .valid_o (load_any)
+  );
+
+  imd_rr_arb #(
+      .N(NumT)
+  ) u_emit_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (ready),
+      .accept_i(take_other && op_gnt[ReqEmit]),
+      .gnt_o   (emit_gnt),
+      .idx_o   (emit_idx),
+      .valid_o (emit_any)
+  );
+
+  assign op_req[ReqLoad]  = init_q && load_any;
+  assign op_req[ReqEmit]  = init_q && emit_any && out_room;
+  assign op_req[ReqPend]  = init_q && pend_valid_i;
+  assign op_req[ReqSdone] = init_q && sdone_valid_i;
+
+  // Record creation has fixed priority so a record always exists before
+  // any piece end or state hand-off that names it.
+  assign take_rc    = init_q && rc_valid_i;
+  assign take_other = !take_rc && op_any;
+
+  imd_rr_arb #(
+      .N(4)
+  ) u_op_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (op_req),
+      .accept_i(take_other),
+      .gnt_o   (op_gnt),
+      .idx_o   (op_idx),
+      .valid_o (op_any)
+  );
+
+  assign rc_ready_o    = init_q;
+  assign pend_ready_o  = take_other && op_gnt[ReqPend];
+  assign sdone_ready_o = take_other && op_gnt[ReqSdone];
+
+  // STAGE 0, table reads
+  op_e   p0_op;
+  ridx_t p0_rec;
+  tidx_t p0_tenant;
+  logic  p0_valid;
+  logic  p0_read;
+
+  always_comb begin
+    p0_valid  = take_rc || take_other;
+    p0_op     = OpCreate;
+    p0_rec    = ridx_t'(rc_i.rec);
+    p0_tenant = tidx_t'(rc_i.tenant);
+    if (!take_rc) begin
+      case (op_idx)
+        2'(ReqLoad): begin
+          p0_op     = OpLoad;
+          p0_rec    = head_rec_q[load_idx];
+          p0_tenant = load_idx;
+        end
+        2'(ReqEmit): begin
+          p0_op     = OpEmit;
+          p0_rec    = head_rec_q[emit_idx];
+          p0_tenant = emit_idx;
+        end
+        2'(ReqPend): begin
+          p0_op     = OpPend;
+          p0_rec    = ridx_t'(pend_i.rec);
+          p0_tenant = tidx_t'(pend_i.tenant);
+        end
+        default: begin
+          p0_op     = OpSdone;
+          p0_rec    = ridx_t'(sdone_rec_i);
+          p0_tenant = '0;
+        end
+      endcase
+    end
+  end
+
+  assign p0_read = p0_valid && (p0_op != OpCreate);
+
+  ridx_t       p1_rec_q;
+  tidx_t       p1_tenant_q;
+  rec_create_t p1_rc_q;
+  piece_end_t  p1_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q  <= 1'b0;
+      p1_op_q     <= OpCreate;
+      p1_rec_q    <= '0;
+      p1_tenant_q <= '0;
+      p1_rc_q     <= '0;
+      p1_pend_q   <= '0;
+    end else begin
+      p1_valid_q <= p0_valid;
+      if (p0_valid) begin
+        p1_op_q     <= p0_op;
+        p1_rec_q    <= p0_rec;
+        p1_tenant_q <= p0_tenant;
+      end
+      if (take_rc) begin
+        p1_rc_q <= rc_i;
+      end
+      if (pend_ready_o) begin
+        p1_pend_q <= pend_i;
+      end
+    end
+  end
+
+  // RECORD AND LINK TABLES
+  logic      rec_we;
+  rec_word_t rec_wdata;
+  rec_word_t rec_rdata;
+  logic      next_we;
+  ridx_t     next_waddr;
+  ridx_t     next_rdata;
+
+  imd_ram_1r1w #(
+      .Depth(NumR),
+      .Width($bits(rec_word_t))
+  ) u_rec_ram (
+      .clk_i  (clk_i),
+      .we_i   (rec_we),
+      .waddr_i(p1_rec_q),
+      .wdata_i(rec_wdata),
+      .re_i   (p0_read),
+      .raddr_i(p0_rec),
+      .rdata_o(rec_rdata)
+  );
+
+  imd_ram_1r1w #(
+      .Depth(NumR),
+      .Width(RIdxW)
+  ) u_next_ram (
+      .clk_i  (clk_i),
+      .we_i   (next_we),
+      .waddr_i(next_waddr),
+      .wdata_i(p1_rec_q),
+      .re_i   (p0_valid && (p0_op == OpEmit)),
+      .raddr_i(p0_rec),
+      .rdata_o(next_rdata)
+  );
+
+  // A table read in the cycle of a write to the same entry returns the old
+  // word, so the last write is kept one cycle and forwarded.
+  logic      rec_fwd_q;
+  ridx_t     rec_fwd_addr_q;
+  rec_word_t rec_fwd_data_q;
+  logic      next_fwd_q;
+  ridx_t     next_fwd_addr_q;
+  ridx_t     next_fwd_data_q;
+  rec_word_t word;
+  ridx_t     next_rec;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_fwd_q       <= 1'b0;
+      rec_fwd_addr_q  <= '0;
+      rec_fwd_data_q  <= '0;
+      next_fwd_q      <= 1'b0;
+      next_fwd_addr_q <= '0;
+      next_fwd_data_q <= '0;
+    end else begin
+      rec_fwd_q  <= rec_we;
+      next_fwd_q <= next_we;
+      if (rec_we) begin
+        rec_fwd_addr_q <= p1_rec_q;
+        rec_fwd_data_q <= rec_wdata;
+      end
+      if (next_we) begin
+        next_fwd_addr_q <= next_waddr;
+        next_fwd_data_q <= p1_rec_q;
+      end
+    end
+  end
+
+  assign word     = (rec_fwd_q && rec_fwd_addr_q == p1_rec_q) ? rec_fwd_data_q : rec_rdata;
+  assign next_rec = (next_fwd_q && next_fwd_addr_q == p1_rec_q) ? next_fwd_data_q : next_rdata;
+
+  // STAGE 1, record update
+  tidx_t     p1_tenant;
+  logic      pend_last;
+  logic      is_head;
+  rec_word_t fresh;
+  rec_word_t pended;
+
+  always_comb begin
+    fresh            = '0;
+    fresh.tenant     = p1_rc_q.tenant;
+    fresh.flow       = p1_rc_q.flow;
+    fresh.seq        = p1_rc_q.seq;
+    fresh.len        = p1_rc_q.len;
+    fresh.status     = p1_rc_q.status;
+    fresh.flags      = p1_rc_q.flags;
+    fresh.unrec      = p1_rc_q.unrec;
+    fresh.slot       = p1_rc_q.slot;
+    fresh.slot_vld   = p1_rc_q.slot_vld;
+    fresh.n_pieces   = p1_rc_q.n_pieces;
+    fresh.need_state = p1_rc_q.need_state;
+
+    pended           = word;
+    pended.ended     = word.ended + 5'd1;
+    pended.n_reports = word.n_reports + p1_pend_q.n_reports;
+    pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
+    pended.piece_err = word.piece_err || (p1_pend_q.status != StOk);
+    // The snapshot of the piece end that completes the count is the one
+    // the record waits on, whichever piece that is.
+    pend_last        = (pended.ended == word.n_pieces);
+    if (pend_last) begin
+      pended.snapshot = p1_pend_q.snapshot;
+    end
+  end
+
+  always_comb begin
+    case (p1_op_q)
+      OpCreate: p1_tenant = tidx_t'(p1_rc_q.tenant);
+      OpPend:   p1_tenant = tidx_t'(p1_pend_q.tenant);
+      OpSdone:  p1_tenant = tidx_t'(word.tenant);
+      default:  p1_tenant = p1_tenant_q;
+    endcase
+  end
+
+  assign is_head = loaded_q[p1_tenant] && (head_rec_q[p1_tenant] == p1_rec_q);
+
+  always_comb begin
+    rec_we    = 1'b0;
+    rec_wdata = word;
+    if (p1_valid_q) begin
+      case (p1_op_q)
+        OpCreate: begin
+          rec_we    = 1'b1;
+          rec_wdata = fresh;
+        end
+        OpPend: begin
+          rec_we    = 1'b1;
+          rec_wdata = pended;
+        end
+        OpSdone: begin
+          rec_we          = 1'b1;
+          rec_wdata.sdone = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign next_we    = p1_valid_q && (p1_op_q == OpCreate) && (list_cnt_q[p1_tenant] != '0);
+  assign next_waddr = tail_rec_q[p1_tenant];
+
+  // Completion record
+  out_rec_t        out_in;
+  logic            out_push;
+  logic     [15:0] out_head;
+
+  assign out_push = p1_valid_q && (p1_op_q == OpEmit);
+  assign out_head = (word.n_pieces == '0) ? last_head_q[p1_tenant] : word.snapshot[15:0];
+
+  always_comb begin
+    out_in = '0;
+    out_in.beat0.unrec = word.unrec;
+    out_in.beat0.flags = word.flags;
+    out_in.beat0.flags[FlagTrunc] = word.flags[FlagTrunc] || (word.n_drops != '0);
+    out_in.beat0.flags[FlagRingErr] = word.flags[FlagRingErr] || ring_err_i[p1_tenant];
+    out_in.beat0.status = (word.status == StOk && word.piece_err) ? StImageErr : word.status;
+    out_in.beat0.flow = word.flow;
+    out_in.beat0.tenant = word.tenant;
+    out_in.beat0.seq = word.seq;
+    out_in.beat1.head = out_head;
+    out_in.beat1.n_drops = word.n_drops;
+    out_in.beat1.n_reports = word.n_reports;
+    out_in.beat1.len = 16'(word.len);
+    out_in.rec = rec_t'(p1_rec_q);
+    out_in.tenant = word.tenant;
+    out_in.slot = word.slot;
+    out_in.slot_vld = word.slot_vld;
+  end
+
+  // HEAD UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NumT; t++) begin
+        list_cnt_q[t]  <= '0;
+        head_rec_q[t]  <= '0;
+        tail_rec_q[t]  <= '0;
+        snap_q[t]      <= '0;
+        last_head_q[t] <= '0;
+      end
+      loaded_q    <= '0;
+      done_q      <= '0;
+      sdone_ok_q  <= '0;
+      nosnap_q    <= '0;
+      ack_ok_q    <= '0;
+      need_load_q <= '0;
+      busy_q      <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumT; t++) begin
+        ack_ok_q[t] <= ($signed(acked_i[t] - snap_q[t]) >= 0);
+      end
+
+      if (take_other && op_gnt[ReqLoad]) begin
+        need_load_q[load_idx] <= 1'b0;
+      end
+      if (take_other && op_gnt[ReqEmit]) begin
+        busy_q[emit_idx] <= 1'b1;
+      end
+
+      if (p1_valid_q) begin
+        case (p1_op_q)
+          OpCreate: begin
+            if (list_cnt_q[p1_tenant] == '0) begin
+              head_rec_q[p1_tenant] <= p1_rec_q;
+              loaded_q[p1_tenant]   <= 1'b1;
+              done_q[p1_tenant]     <= (p1_rc_q.n_pieces == '0);
+              sdone_ok_q[p1_tenant] <= !p1_rc_q.need_state;
+              nosnap_q[p1_tenant]   <= (p1_rc_q.n_pieces == '0);
+            end
+            tail_rec_q[p1_tenant] <= p1_rec_q;
+            list_cnt_q[p1_tenant] <= list_cnt_q[p1_tenant] + lcnt_t'(1);
+          end
+          OpPend: begin
+            if (is_head && pend_last) begin
+              done_q[p1_tenant]   <= 1'b1;
+              snap_q[p1_tenant]   <= p1_pend_q.snapshot;
+              ack_ok_q[p1_tenant] <= 1'b0;
+            end
+          end
+          OpSdone: begin
+            if (is_head) begin
+              sdone_ok_q[p1_tenant] <= 1'b1;
+            end
+          end
+          OpLoad: begin
+            loaded_q[p1_tenant]   <= 1'b1;
+            done_q[p1_tenant]     <= (word.ended == word.n_pieces);
+            sdone_ok_q[p1_tenant] <= word.sdone || !word.need_state;
+            nosnap_q[p1_tenant]   <= (word.n_pieces == '0);
+            snap_q[p1_tenant]     <= word.snapshot;
+            ack_ok_q[p1_tenant]   <= 1'b0;
+          end
+          default: begin
+            loaded_q[p1_tenant]    <= 1'b0;
+            busy_q[p1_tenant]      <= 1'b0;
+            last_head_q[p1_tenant] <= out_head;
+            list_cnt_q[p1_tenant]  <= list_cnt_q[p1_tenant] - lcnt_t'(1);
+            if (list_cnt_q[p1_tenant] != lcnt_t'(1)) begin
+              head_rec_q[p1_tenant]  <= next_rec;
+              need_load_q[p1_tenant] <= 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // COMPLETION STREAM
+  logic     out_valid;
+  out_rec_t out_rec;
+  logic     out_ready;
+  logic     beat_sel_q;
+  logic     beat_fire;
+
+  imd_fifo #(
+      .data_t(out_rec_t),
+      .Depth (OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(out_valid),
+      .out_ready_i(beat_fire && beat_sel_q),
+      .out_data_o (out_rec),
+      .count_o    (out_count)
+  );
+
+  assign beat_fire = out_valid && m_cpl_rsp_i.tready;
+
+  always_comb begin
+    m_cpl_req_o        = '0;
+    m_cpl_req_o.tvalid = out_valid;
+    m_cpl_req_o.tdata  = beat_sel_q ? out_rec.beat1 : out_rec.beat0;
+    m_cpl_req_o.tlast  = beat_sel_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_sel_q          <= 1'b0;
+      rec_free_valid_o    <= 1'b0;
+      rec_free_rec_o      <= '0;
+      rec_free_tenant_o   <= '0;
+      retire_valid_o      <= 1'b0;
+      retire_tenant_o     <= '0;
+      retire_slot_o       <= 1'b0;
+      drop_count_valid_o  <= 1'b0;
+      drop_count_tenant_o <= '0;
+      drop_count_o        <= '0;
+    end else begin
+      if (beat_fire) begin
+        beat_sel_q <= !beat_sel_q;
+      end
+      rec_free_valid_o    <= beat_fire && beat_sel_q;
+      rec_free_rec_o      <= out_rec.rec;
+      rec_free_tenant_o   <= out_rec.tenant;
+      retire_valid_o      <= beat_fire && beat_sel_q && out_rec.slot_vld;
+      retire_tenant_o     <= out_rec.tenant;
+      retire_slot_o       <= out_rec.slot;
+      drop_count_valid_o  <= beat_fire && beat_sel_q && (out_rec.beat1.n_drops != '0);
+      drop_count_tenant_o <= out_rec.tenant;
+      drop_count_o        <= out_rec.beat1.n_drops;
+    end
+  end
+
+  // Image pin at creation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_pin_valid_o  <= 1'b0;
+      seg_pin_tenant_o <= '0;
+      seg_pin_slot_o   <= 1'b0;
+    end else begin
+      seg_pin_valid_o  <= p1_valid_q && (p1_op_q == OpCreate) && p1_rc_q.slot_vld;
+      seg_pin_tenant_o <= p1_rc_q.tenant;
+      seg_pin_slot_o   <= p1_rc_q.slot;
+    end
+  end
+
+  logic unused;
+  assign unused = ^{load_gnt, emit_gnt, out_ready, p1_rc_q.rec, p1_pend_q.rec, sdone_rec_i};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumR-1:0] live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      if (take_rc) begin
+        live_q[ridx_t'(rc_i.rec)] <= 1'b1;
+      end
+      if (out_push) begin
+        live_q[p1_rec_q] <= 1'b0;
+      end
+    end
+  end
+
+  create_free_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_rc |-> !live_q[ridx_t'(rc_i.rec)] && 32'(rc_i.tenant) < NumT && 32'(rc_i.rec) < NumR);
+  pend_live_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_ready_o |-> live_q[ridx_t'(pend_i.rec)]);
+  sdone_live_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sdone_ready_o |-> live_q[ridx_t'(sdone_rec_i)]);
+  pend_tenant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p1_valid_q && p1_op_q == OpPend |-> word.tenant == p1_pend_q.tenant
+                                         && word.ended < word.n_pieces);
+  sdone_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p1_valid_q && p1_op_q == OpSdone |-> !word.sdone);
+  out_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready);
+  emit_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push |-> list_cnt_q[p1_tenant] != '0 && word.ended == word.n_pieces);
+  tvalid_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid && !m_cpl_rsp_i.tready |=> out_valid && $stable(
+      beat_sel_q
+  ) && $stable(
+      out_rec
+  ));
+  one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_rc, pend_ready_o, sdone_ready_o}
+  ));
+`endif
+
+endmodule
