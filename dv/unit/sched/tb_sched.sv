@@ -1,0 +1,1164 @@
+`timescale 1ns/1ps
+
+interface sched_if;
+  import imd_pkg::*;
+  localparam imd_cfg_t Cfg = ImdCfg;
+
+  logic         clk;
+  logic         rst_n;
+  logic         init_done;
+  tenant_cfg_t  tenant_cfg [Cfg.NumTenants];
+  logic [Cfg.NumTenants-1:0] tenant_stop;
+  slot_info_t   slot_info  [Cfg.NumTenants][2];
+  logic         sp_valid;
+  sched_piece_t sp;
+  logic         sp_ready;
+  logic         sgo_valid;
+  state_go_t    sgo;
+  logic         sgo_ready;
+  logic         disp_valid [Cfg.NumLanes];
+  dispatch_t    disp       [Cfg.NumLanes];
+  logic         disp_ready [Cfg.NumLanes];
+  logic [CtxW:0] lane_busy [Cfg.NumLanes];
+  logic         charge_valid [Cfg.NumLanes];
+  charge_t      charge       [Cfg.NumLanes];
+  logic         charge_ready [Cfg.NumLanes];
+  logic         piece_free_valid;
+  tenant_t      piece_free_tenant;
+  logic         read_count_valid;
+  tenant_t      read_count_tenant;
+  logic [8:0]   read_count;
+endinterface
+
+package tb_sched_pkg;
+  import imd_pkg::*;
+
+  localparam imd_cfg_t Cfg = ImdCfg;
+  localparam int unsigned NumTenants = Cfg.NumTenants;
+  localparam int unsigned NumLanes   = Cfg.NumLanes;
+  localparam int unsigned TotalCtx   = Cfg.NumLanes * Cfg.NumCtx;
+  localparam int unsigned Never      = 32'hFFFF_FFFF;
+
+  typedef int unsigned hold_vec_t [NumTenants];
+
+  typedef enum {PcOffered, PcParked, PcQueued, PcDone} piece_state_e;
+
+  // One piece as the bench follows it
+  class tracked_piece;
+    int unsigned  serial;
+    sched_piece_t sp;
+    piece_t       wanted;      // as it must leave on the dispatch port
+    bit           released;    // parked piece whose state_go was taken
+    bit           any_start;   // discarded, start and gap not checked
+    piece_state_e state;
+    int unsigned  queued_at;
+  endclass
+
+  typedef struct {
+    state_go_t   go;
+    int unsigned due;
+  } pending_go_t;
+
+  typedef struct {
+    int unsigned tenant;
+    longint      count;
+    int unsigned at;
+  } early_free_t;
+
+  typedef struct {
+    int unsigned tenant;
+    int unsigned end_at;
+    int unsigned charge_at;
+  } lane_ctx_t;
+
+  // LANE MODEL
+  // A context is busy from its dispatch until its ctx_free charge is taken.
+  class lane_model;
+    int unsigned index;
+    int unsigned busy;
+    lane_ctx_t   ctxs [$];
+    charge_t     charges [$];
+    bit          offering;
+    int unsigned head_wait;
+
+    function new(int unsigned index);
+      this.index = index;
+      clear();
+    endfunction
+
+    function void clear();
+      busy = 0;
+      ctxs.delete();
+      charges.delete();
+      offering = 0;
+      head_wait = 0;
+    endfunction
+
+    function bit idle();
+      return busy == 0 && ctxs.size() == 0 && charges.size() == 0;
+    endfunction
+
+    // Spaced so that all lanes together stay well below one intermediate charge per cycle
+    function int unsigned charge_interval();
+      return $urandom_range(2 * TotalCtx, 8 * TotalCtx);
+    endfunction
+
+    function void start(int unsigned tenant, int unsigned now, int unsigned duration);
+      lane_ctx_t c;
+      c.tenant = tenant;
+      c.end_at = (duration == Never) ? Never : now + duration;
+      c.charge_at = now + charge_interval();
+      ctxs.push_back(c);
+      busy++;
+    endfunction
+
+    function void tick(int unsigned now, bit stop [NumTenants]);
+      for (int i = ctxs.size() - 1; i >= 0; i--) begin
+        if (stop[ctxs[i].tenant] && ctxs[i].end_at > now + 3) ctxs[i].end_at = now + 3;
+      end
+      for (int i = 0; i < ctxs.size(); i++) begin
+        charge_t c;
+        c.tenant = tenant_t'(ctxs[i].tenant);
+        if (now >= ctxs[i].end_at) begin
+          c.reads = 9'($urandom_range(0, 255));
+          c.ctx_free = 1'b1;
+          charges.push_back(c);
+          ctxs.delete(i);
+          i--;
+        end else if (now >= ctxs[i].charge_at) begin
+          c.reads = 9'($urandom_range(1, 300));
+          c.ctx_free = 1'b0;
+          charges.push_back(c);
+          ctxs[i].charge_at = now + charge_interval();
+        end
+      end
+    endfunction
+
+    function void release_tenant(int unsigned tenant, int unsigned now);
+      foreach (ctxs[i]) begin
+        if (ctxs[i].tenant == tenant && ctxs[i].end_at == Never) ctxs[i].end_at = now + $urandom_range(1, 60);
+      end
+    endfunction
+  endclass
+
+  // ENVIRONMENT
+  class sched_env;
+    virtual sched_if vif;
+    int unsigned cycle;
+    int unsigned errors;
+    int unsigned fail_kinds [string];
+    int unsigned checks;
+
+    // configuration driven into the design
+    tenant_cfg_t tcfg [NumTenants];
+    slot_info_t  sinfo [NumTenants][2];
+    bit          stop [NumTenants];
+    int unsigned stop_changed [NumTenants];
+
+    // knobs
+    int unsigned sp_gap_pct;
+    int unsigned sgo_gap_pct;
+    int unsigned charge_gap_pct;
+    int unsigned dur_min;
+    int unsigned dur_max;
+    int unsigned go_delay_max;
+    int unsigned margin;          // contexts the design may keep in hand
+    int unsigned window;          // idle cycles tolerated while a dispatch is possible
+    int unsigned order_slack;     // cycles a released piece may trail or lead its neighbours
+    int unsigned queue_latency;   // cycles from acceptance to a dispatchable piece
+    int unsigned free_lead;       // cycles a piece_free pulse may lead its dispatch
+    bit          trace;
+    bit          hold [NumTenants];
+
+    // stimulus
+    tracked_piece sp_q [$];
+    bit           sp_offering;
+    pending_go_t  go_wait [$];
+    state_go_t    sgo_q [$];
+    bit           sgo_offering;
+    bit           rec_busy [Cfg.NumRecords];
+    int unsigned  rec_pieces [Cfg.NumRecords];
+    int unsigned  serial;
+    lane_model    lanes [NumLanes];
+
+    // reference
+    tracked_piece tracked [int unsigned];
+    tracked_piece parked [int unsigned];
+    state_go_t    early_go [int unsigned];
+    tracked_piece queue [NumTenants][$];
+    hold_vec_t    held;
+    int unsigned  outstanding;
+    longint       dispatched [NumTenants];
+    longint       freed [NumTenants];
+    longint       charged_reads [NumTenants];
+    longint       counted_reads [NumTenants];
+    bit           init_seen;
+    int unsigned  reset_at;
+    int unsigned  stall;
+    int unsigned  charge_idle;
+    early_free_t  early_free [$];
+    bit           last_ready [NumLanes];
+    int unsigned  last_busy [NumLanes];
+    int unsigned  starve [NumTenants];
+
+    // statistics
+    int unsigned  n_disp;
+    int unsigned  n_lend;
+    int unsigned  n_parked;
+    int unsigned  n_early_go;
+    int unsigned  n_go_ahead;
+    int unsigned  n_discard;
+    int unsigned  n_charges;
+    int unsigned  n_stopped_disp;
+    int unsigned  max_held [NumTenants];
+
+    function new(virtual sched_if vif);
+      this.vif = vif;
+      foreach (lanes[l]) lanes[l] = new(l);
+      sp_gap_pct = 20;
+      sgo_gap_pct = 20;
+      charge_gap_pct = 10;
+      dur_min = 20;
+      dur_max = 300;
+      go_delay_max = 150;
+      margin = 2;
+      window = 32;
+      order_slack = 8;
+      queue_latency = 6;
+      free_lead = 2;
+      foreach (tcfg[t]) begin
+        tcfg[t] = '0;
+        stop[t] = 0;
+        stop_changed[t] = 0;
+        hold[t] = 0;
+        sinfo[t][0] = '0;
+        sinfo[t][1] = '0;
+        max_held[t] = 0;
+      end
+      clear();
+    endfunction
+
+    function void clear();
+      sp_q.delete();
+      sp_offering = 0;
+      go_wait.delete();
+      sgo_q.delete();
+      sgo_offering = 0;
+      foreach (rec_busy[r]) begin
+        rec_busy[r] = 0;
+        rec_pieces[r] = 0;
+      end
+      foreach (lanes[l]) lanes[l].clear();
+      tracked.delete();
+      parked.delete();
+      early_go.delete();
+      foreach (queue[t]) begin
+        queue[t].delete();
+        held[t] = 0;
+        dispatched[t] = 0;
+        freed[t] = 0;
+        charged_reads[t] = 0;
+        counted_reads[t] = 0;
+        starve[t] = 0;
+      end
+      outstanding = 0;
+      stall = 0;
+      charge_idle = 0;
+      early_free.delete();
+      init_seen = 0;
+    endfunction
+
+    // Each kind of failure prints a few times and is counted after that
+    function void fail(string msg, string kind = "");
+      string key = (kind == "") ? msg.substr(0, 11) : kind;
+      errors++;
+      if (!fail_kinds.exists(key)) fail_kinds[key] = 0;
+      fail_kinds[key]++;
+      if (fail_kinds[key] <= 6) $display("FAILED cycle %0d: %s", cycle, msg);
+    endfunction
+
+    function void fail_summary();
+      foreach (fail_kinds[k]) $display("failures of kind '%s': %0d", k, fail_kinds[k]);
+    endfunction
+
+    function void check(bit cond, string msg);
+      checks++;
+      if (!cond) fail(msg);
+    endfunction
+
+    // CONTEXT RULE
+    function int unsigned free_of(hold_vec_t h);
+      int unsigned used = 0;
+      foreach (h[t]) used += h[t];
+      return (used >= TotalCtx) ? 0 : TotalCtx - used;
+    endfunction
+
+    function int unsigned reserved_of(hold_vec_t h);
+      int unsigned r = 0;
+      foreach (h[t]) if (h[t] < tcfg[t].ctx_min) r += tcfg[t].ctx_min - h[t];
+      return r;
+    endfunction
+
+    function bit allowed(int unsigned t, hold_vec_t h, int unsigned keep);
+      int unsigned f = free_of(h);
+      if (h[t] >= tcfg[t].ctx_max) return 0;
+      if (h[t] < tcfg[t].ctx_min) return f > 0;
+      return f > reserved_of(h) + keep;
+    endfunction
+
+    // Highest count tenant t reaches alone from the present holdings
+    function int unsigned reach(int unsigned t, int unsigned pieces, int unsigned keep);
+      hold_vec_t h = held;
+      for (int unsigned i = 0; i < pieces; i++) begin
+        if (!allowed(t, h, keep)) break;
+        h[t]++;
+      end
+      return h[t];
+    endfunction
+
+    function bit stop_exempt(int unsigned t);
+      return stop[t] || cycle < stop_changed[t] + 4;
+    endfunction
+
+    function bit stop_steady(int unsigned t);
+      return stop[t] && cycle >= stop_changed[t] + 4;
+    endfunction
+
+    function void set_stop(int unsigned t, bit value);
+      if (stop[t] != value) stop_changed[t] = cycle;
+      stop[t] = value;
+    endfunction
+
+    // STIMULUS
+    function int alloc_rec();
+      int candidates [$];
+      foreach (rec_busy[r]) if (!rec_busy[r]) candidates.push_back(r);
+      if (candidates.size() == 0) return -1;
+      return candidates[$urandom_range(0, candidates.size() - 1)];
+    endfunction
+
+    function int unsigned credits();
+      int unsigned used = outstanding + sp_q.size();
+      return (used >= Cfg.NumPieces) ? 0 : Cfg.NumPieces - used;
+    endfunction
+
+    function piece_t random_piece();
+      logic [$bits(piece_t)-1:0] v;
+      for (int i = 0; i < $bits(piece_t); i++) v[i] = 1'($urandom);
+      return piece_t'(v);
+    endfunction
+
+    function ac_state_t random_state();
+      ac_state_t s;
+      s.line = line_t'($urandom_range(2, 8000));
+      s.pos = PosW'($urandom);
+      s.depth = DepthW'($urandom);
+      return s;
+    endfunction
+
+    function tracked_piece new_piece(int unsigned tenant, int unsigned rec, int unsigned index,
+                                     int unsigned n_pieces, bit park);
+      tracked_piece tp = new();
+      piece_t p = random_piece();
+      tp.serial = serial++;
+      p.tenant = tenant_t'(tenant);
+      p.rec = rec_t'(rec);
+      p.kind = PieceScan;
+      p.index = 5'(index);
+      p.dep = (index == 0);
+      p.final_st = (index == n_pieces - 1);
+      p.n_blocks = 4'($urandom_range(1, MaxPieceBlocks));
+      p.blocks[7] = block_t'(tp.serial >> BlockW);
+      p.blocks[8] = block_t'(tp.serial);
+      if (!park && index != 0) begin
+        p.start = RootState;
+        p.gap = 1'b0;
+      end
+      tp.sp.piece = p;
+      tp.sp.park = park;
+      tp.wanted = p;
+      tp.state = PcOffered;
+      tracked[tp.serial] = tp;
+      return tp;
+    endfunction
+
+    // One segment's pieces, the first parked when asked. Returns 0 without a record.
+    function bit add_segment(int unsigned tenant, int unsigned n_pieces, bit park,
+                             int unsigned go_delay = Never);
+      int rec = alloc_rec();
+      if (rec < 0 || credits() < n_pieces) return 0;
+      rec_busy[rec] = 1;
+      rec_pieces[rec] = n_pieces;
+      for (int unsigned k = 0; k < n_pieces; k++) begin
+        tracked_piece tp = new_piece(tenant, rec, k, n_pieces, park && k == 0);
+        sp_q.push_back(tp);
+      end
+      if (park) begin
+        pending_go_t pg;
+        pg.go.tenant = tenant_t'(tenant);
+        pg.go.rec = rec_t'(rec);
+        pg.go.state = random_state();
+        pg.go.gap = 1'($urandom);
+        pg.go.discard = stop[tenant];
+        pg.due = (go_delay == Never) ? cycle + $urandom_range(0, go_delay_max) : cycle + go_delay;
+        go_wait.push_back(pg);
+        n_parked++;
+      end
+      return 1;
+    endfunction
+
+    function void go_now(int unsigned rec);
+      foreach (go_wait[i]) if (go_wait[i].go.rec == rec) go_wait[i].due = cycle;
+    endfunction
+
+    function bit charges_offered();
+      foreach (lanes[l]) if (vif.charge_valid[l]) return 1;
+      return 0;
+    endfunction
+
+    function bit idle();
+      bit quiet = sp_q.size() == 0 && go_wait.size() == 0 && sgo_q.size() == 0
+                  && parked.size() == 0 && early_go.size() == 0;
+      foreach (queue[t]) if (queue[t].size() != 0) quiet = 0;
+      foreach (lanes[l]) if (!lanes[l].idle()) quiet = 0;
+      return quiet;
+    endfunction
+
+    function int unsigned queued_total();
+      int unsigned n = 0;
+      foreach (queue[t]) n += queue[t].size();
+      return n;
+    endfunction
+
+    // DRIVE
+    function void drive();
+      for (int i = go_wait.size() - 1; i >= 0; i--) begin
+        if (cycle >= go_wait[i].due) begin
+          sgo_q.push_back(go_wait[i].go);
+          go_wait.delete(i);
+        end
+      end
+      foreach (lanes[l]) lanes[l].tick(cycle, stop);
+
+      foreach (tcfg[t]) begin
+        vif.tenant_cfg[t] = tcfg[t];
+        vif.tenant_stop[t] = stop[t];
+        vif.slot_info[t][0] = sinfo[t][0];
+        vif.slot_info[t][1] = sinfo[t][1];
+      end
+
+      if (!sp_offering && sp_q.size() != 0 && $urandom_range(0, 99) >= sp_gap_pct) sp_offering = 1;
+      vif.sp_valid = sp_offering;
+      vif.sp = sp_offering ? sp_q[0].sp : '{piece: random_piece(), park: 1'($urandom)};
+      if (!sgo_offering && sgo_q.size() != 0 && $urandom_range(0, 99) >= sgo_gap_pct) begin
+        sgo_offering = 1;
+        if (!parked.exists(sgo_q[0].rec)) n_go_ahead++;
+      end
+      vif.sgo_valid = sgo_offering;
+      vif.sgo = sgo_offering ? sgo_q[0] : state_go_t'($urandom);
+
+      foreach (lanes[l]) begin
+        lane_model ln = lanes[l];
+        vif.disp_ready[l] = (ln.busy < Cfg.NumCtx);
+        vif.lane_busy[l] = (CtxW + 1)'(ln.busy);
+        if (!ln.offering && ln.charges.size() != 0 && $urandom_range(0, 99) >= charge_gap_pct)
+          ln.offering = 1;
+        vif.charge_valid[l] = ln.offering;
+        vif.charge[l] = ln.offering ? ln.charges[0] : charge_t'($urandom);
+      end
+    endfunction
+
+    function void drive_reset();
+      vif.sp_valid = 1'b0;
+      vif.sgo_valid = 1'b0;
+      foreach (lanes[l]) begin
+        vif.disp_ready[l] = 1'b0;
+        vif.lane_busy[l] = '0;
+        vif.charge_valid[l] = 1'b0;
+      end
+    endfunction
+
+    // SAMPLE AND CHECK
+    // Called after the inputs settle and ahead of the rising edge, so every
+    // valid and ready pair seen here is a transfer at that edge.
+    function void sample();
+      hold_vec_t post;
+      bit        charge_now = 0;
+      int        disp_lane = -1;
+      int unsigned disp_tenant = 0;
+      int unsigned n_fire = 0;
+      bit        any_ready = 0;
+      bit        elig [NumTenants];
+
+      if (!init_seen) begin
+        if (vif.init_done === 1'b1) init_seen = 1;
+        else check(cycle < reset_at + 8 * Cfg.NumPieces + 200, "init_done_o not raised after reset");
+      end else begin
+        check(vif.init_done === 1'b1, "init_done_o fell without a reset");
+      end
+
+      // charges
+      post = held;
+      foreach (lanes[l]) begin
+        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
+          n_fire++;
+          if (vif.charge[l].ctx_free && post[vif.charge[l].tenant] != 0) begin
+            post[vif.charge[l].tenant]--;
+            charge_now = 1;
+          end
+        end
+      end
+      check(n_fire <= 1, $sformatf("%0d charges taken in one cycle", n_fire));
+      if (n_fire == 0 && charges_offered()) begin
+        charge_idle++;
+        if (charge_idle == 4) fail("charges offered for 4 cycles and none taken", "charge idle");
+      end else charge_idle = 0;
+
+      // eligibility ahead of this cycle's transfers
+      foreach (lanes[l]) if (vif.disp_ready[l]) any_ready = 1;
+      foreach (elig[t]) begin
+        bit ripe = 0;
+        foreach (queue[t][i]) if (queue[t][i].queued_at + queue_latency <= cycle) ripe = 1;
+        elig[t] = ripe && any_ready && init_seen && (stop_steady(t) || allowed(t, held, margin));
+      end
+
+      // dispatch
+      n_fire = 0;
+      foreach (lanes[l]) begin
+        if (vif.disp_valid[l] === 1'b1 && vif.disp_ready[l]) begin
+          n_fire++;
+          disp_lane = l;
+        end
+        if (vif.disp_valid[l] === 1'b1 && !vif.disp_ready[l])
+          fail($sformatf("dispatch offered to lane %0d without disp_ready", l), "offer");
+      end
+      check(n_fire <= 1, $sformatf("%0d dispatches in one cycle", n_fire));
+      if (disp_lane >= 0) disp_tenant = check_dispatch(disp_lane, vif.disp[disp_lane], post, charge_now);
+
+      // liveness
+      if (disp_lane < 0 && elig.or() != 0) begin
+        stall++;
+        if (stall % window == 0) begin
+          string who = "";
+          foreach (elig[t]) begin
+            if (elig[t]) who = {who, $sformatf(" %0d (held %0d, min %0d, max %0d)", t, held[t], tcfg[t].ctx_min,
+                                               tcfg[t].ctx_max)};
+            if (elig[t] && stop[t]) who = {who, " stopped"};
+          end
+          fail($sformatf("no dispatch for %0d cycles with free %0d, reserved %0d, eligible:%s",
+                         stall, free_of(held), reserved_of(held), who), "stall");
+        end
+      end else begin
+        stall = 0;
+      end
+      foreach (elig[t]) begin
+        if (disp_lane >= 0 && t == disp_tenant) starve[t] = 0;
+        else if (!elig[t]) starve[t] = 0;
+        else if (disp_lane >= 0) begin
+          starve[t]++;
+          if (starve[t] == 2 * NumTenants + 2)
+            fail($sformatf("tenant %0d passed over for %0d dispatches", t, starve[t]), "starve");
+        end
+      end
+
+      // pieces and state hand-offs in
+      if (vif.sp_valid && vif.sp_ready === 1'b1) accept_piece();
+      if (vif.sgo_valid && vif.sgo_ready === 1'b1) accept_go();
+
+      if (trace) begin
+        foreach (lanes[l]) if (vif.disp_valid[l] === 1'b1)
+          $display("trace %0d: disp_valid lane %0d ready %0d tenant %0d", cycle, l, vif.disp_ready[l],
+                   vif.disp[l].piece.tenant);
+        if (vif.piece_free_valid === 1'b1) $display("trace %0d: piece_free tenant %0d", cycle, vif.piece_free_tenant);
+      end
+
+      // piece records back
+      if (vif.piece_free_valid === 1'b1) begin
+        int unsigned t = vif.piece_free_tenant;
+        if (t >= NumTenants) fail($sformatf("piece_free for tenant %0d", t));
+        else begin
+          freed[t]++;
+          if (freed[t] > dispatched[t]) early_free.push_back('{tenant: t, count: freed[t], at: cycle});
+          if (outstanding != 0) outstanding--;
+        end
+      end
+
+      // charges applied
+      foreach (lanes[l]) begin
+        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
+          charge_t c = lanes[l].charges.pop_front();
+          lanes[l].offering = 0;
+          lanes[l].head_wait = 0;
+          n_charges++;
+          charged_reads[c.tenant] += c.reads;
+          if (c.ctx_free) begin
+            lanes[l].busy--;
+            held[c.tenant]--;
+          end
+        end else if (vif.charge_valid[l]) begin
+          lanes[l].head_wait++;
+          if (lanes[l].head_wait == 8 * NumLanes)
+            fail($sformatf("charge of lane %0d waited %0d cycles", l, lanes[l].head_wait), "charge");
+        end
+      end
+      if (vif.read_count_valid === 1'b1) begin
+        int unsigned t = vif.read_count_tenant;
+        if (t >= NumTenants) fail($sformatf("read count for tenant %0d", t));
+        else begin
+          counted_reads[t] += vif.read_count;
+          check(counted_reads[t] <= charged_reads[t],
+                $sformatf("tenant %0d read count %0d beyond charged %0d", t, counted_reads[t],
+                          charged_reads[t]));
+        end
+      end
+
+      // A pulse may lead its dispatch by free_lead cycles, the piece record
+      // being free once the head piece has been read out.
+      for (int i = early_free.size() - 1; i >= 0; i--) begin
+        checks++;
+        if (dispatched[early_free[i].tenant] >= early_free[i].count) early_free.delete(i);
+        else if (cycle >= early_free[i].at + free_lead) begin
+          fail($sformatf("piece_free for tenant %0d with no dispatch within %0d cycles (%0d dispatched, %0d freed)",
+                         early_free[i].tenant, free_lead, dispatched[early_free[i].tenant], early_free[i].count), "free");
+          early_free.delete(i);
+        end
+      end
+
+      foreach (lanes[l]) begin
+        last_ready[l] = vif.disp_ready[l];
+        last_busy[l] = vif.lane_busy[l];
+      end
+
+      // dispatch applied
+      if (disp_lane >= 0) begin
+        held[disp_tenant]++;
+        if (held[disp_tenant] > max_held[disp_tenant]) max_held[disp_tenant] = held[disp_tenant];
+        lanes[disp_lane].start(disp_tenant, cycle, hold[disp_tenant] ? Never
+                                                   : $urandom_range(dur_min, dur_max));
+      end
+    endfunction
+
+    function int unsigned check_dispatch(int unsigned lane, dispatch_t d, hold_vec_t post, bit charge_now);
+      piece_t       p = d.piece;
+      int unsigned  key = {p.blocks[7], p.blocks[8]};
+      int unsigned  t = p.tenant;
+      tracked_piece tp;
+      piece_t       got;
+      piece_t       want;
+      int           pos = -1;
+      int unsigned  least = Never;
+
+      checks++;
+      if (!tracked.exists(key) || tracked[key].wanted.tenant != p.tenant) begin
+        fail($sformatf("lane %0d: unknown piece dispatched (tenant %0d rec %0d tag %0d)", lane, t, p.rec, key));
+        return (t < NumTenants) ? t : 0;
+      end
+      tp = tracked[key];
+      case (tp.state)
+        PcDone: begin
+          fail($sformatf("piece %0d (tenant %0d rec %0d) dispatched twice", key, t, p.rec));
+          return t;
+        end
+        PcOffered: fail($sformatf("piece %0d dispatched before it was accepted", key));
+        PcParked: begin
+          fail($sformatf("parked piece %0d (tenant %0d rec %0d) dispatched before its state_go", key, t, p.rec));
+          parked.delete(tp.sp.piece.rec);
+        end
+        default: ;
+      endcase
+
+      // contents
+      got = p;
+      want = tp.wanted;
+      if (tp.any_start || tp.state == PcParked) begin
+        got.start = '0;
+        got.gap = 1'b0;
+        want.start = '0;
+        want.gap = 1'b0;
+      end
+      if (got != want) begin
+        if (got.start != want.start || got.gap != want.gap)
+          fail($sformatf("piece %0d (rec %0d, parked %0d) start %0h gap %0d, expected %0h gap %0d", key, p.rec,
+                         tp.released, got.start, got.gap, want.start, want.gap), "start");
+        got.start = want.start;
+        got.gap = want.gap;
+        if (got != want) fail($sformatf("piece %0d (tenant %0d rec %0d) fields changed: %0h, expected %0h",
+                                        key, t, p.rec, got, want), "fields");
+      end else checks++;
+      check(d.base == sinfo[t][p.slot].base && d.limit == sinfo[t][p.slot].limit,
+            $sformatf("piece %0d base/limit %0d/%0d, expected %0d/%0d from slot %0d", key, d.base, d.limit,
+                      sinfo[t][p.slot].base, sinfo[t][p.slot].limit, p.slot));
+      check(d.trunc == tcfg[t].trunc, $sformatf("piece %0d trunc %0d, expected %0d", key, d.trunc, tcfg[t].trunc));
+
+      // tenant order
+      foreach (queue[t][i]) if (queue[t][i] == tp) pos = i;
+      for (int i = 0; i < pos; i++) begin
+        tracked_piece earlier = queue[t][i];
+        bit strict = !earlier.released && !tp.released;
+        if (strict || earlier.queued_at + order_slack < tp.queued_at) begin
+          fail($sformatf("tenant %0d: piece %0d (queued cycle %0d) dispatched ahead of piece %0d (queued cycle %0d)",
+                         t, key, tp.queued_at, earlier.serial, earlier.queued_at), "order");
+          break;
+        end
+      end
+      checks++;
+      if (pos >= 0) queue[t].delete(pos);
+
+      // lane choice
+      foreach (lanes[l]) if (vif.disp_ready[l] && vif.lane_busy[l] < least) least = vif.lane_busy[l];
+      if (vif.lane_busy[lane] != least) begin
+        int unsigned least_before = Never;
+        string       before_view = "not the fewest";
+        string       busy_now = "";
+        string       busy_before = "";
+        foreach (lanes[l]) if (last_ready[l] && last_busy[l] < least_before) least_before = last_busy[l];
+        foreach (lanes[l]) begin
+          busy_now = {busy_now, $sformatf(" %0d", vif.lane_busy[l])};
+          busy_before = {busy_before, $sformatf(" %0d", last_busy[l])};
+        end
+        if (last_ready[lane] && last_busy[lane] == least_before) before_view = "the fewest";
+        fail($sformatf("piece %0d to lane %0d with %0d busy, a ready lane has %0d (%s in the previous cycle, busy per lane%s, one cycle earlier%s)",
+                       key, lane, vif.lane_busy[lane], least, before_view, busy_now, busy_before), "lane");
+      end else checks++;
+
+      // context limits
+      if (stop_exempt(t)) n_stopped_disp++;
+      else begin
+        bit ok = allowed(t, held, 0) || (charge_now && allowed(t, post, 0));
+        checks++;
+        if (!ok) begin
+          if (held[t] >= tcfg[t].ctx_max)
+            fail($sformatf("tenant %0d dispatched at its maximum (held %0d, max %0d)", t, held[t], tcfg[t].ctx_max), "max");
+          else
+            fail($sformatf("tenant %0d took a reserved context (held %0d, min %0d, free %0d, reserved %0d)",
+                           t, held[t], tcfg[t].ctx_min, free_of(held), reserved_of(held)), "reserved");
+        end
+        if (held[t] >= tcfg[t].ctx_min) n_lend++;
+      end
+
+      tp.state = PcDone;
+      tracked.delete(key);
+      dispatched[t]++;
+      n_disp++;
+      if (rec_pieces[tp.sp.piece.rec] != 0 && --rec_pieces[tp.sp.piece.rec] == 0) rec_busy[tp.sp.piece.rec] = 0;
+      return t;
+    endfunction
+
+    function void release_piece(tracked_piece tp, state_go_t go);
+      tp.wanted.start = go.state;
+      tp.wanted.gap = go.gap;
+      tp.any_start = go.discard;
+      tp.released = 1;
+      tp.state = PcQueued;
+      tp.queued_at = cycle;
+      queue[tp.wanted.tenant].push_back(tp);
+      if (go.discard) n_discard++;
+    endfunction
+
+    function void accept_piece();
+      tracked_piece tp = sp_q.pop_front();
+      int unsigned rec = tp.sp.piece.rec;
+      sp_offering = 0;
+      outstanding++;
+      if (!tp.sp.park) begin
+        tp.state = PcQueued;
+        tp.queued_at = cycle;
+        queue[tp.wanted.tenant].push_back(tp);
+      end else if (early_go.exists(rec)) begin
+        release_piece(tp, early_go[rec]);
+        early_go.delete(rec);
+      end else begin
+        tp.state = PcParked;
+        parked[rec] = tp;
+      end
+    endfunction
+
+    function void accept_go();
+      state_go_t go = sgo_q.pop_front();
+      sgo_offering = 0;
+      if (parked.exists(go.rec)) begin
+        release_piece(parked[go.rec], go);
+        parked.delete(go.rec);
+      end else begin
+        early_go[go.rec] = go;
+        n_early_go++;
+      end
+    endfunction
+
+    // Totals once the traffic has drained
+    function void check_totals();
+      foreach (held[t]) begin
+        check(dispatched[t] == freed[t],
+              $sformatf("tenant %0d: %0d dispatched, %0d piece_free pulses", t, dispatched[t], freed[t]));
+        check(charged_reads[t] == counted_reads[t],
+              $sformatf("tenant %0d: %0d reads charged, %0d counted", t, charged_reads[t], counted_reads[t]));
+        check(held[t] == 0, $sformatf("tenant %0d still holds %0d contexts", t, held[t]));
+      end
+    endfunction
+  endclass
+endpackage
+
+module tb_sched;
+  import imd_pkg::*;
+  import tb_sched_pkg::*;
+
+  sched_if vif();
+  sched_env e;
+
+  initial vif.clk = 1'b0;
+  always #5 vif.clk = ~vif.clk;
+
+  imd_sched #(.Cfg(ImdCfg)) dut (
+    .clk_i              (vif.clk),
+    .rst_ni             (vif.rst_n),
+    .init_done_o        (vif.init_done),
+    .tenant_cfg_i       (vif.tenant_cfg),
+    .tenant_stop_i      (vif.tenant_stop),
+    .slot_info_i        (vif.slot_info),
+    .sp_valid_i         (vif.sp_valid),
+    .sp_i               (vif.sp),
+    .sp_ready_o         (vif.sp_ready),
+    .sgo_valid_i        (vif.sgo_valid),
+    .sgo_i              (vif.sgo),
+    .sgo_ready_o        (vif.sgo_ready),
+    .disp_valid_o       (vif.disp_valid),
+    .disp_o             (vif.disp),
+    .disp_ready_i       (vif.disp_ready),
+    .lane_busy_i        (vif.lane_busy),
+    .charge_valid_i     (vif.charge_valid),
+    .charge_i           (vif.charge),
+    .charge_ready_o     (vif.charge_ready),
+    .piece_free_valid_o (vif.piece_free_valid),
+    .piece_free_tenant_o(vif.piece_free_tenant),
+    .read_count_valid_o (vif.read_count_valid),
+    .read_count_tenant_o(vif.read_count_tenant),
+    .read_count_o       (vif.read_count)
+  );
+
+  // CYCLE
+  // Inputs change at the falling edge and are sampled one time unit later.
+  task automatic settle_and_sample();
+    e.drive();
+    #1;
+    e.sample();
+    e.cycle++;
+  endtask
+
+  task automatic cycles(int unsigned n);
+    repeat (n) begin
+      @(negedge vif.clk);
+      settle_and_sample();
+    end
+  endtask
+
+  task automatic wait_idle(int unsigned limit);
+    int unsigned n = 0;
+    while (!e.idle() && n < limit) begin
+      cycles(1);
+      n++;
+    end
+    if (!e.idle())
+      e.fail($sformatf("not idle after %0d cycles: %0d to offer, %0d hand-offs to offer, %0d parked, %0d early hand-offs, %0d queued",
+                       limit, e.sp_q.size(), e.sgo_q.size() + e.go_wait.size(), e.parked.size(),
+                       e.early_go.size(), e.queued_total()));
+    cycles(30);
+  endtask
+
+  // Reset, then offer a piece in the first cycle after it
+  task automatic apply_reset(int unsigned low_cycles, int unsigned first_tenant);
+    if (e.n_disp != 0)
+      $display("reset at cycle %0d with %0d pieces queued, %0d parked and %0d contexts held", e.cycle,
+               e.queued_total(), e.parked.size(), TotalCtx - e.free_of(e.held));
+    @(negedge vif.clk);
+    vif.rst_n = 1'b0;
+    e.drive_reset();
+    repeat (low_cycles) begin
+      @(negedge vif.clk);
+      e.cycle++;
+    end
+    e.clear();
+    e.reset_at = e.cycle;
+    vif.rst_n = 1'b1;
+    void'(e.add_segment(first_tenant, 1, 0));
+    e.sp_offering = 1;
+    settle_and_sample();
+  endtask
+
+  // Segment with a wait for a record and piece credits
+  task automatic send(int unsigned tenant, int unsigned n_pieces, bit park, int unsigned go_delay = Never);
+    int unsigned n = 0;
+    while (!e.add_segment(tenant, n_pieces, park, go_delay)) begin
+      cycles(1);
+      if (++n == 3000) end_holds_and_stops();
+      if (n > 100000) begin
+        e.fail("no piece credit came back");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_cycles_until_held(int unsigned tenant, int unsigned want, int unsigned limit, string what);
+    int unsigned n = 0;
+    while (e.held[tenant] < want && n < limit) begin
+      cycles(1);
+      n++;
+    end
+    e.check(e.held[tenant] >= want, $sformatf("%s: tenant %0d holds %0d after %0d cycles, expected %0d (%0d queued, free %0d, reserved %0d)",
+                                              what, tenant, e.held[tenant], n, want, e.queue[tenant].size(),
+                                              e.free_of(e.held), e.reserved_of(e.held)));
+  endtask
+
+  // CONFIGURATION
+  task automatic configure_random();
+    int unsigned share = TotalCtx / NumTenants;
+    int unsigned min_sum = 0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      int unsigned lo = $urandom_range(0, share / 2 + 1);
+      if (min_sum + lo > TotalCtx / 2) lo = 0;
+      min_sum += lo;
+      e.tcfg[t] = '0;
+      e.tcfg[t].enable = 1'b1;
+      e.tcfg[t].trunc = 1'($urandom);
+      e.tcfg[t].ctx_min = 8'(lo);
+      e.tcfg[t].ctx_max = 8'($urandom_range((lo > 1) ? lo : 1, 2 * share + 2));
+      for (int s = 0; s < 2; s++) begin
+        e.sinfo[t][s] = '0;
+        e.sinfo[t][s].state = SlotActive;
+        e.sinfo[t][s].base = line_t'($urandom);
+        e.sinfo[t][s].limit = line_t'($urandom);
+      end
+    end
+    e.tcfg[NumTenants - 1].ctx_max = 8'd2;
+    if (e.tcfg[NumTenants - 1].ctx_min > 2) e.tcfg[NumTenants - 1].ctx_min = 8'd2;
+  endtask
+
+  task automatic show_config();
+    for (int unsigned t = 0; t < NumTenants; t++)
+      $display("tenant %0d: ctx_min %0d ctx_max %0d trunc %0d", t, e.tcfg[t].ctx_min, e.tcfg[t].ctx_max,
+               e.tcfg[t].trunc);
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic random_traffic(int unsigned n_segs);
+    for (int unsigned i = 0; i < n_segs; i++) begin
+      int unsigned t;
+      int unsigned n_pieces = ($urandom_range(0, 99) < 70) ? 1 : $urandom_range(2, 4);
+      if ($urandom_range(0, 99) < 35) t = 0;
+      else t = $urandom_range(0, NumTenants - 1);
+
+      // stop a tenant for a while
+      if ($urandom_range(0, 999) < 4) begin
+        int unsigned s = $urandom_range(1, NumTenants - 1);
+        e.set_stop(s, !e.stop[s]);
+      end
+
+      // a tenant that keeps its contexts for a long time
+      if ($urandom_range(0, 999) < 3) begin
+        int unsigned h = $urandom_range(0, NumTenants - 1);
+        e.hold[h] = !e.hold[h];
+        if (!e.hold[h]) foreach (e.lanes[l]) e.lanes[l].release_tenant(h, e.cycle);
+      end
+
+      if ($urandom_range(0, 99) < 30) send(t, n_pieces, 1, ($urandom_range(0, 99) < 30) ? 0 : Never);
+      else send(t, n_pieces, 0);
+      if ($urandom_range(0, 99) < 40) cycles($urandom_range(0, 6));
+    end
+  endtask
+
+  task automatic end_holds_and_stops();
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      if (e.hold[t]) foreach (e.lanes[l]) e.lanes[l].release_tenant(t, e.cycle);
+      e.hold[t] = 0;
+    end
+  endtask
+
+  task automatic unstop_all();
+    for (int unsigned t = 0; t < NumTenants; t++) e.set_stop(t, 0);
+  endtask
+
+  task automatic random_test(int unsigned n_segs);
+    configure_random();
+    show_config();
+    apply_reset(4, 1);
+    random_traffic(n_segs / 3);
+
+    // reset with the lanes and queues full
+    apply_reset(3, 2);
+    unstop_all();
+    random_traffic(n_segs / 3);
+    end_holds_and_stops();
+    wait_idle(200000);
+    e.check_totals();
+
+    // everyone busy at once, slower lanes
+    unstop_all();
+    e.dur_min = 100;
+    e.dur_max = 900;
+    e.sp_gap_pct = 0;
+    random_traffic(n_segs / 3);
+    end_holds_and_stops();
+    unstop_all();
+    wait_idle(400000);
+    e.check_totals();
+  endtask
+
+  // RESERVATION CASES
+  task automatic reserve_config();
+    int unsigned share = TotalCtx / NumTenants;
+    int unsigned lo = (share / 2 > 0) ? share / 2 : 1;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      e.tcfg[t] = '0;
+      e.tcfg[t].enable = 1'b1;
+      e.tcfg[t].trunc = 1'(t);
+      e.tcfg[t].ctx_min = 8'(lo);
+      e.tcfg[t].ctx_max = 8'(2 * share);
+      for (int s = 0; s < 2; s++) begin
+        e.sinfo[t][s] = '0;
+        e.sinfo[t][s].state = SlotActive;
+        e.sinfo[t][s].base = line_t'(100 * t + 10 * s);
+        e.sinfo[t][s].limit = line_t'(50 + t + s);
+      end
+    end
+    // last tenant may never hold a context unless stopped
+    e.tcfg[NumTenants - 1].ctx_min = 8'd0;
+    e.tcfg[NumTenants - 1].ctx_max = 8'd0;
+  endtask
+
+  // Tenant t bursts alone and keeps every context it gets
+  task automatic burst(int unsigned t, int unsigned n);
+    int unsigned hi;
+    int unsigned lo;
+    hi = e.reach(t, n, 0);
+    lo = e.reach(t, n, e.margin);
+    e.hold[t] = 1;
+    for (int unsigned i = 0; i < n; i++) send(t, 1, 0);
+    cycles(300);
+    $display("burst of tenant %0d: holds %0d, rule allows %0d (%0d with a margin of %0d)", t, e.held[t], hi,
+             lo, e.margin);
+    e.check(e.held[t] <= hi && e.held[t] >= lo,
+            $sformatf("bursting tenant %0d holds %0d, expected %0d to %0d", t, e.held[t], lo, hi));
+  endtask
+
+  task automatic reserve_test();
+    int unsigned share = TotalCtx / NumTenants;
+    int unsigned lo;
+    int unsigned n_stop = NumTenants - 1;
+    int unsigned parked_rec;
+    longint      base;
+    e.sp_gap_pct = 0;
+    e.sgo_gap_pct = 0;
+    e.charge_gap_pct = 0;
+    reserve_config();
+    show_config();
+    lo = e.tcfg[0].ctx_min;
+    apply_reset(4, 0);
+    wait_idle(20000);
+
+    // a tenant at maximum 0 waits with every context free, then goes once stopped
+    for (int unsigned i = 0; i < 3; i++) send(n_stop, 1, 0);
+    cycles(200);
+    e.check(e.held[n_stop] == 0 && e.queue[n_stop].size() == 3,
+            $sformatf("tenant %0d with maximum 0 got %0d contexts", n_stop, e.dispatched[n_stop]));
+    e.set_stop(n_stop, 1);
+    cycles(100);
+    e.check(e.dispatched[n_stop] == 3, $sformatf("stopped tenant %0d: %0d of 3 pieces dispatched", n_stop,
+                                                 e.dispatched[n_stop]));
+    e.set_stop(n_stop, 0);
+    wait_idle(20000);
+
+    // bursting tenants rise above their minimum up to the rule's limit
+    for (int unsigned t = 1; t < NumTenants / 2 && e.free_of(e.held) > e.reserved_of(e.held); t++)
+      burst(t, 4 * share);
+    $display("after the bursts: free %0d, reserved %0d", e.free_of(e.held), e.reserved_of(e.held));
+
+    // a stopped tenant goes regardless of its maximum while others hold theirs
+    for (int unsigned i = 0; i < 3; i++) send(n_stop, 1, 0);
+    e.set_stop(n_stop, 1);
+    cycles(100);
+    e.check(e.dispatched[n_stop] == 6 || e.free_of(e.held) == 0,
+            $sformatf("stopped tenant %0d: %0d of 6 pieces dispatched with %0d contexts free", n_stop,
+                      e.dispatched[n_stop], e.free_of(e.held)));
+    e.set_stop(n_stop, 0);
+    cycles(20);
+
+    // idle tenants that become busy get their minimum at once
+    for (int unsigned t = 0; t < n_stop; t++) begin
+      if (e.held[t] == 0) begin
+        e.hold[t] = 1;
+        for (int unsigned i = 0; i < lo + 2; i++) send(t, 1, 0);
+      end
+    end
+    for (int unsigned t = 0; t < n_stop; t++)
+      wait_cycles_until_held(t, lo, 40 + 4 * NumTenants * lo, "minimum behind held maximums");
+    cycles(300);
+    for (int unsigned t = 0; t < n_stop; t++)
+      e.check(e.held[t] >= lo, $sformatf("tenant %0d below its minimum: %0d", t, e.held[t]));
+    $display("with every minimum met: free %0d, reserved %0d", e.free_of(e.held), e.reserved_of(e.held));
+    end_holds_and_stops();
+    wait_idle(50000);
+    e.check_totals();
+
+    // parked piece waits for its state_go, a later piece goes first
+    base = e.dispatched[1];
+    send(1, 1, 1, 200);
+    parked_rec = e.sp_q[$].sp.piece.rec;
+    send(1, 1, 0);
+    cycles(150);
+    e.check(e.dispatched[1] == base + 1 && e.parked.exists(parked_rec),
+            $sformatf("parked rec %0d: tenant 1 dispatched %0d, parked %0d", parked_rec, e.dispatched[1] - base,
+                      e.parked.exists(parked_rec)));
+    wait_idle(20000);
+    e.check(e.dispatched[1] == base + 2, "parked piece not dispatched after its state_go");
+
+    // state_go ahead of its parked piece
+    base = e.dispatched[2];
+    e.sp_gap_pct = 100;
+    send(2, 1, 1, 0);
+    cycles(60);
+    e.check(e.early_go.size() + e.sgo_q.size() == 1 && e.dispatched[2] == base,
+            "early state_go neither taken nor held");
+    e.sp_gap_pct = 0;
+    wait_idle(20000);
+    e.check(e.dispatched[2] == base + 1, "piece behind an early state_go not dispatched");
+
+    // several parked pieces, hand-offs in reverse order
+    for (int unsigned i = 0; i < 6; i++) send(3, 2, 1, 400 - 50 * i);
+    wait_idle(20000);
+    e.check_totals();
+  endtask
+
+  initial begin
+    string mode;
+    int unsigned n_segs;
+    e = new(vif);
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("segs=%d", n_segs)) n_segs = 3000;
+    if (!$value$plusargs("margin=%d", e.margin)) e.margin = 2;
+    e.trace = $test$plusargs("trace");
+    vif.rst_n = 1'b0;
+    e.drive();
+    e.drive_reset();
+
+    case (mode)
+      "reserve": reserve_test();
+      default: random_test(n_segs);
+    endcase
+
+    $display("checks %0d, dispatches %0d (%0d above the minimum, %0d of stopped tenants), parked %0d, hand-offs offered ahead of their piece %0d (%0d taken early), discarded %0d, charges %0d",
+             e.checks, e.n_disp, e.n_lend, e.n_stopped_disp, e.n_parked, e.n_go_ahead, e.n_early_go, e.n_discard,
+             e.n_charges);
+    for (int unsigned t = 0; t < NumTenants; t++)
+      $display("  tenant %0d: most contexts held %0d (min %0d, max %0d)", t, e.max_held[t], e.tcfg[t].ctx_min,
+               e.tcfg[t].ctx_max);
+    e.fail_summary();
+    if (e.errors == 0 && e.checks > 1000 && e.n_disp > 50) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", e.errors);
+    $finish;
+  end
+
+  initial begin
+    #200000000;
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,542 @@
+// Tenant scheduler: per-tenant piece queues, context limits and lane dispatch.
+module imd_sched
+  import imd_pkg::*;
+#(
+  parameter imd_cfg_t Cfg = ImdCfgFull
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  output logic                      init_done_o,
+  input  tenant_cfg_t               tenant_cfg_i       [Cfg.NumTenants],
+  input  logic [Cfg.NumTenants-1:0] tenant_stop_i,
+  input  slot_info_t                slot_info_i        [Cfg.NumTenants][2],
+  // from the flow store
+  input  logic                      sp_valid_i,
+  input  sched_piece_t              sp_i,
+  output logic                      sp_ready_o,
+  input  logic                      sgo_valid_i,
+  input  state_go_t                 sgo_i,
+  output logic                      sgo_ready_o,
+  // to the lanes
+  output logic                      disp_valid_o       [Cfg.NumLanes],
+  output dispatch_t                 disp_o             [Cfg.NumLanes],
+  input  logic                      disp_ready_i       [Cfg.NumLanes],
+  input  logic [CtxW:0]             lane_busy_i        [Cfg.NumLanes],
+  input  logic                      charge_valid_i     [Cfg.NumLanes],
+  input  charge_t                   charge_i           [Cfg.NumLanes],
+  output logic                      charge_ready_o     [Cfg.NumLanes],
+  // piece records back to ingress
+  output logic                      piece_free_valid_o,
+  output tenant_t                   piece_free_tenant_o,
+  // counters
+  output logic                      read_count_valid_o,
+  output tenant_t                   read_count_tenant_o,
+  output logic [8:0]                read_count_o
+);
+
+  localparam int unsigned NumLanes   = Cfg.NumLanes;
+  localparam int unsigned NumTenants = Cfg.NumTenants;
+  localparam int unsigned NumPieces  = Cfg.NumPieces;
+  localparam int unsigned NumRecords = Cfg.NumRecords;
+  localparam int unsigned TotalCtx   = Cfg.NumLanes * Cfg.NumCtx;
+  localparam int unsigned EntryW     = $clog2(NumPieces);
+  localparam int unsigned TenIdxW    = clog2_min1(NumTenants);
+  localparam int unsigned LaneIdxW   = clog2_min1(NumLanes);
+  localparam int unsigned RecIdxW    = $clog2(NumRecords);
+  localparam int unsigned QCountW     = EntryW + 1;
+  localparam int unsigned HeldW      = $clog2(TotalCtx + 1);
+  localparam int unsigned SumW       = HeldW + 1;
+  // The reservation sum is two cycles old when it is used. One dispatch
+  // and two releases can happen in that time, so lending keeps two contexts
+  // in hand to stay inside every minimum.
+  localparam int unsigned LendMargin = 2;
+
+  typedef logic [EntryW-1:0] entry_t;
+
+  typedef struct packed {
+    ac_state_t state;
+    logic      gap;
+  } start_t;
+
+  // ENTRY ALLOCATION
+  // Entries are handed out from a counter after reset and from the free
+  // list once every entry has been used, so no sweep is needed.
+  logic [QCountW-1:0] fresh_q;
+  entry_t            fl_rd_ptr_q;
+  entry_t            fl_wr_ptr_q;
+  logic [QCountW-1:0] fl_count_q;
+  logic              fl_read_q;
+  logic              pf_valid_q;
+  entry_t            pf_entry_q;
+  entry_t            fl_rdata;
+  logic              fl_push;
+  entry_t            fl_push_entry;
+  logic              alloc_valid;
+  entry_t            alloc_entry;
+  logic              alloc_take;
+  logic              fl_read;
+
+  assign alloc_valid = (fresh_q != QCountW'(NumPieces)) || pf_valid_q;
+  assign alloc_entry = (fresh_q != QCountW'(NumPieces)) ? entry_t'(fresh_q) : pf_entry_q;
+  assign fl_read     = !fl_read_q && (fl_count_q != '0)
+                    && (!pf_valid_q || (alloc_take && (fresh_q == QCountW'(NumPieces))));
+  assign init_done_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q     <= '0;
+      fl_rd_ptr_q <= '0;
+      fl_wr_ptr_q <= '0;
+      fl_count_q  <= '0;
+      fl_read_q   <= 1'b0;
+      pf_valid_q  <= 1'b0;
+      pf_entry_q  <= '0;
+    end else begin
+      if (alloc_take && (fresh_q != QCountW'(NumPieces))) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+      fl_read_q <= fl_read;
+      if (fl_read) begin
+        fl_rd_ptr_q <= fl_rd_ptr_q + 1'b1;
+      end
+      if (fl_push) begin
+        fl_wr_ptr_q <= fl_wr_ptr_q + 1'b1;
+      end
+      fl_count_q <= fl_count_q + QCountW'(fl_push) - QCountW'(fl_read);
+      if (fl_read_q) begin
+        pf_valid_q <= 1'b1;
+        pf_entry_q <= fl_rdata;
+      end else if (alloc_take && (fresh_q == QCountW'(NumPieces))) begin
+        pf_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  imd_ram_1r1w #(
+    .Depth (NumPieces),
+    .Width (EntryW)
+  ) u_free_list (
+    .clk_i   (clk_i),
+    .we_i    (fl_push),
+    .waddr_i (fl_wr_ptr_q),
+    .wdata_i (fl_push_entry),
+    .re_i    (fl_read),
+    .raddr_i (fl_rd_ptr_q),
+    .rdata_o (fl_rdata)
+  );
+
+  // PIECE STORE
+  logic   piece_we;
+  entry_t piece_waddr;
+  piece_t piece_wdata;
+  logic   piece_re;
+  entry_t piece_raddr;
+  piece_t piece_rdata;
+  logic   start_we;
+  entry_t start_waddr;
+  start_t start_wdata;
+  start_t start_rdata;
+  entry_t next_rdata;
+  logic   next_we;
+  entry_t next_waddr;
+  entry_t next_wdata;
+
+  imd_ram_1r1w #(
+    .Depth (NumPieces),
+    .Width ($bits(piece_t))
+  ) u_piece_ram (
+    .clk_i   (clk_i),
+    .we_i    (piece_we),
+    .waddr_i (piece_waddr),
+    .wdata_i (piece_wdata),
+    .re_i    (piece_re),
+    .raddr_i (piece_raddr),
+    .rdata_o (piece_rdata)
+  );
+
+  imd_ram_1r1w #(
+    .Depth (NumPieces),
+    .Width ($bits(start_t))
+  ) u_start_ram (
+    .clk_i   (clk_i),
+    .we_i    (start_we),
+    .waddr_i (start_waddr),
+    .wdata_i (start_wdata),
+    .re_i    (piece_re),
+    .raddr_i (piece_raddr),
+    .rdata_o (start_rdata)
+  );
+
+  imd_ram_1r1w #(
+    .Depth (NumPieces),
+    .Width (EntryW)
+  ) u_next_ram (
+    .clk_i   (clk_i),
+    .we_i    (next_we),
+    .waddr_i (next_waddr),
+    .wdata_i (next_wdata),
+    .re_i    (piece_re),
+    .raddr_i (piece_raddr),
+    .rdata_o (next_rdata)
+  );
+
+  // PARKED PIECES
+  logic [NumRecords-1:0] parked_q;
+  logic                  park_we;
+  logic [RecIdxW-1:0]    park_waddr;
+  logic                  park_re;
+  entry_t                park_rdata;
+
+  imd_ram_1r1w #(
+    .Depth (NumRecords),
+    .Width (EntryW)
+  ) u_park_ram (
+    .clk_i   (clk_i),
+    .we_i    (park_we),
+    .waddr_i (park_waddr),
+    .wdata_i (alloc_entry),
+    .re_i    (park_re),
+    .raddr_i (RecIdxW'(sgo_i.rec)),
+    .rdata_o (park_rdata)
+  );
+
+  // ENQUEUE
+  // A state hand-off reads the parked entry in its first cycle and
+  // enqueues it in the second, which has priority over a new piece.
+  logic      sgo_stage_q;
+  logic [TenIdxW-1:0] sgo_tenant_q;
+  start_t    sgo_start_q;
+  logic      sp_take;
+  logic      sgo_take;
+  logic      enq_valid;
+  logic [TenIdxW-1:0] enq_tenant;
+  entry_t    enq_entry;
+
+  assign sgo_take    = sgo_valid_i && !sgo_stage_q && parked_q[RecIdxW'(sgo_i.rec)];
+  assign sgo_ready_o = sgo_take;
+  assign sp_take     = sp_valid_i && alloc_valid && !sgo_stage_q;
+  assign sp_ready_o  = sp_take;
+  assign alloc_take  = sp_take;
+  assign park_re     = sgo_take;
+  assign park_we     = sp_take && sp_i.park;
+  assign park_waddr  = RecIdxW'(sp_i.piece.rec);
+
+  assign piece_we    = sp_take;
+  assign piece_waddr = alloc_entry;
+  assign piece_wdata = sp_i.piece;
+
+  always_comb begin
+    start_we    = 1'b0;
+    start_waddr = alloc_entry;
+    start_wdata = '{state: sp_i.piece.start, gap: sp_i.piece.gap};
+    enq_valid   = 1'b0;
+    enq_tenant  = TenIdxW'(sp_i.piece.tenant);
+    enq_entry   = alloc_entry;
+    if (sgo_stage_q) begin
+      start_we    = 1'b1;
+      start_waddr = park_rdata;
+      start_wdata = sgo_start_q;
+      enq_valid   = 1'b1;
+      enq_tenant  = TenIdxW'(sgo_tenant_q);
+      enq_entry   = park_rdata;
+    end else if (sp_take) begin
+      start_we  = 1'b1;
+      enq_valid = !sp_i.park;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sgo_stage_q  <= 1'b0;
+      sgo_tenant_q <= '0;
+      sgo_start_q  <= '0;
+      parked_q    <= '0;
+    end else begin
+      sgo_stage_q <= sgo_take;
+      if (sgo_take) begin
+        sgo_tenant_q <= TenIdxW'(sgo_i.tenant);
+        sgo_start_q  <= '{state: sgo_i.state, gap: sgo_i.gap};
+        parked_q[RecIdxW'(sgo_i.rec)] <= 1'b0;
+      end
+      if (park_we) begin
+        parked_q[park_waddr] <= 1'b1;
+      end
+    end
+  end
+
+  // QUEUES
+  entry_t            head_q  [NumTenants];
+  entry_t            tail_q  [NumTenants];
+  logic [QCountW-1:0] count_q [NumTenants];
+  logic [HeldW-1:0]  held_q  [NumTenants];
+  logic [HeldW-1:0]  total_held_q;
+
+  // dispatch stages
+  logic              deq_valid;         // A: tenant chosen, entry read
+  logic [TenIdxW-1:0] deq_tenant;
+  logic              stage_b_q;         // B: data back, lane chosen
+  logic [TenIdxW-1:0] stage_b_tenant_q;
+  entry_t            stage_b_entry_q;
+  logic              fwd_valid_q;       // next pointer written during A
+  entry_t            fwd_entry_q;
+
+  assign piece_re    = deq_valid;
+  assign piece_raddr = head_q[deq_tenant];
+
+  // Link into a non-empty queue. A link written onto the entry that is
+  // being dequeued in the same cycle is forwarded to the head update.
+  assign next_we    = enq_valid && (count_q[enq_tenant] != '0);
+  assign next_waddr = tail_q[enq_tenant];
+  assign next_wdata = enq_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        head_q[t]  <= '0;
+        tail_q[t]  <= '0;
+        count_q[t] <= '0;
+      end
+      fwd_valid_q <= 1'b0;
+      fwd_entry_q <= '0;
+    end else begin
+      fwd_valid_q <= deq_valid && enq_valid && (enq_tenant == deq_tenant)
+                  && (count_q[deq_tenant] == QCountW'(1));
+      fwd_entry_q <= enq_entry;
+
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic enq_here;
+        logic deq_here;
+        enq_here = enq_valid && (enq_tenant == TenIdxW'(t));
+        deq_here = deq_valid && (deq_tenant == TenIdxW'(t));
+        count_q[t] <= count_q[t] + QCountW'(enq_here) - QCountW'(deq_here);
+        if (enq_here) begin
+          tail_q[t] <= enq_entry;
+          if (count_q[t] == '0) begin
+            head_q[t] <= enq_entry;
+          end
+        end
+        // new head from the next pointer once the dequeue's read returns
+        if (stage_b_q && (stage_b_tenant_q == TenIdxW'(t)) && (count_q[t] != '0)) begin
+          head_q[t] <= fwd_valid_q ? fwd_entry_q : next_rdata;
+        end
+      end
+    end
+  end
+
+  // CONTEXT LIMITS
+  logic [NumTenants-1:0]  eligible;
+  logic [HeldW-1:0]       total_free;
+  logic [SumW-1:0]        reserved_q;
+  logic [SumW-1:0]        reserved_part_q [8];
+  logic                   lane_free_any;
+
+  assign total_free = HeldW'(TotalCtx) - total_held_q;
+
+  always_comb begin
+    lane_free_any = 1'b0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_free_any |= disp_ready_i[l];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      logic below_min;
+      logic below_max;
+      logic lend_ok;
+      below_min   = held_q[t] < HeldW'(tenant_cfg_i[t].ctx_min);
+      below_max   = held_q[t] < HeldW'(tenant_cfg_i[t].ctx_max);
+      lend_ok     = SumW'(total_free) > reserved_q + SumW'(LendMargin);
+      eligible[t] = (count_q[t] != '0) && (total_free != '0) && lane_free_any
+                 && (tenant_stop_i[t] || below_min || (below_max && lend_ok));
+    end
+  end
+
+  // Sum of unmet minimums in two pipelined steps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      for (int unsigned p = 0; p < 8; p++) begin
+        reserved_part_q[p] <= '0;
+      end
+    end else begin
+      logic [SumW-1:0] total;
+      total = '0;
+      for (int unsigned p = 0; p < 8; p++) begin
+        logic [SumW-1:0] part;
+        part = '0;
+        for (int unsigned t = p; t < NumTenants; t += 8) begin
+          if (held_q[t] < HeldW'(tenant_cfg_i[t].ctx_min)) begin
+            part += SumW'(HeldW'(tenant_cfg_i[t].ctx_min) - held_q[t]);
+          end
+        end
+        reserved_part_q[p] <= part;
+        total += reserved_part_q[p];
+      end
+      reserved_q <= total;
+    end
+  end
+
+  // TENANT CHOICE
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumTenants-1:0] rr_gnt;  // the index is used instead
+  // verilator lint_on UNUSEDSIGNAL
+  logic [TenIdxW-1:0]    rr_idx;
+  logic                  rr_valid;
+
+  imd_rr_arb #(
+    .N (NumTenants)
+  ) u_tenant_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (eligible),
+    .accept_i (deq_valid),
+    .gnt_o    (rr_gnt),
+    .idx_o    (rr_idx),
+    .valid_o  (rr_valid)
+  );
+
+  // One dispatch every two cycles, so each lane choice sees the lane
+  // counts after the previous dispatch has been taken.
+  assign deq_valid  = rr_valid && !stage_b_q;
+  assign deq_tenant = rr_idx;
+
+  // LANE CHOICE
+  logic [LaneIdxW-1:0] lane_pick;
+  logic                lane_pick_valid;
+
+  always_comb begin
+    logic [CtxW:0] best;
+    lane_pick       = '0;
+    lane_pick_valid = 1'b0;
+    best            = '1;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (disp_ready_i[l] && (!lane_pick_valid || (lane_busy_i[l] < best))) begin
+        lane_pick       = LaneIdxW'(l);
+        lane_pick_valid = 1'b1;
+        best            = lane_busy_i[l];
+      end
+    end
+  end
+
+  // DISPATCH OUTPUT
+  // The lane is picked in the output cycle from that cycle's busy counts.
+  logic      out_valid_q;
+  dispatch_t out_q;
+  dispatch_t merged;
+  logic      piece_slot;
+
+  always_comb begin
+    merged             = '0;
+    merged.piece       = piece_rdata;
+    merged.piece.start = start_rdata.state;
+    merged.piece.gap   = start_rdata.gap;
+    piece_slot         = piece_rdata.slot;
+    merged.base        = slot_info_i[stage_b_tenant_q][piece_slot].base;
+    merged.limit       = slot_info_i[stage_b_tenant_q][piece_slot].limit;
+    merged.trunc       = tenant_cfg_i[stage_b_tenant_q].trunc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_b_q        <= 1'b0;
+      stage_b_tenant_q <= '0;
+      stage_b_entry_q  <= '0;
+      out_valid_q      <= 1'b0;
+      out_q            <= '0;
+    end else begin
+      stage_b_q <= deq_valid;
+      if (deq_valid) begin
+        stage_b_tenant_q <= deq_tenant;
+        stage_b_entry_q  <= head_q[deq_tenant];
+      end
+      out_valid_q <= stage_b_q;
+      if (stage_b_q) begin
+        out_q <= merged;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      disp_valid_o[l] = out_valid_q && (lane_pick == LaneIdxW'(l));
+      disp_o[l]       = out_q;
+    end
+  end
+
+  assign fl_push             = stage_b_q;
+  assign fl_push_entry       = stage_b_entry_q;
+  assign piece_free_valid_o  = stage_b_q;
+  assign piece_free_tenant_o = piece_rdata.tenant;
+
+  // CHARGES
+  logic [NumLanes-1:0] charge_req;
+  logic [NumLanes-1:0] charge_gnt;
+  logic [LaneIdxW-1:0] charge_idx;
+  logic                charge_any;
+  charge_t             charge_sel;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      charge_req[l]     = charge_valid_i[l];
+      charge_ready_o[l] = charge_gnt[l];
+    end
+    charge_sel = charge_i[charge_idx];
+  end
+
+  imd_rr_arb #(
+    .N (NumLanes)
+  ) u_charge_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (charge_req),
+    .accept_i (charge_any),
+    .gnt_o    (charge_gnt),
+    .idx_o    (charge_idx),
+    .valid_o  (charge_any)
+  );
+
+  assign read_count_valid_o  = charge_any && (charge_sel.reads != '0);
+  assign read_count_tenant_o = charge_sel.tenant;
+  assign read_count_o        = charge_sel.reads;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_held_q <= '0;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        held_q[t] <= '0;
+      end
+    end else begin
+      logic release_ctx;
+      release_ctx  = charge_any && charge_sel.ctx_free;
+      total_held_q <= total_held_q + HeldW'(deq_valid) - HeldW'(release_ctx);
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        held_q[t] <= held_q[t]
+                   + HeldW'(deq_valid && (deq_tenant == TenIdxW'(t)))
+                   - HeldW'(release_ctx && (TenIdxW'(charge_sel.tenant) == TenIdxW'(t)));
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  lane_chosen: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_q |-> lane_pick_valid)
+    else $error("imd_sched: no lane with a free context for a dispatch");
+  held_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (charge_any && charge_sel.ctx_free) |-> (held_q[TenIdxW'(charge_sel.tenant)] != '0))
+    else $error("imd_sched: context released by a tenant that holds none");
+  held_within_total: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    total_held_q <= HeldW'(TotalCtx));
+  sgo_parked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sgo_take |-> parked_q[RecIdxW'(sgo_i.rec)]);
+  no_double_park: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    park_we |-> !parked_q[park_waddr])
+    else $error("imd_sched: record parked twice");
+  sp_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sp_valid_i && !sp_ready_o |=> sp_valid_i && $stable(sp_i));
+  sgo_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sgo_valid_i && !sgo_ready_o |=> sgo_valid_i && $stable(sgo_i));
+`endif
+
+endmodule
