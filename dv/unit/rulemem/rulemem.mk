@@ -1,0 +1,7 @@
+# Rule-memory bench, reduced configuration for CI and the full-size measurement
+RM_TB := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_bank.sv rtl/imd_xbar.sv rtl/imd_xbar_rsp.sv \
+         rtl/imd_rulemem.sv dv/unit/rulemem/rm_tb_pkg.sv dv/unit/rulemem/rm_bank_mon.sv \
+         dv/unit/rulemem/tb_rulemem.sv
+
+$(eval $(call vtest,rulemem_small,tb_rulemem,$(RM_TB),+define+IMD_SMALL,1,+window=8000))
+$(eval $(call vtest,rulemem_full,tb_rulemem,$(RM_TB),,1,+window=20000))
