@@ -1,0 +1,225 @@
+// Rule-memory candidate selection of a lane, oldest ready context first.
+module imd_lane_issue
+  import imd_pkg::*;
+#(
+    parameter imd_cfg_t Cfg = ImdCfgFull,
+    localparam int unsigned NumCtx = Cfg.NumCtx,
+    localparam int unsigned HalfW = $clog2(Cfg.NumBanks) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NumCtx-1:0] ready_i,  // has a read to offer
+    input logic [NumCtx-1:0] root_ready_i,  // at the root, needs a pass without a read
+    input logic [NumCtx-1:0] enter_i,  // joins the age order as the youngest
+    input logic [HalfW-1:0] half_i[NumCtx],
+    input line_t line_i[NumCtx],
+    input line_t base_i[NumCtx],
+    input line_t limit_i[NumCtx],
+    input tenant_t tenant_i[NumCtx],
+    output rm_req_t rm_req_o[CandPerLane],
+    input logic [CandPerLane-1:0] rm_gnt_i,
+    output logic [NumCtx-1:0] offer_o,
+    output logic [NumCtx-1:0] denied_o,  // offered two cycles ago and not granted
+    output logic pass_valid_o,  // reaches RANK1 three cycles later
+    output ctx_t pass_ctx_o,
+    output logic pass_inject_o
+);
+
+  localparam int unsigned RankW = $clog2(NumCtx + 1);
+  localparam int unsigned RootWaitMax = 3;
+
+  logic [     NumCtx-1:0] older_q       [     NumCtx];  // older_q[i][j]: i became ready before j
+  logic [     NumCtx-1:0] blocked;
+  logic [     NumCtx-1:0] eligible;
+  logic [      RankW-1:0] rank          [     NumCtx];
+  logic                   suppress;
+  logic [            1:0] root_wait_q;
+  logic [     NumCtx-1:0] root_oldest;
+
+  logic [CandPerLane-1:0] slot_valid;
+  ctx_t                   slot_ctx      [CandPerLane];
+  logic [CandPerLane-1:0] slot_valid_q1;
+  ctx_t                   slot_ctx_q1   [CandPerLane];
+  logic [CandPerLane-1:0] slot_valid_q2;
+  ctx_t                   slot_ctx_q2   [CandPerLane];
+  logic [CandPerLane-1:0] granted;
+
+  // ELIGIBILITY
+  // A context yields to an older ready context on the same bank half, so at
+  // most one candidate per half is offered.
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      blocked[i] = 1'b0;
+      for (int unsigned j = 0; j < NumCtx; j++) begin
+        if (ready_i[j] && older_q[j][i] && (half_i[j] == half_i[i])) begin
+          blocked[i] = 1'b1;
+        end
+      end
+    end
+    eligible = suppress ? '0 : (ready_i & ~blocked);
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      rank[i] = '0;
+      for (int unsigned j = 0; j < NumCtx; j++) begin
+        rank[i] = rank[i] + RankW'(eligible[j] && older_q[j][i]);
+      end
+    end
+  end
+
+  // CANDIDATES
+  always_comb begin
+    offer_o = '0;
+    for (int unsigned k = 0; k < CandPerLane; k++) begin
+      slot_valid[k] = 1'b0;
+      slot_ctx[k]   = '0;
+    end
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      if (eligible[i] && (32'(rank[i]) < CandPerLane)) begin
+        offer_o[i] = 1'b1;
+        for (int unsigned k = 0; k < CandPerLane; k++) begin
+          if (32'(rank[i]) == k) begin
+            slot_valid[k] = 1'b1;
+            slot_ctx[k]   = ctx_t'(i);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < CandPerLane; k++) begin
+      rm_req_o[k].valid  = slot_valid[k];
+      rm_req_o[k].ctx    = slot_ctx[k];
+      rm_req_o[k].line   = line_i[slot_ctx[k]];
+      rm_req_o[k].base   = base_i[slot_ctx[k]];
+      rm_req_o[k].limit  = limit_i[slot_ctx[k]];
+      rm_req_o[k].tenant = tenant_i[slot_ctx[k]];
+    end
+  end
+
+  // OFFER PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q1 <= '0;
+      slot_valid_q2 <= '0;
+      for (int unsigned k = 0; k < CandPerLane; k++) begin
+        slot_ctx_q1[k] <= '0;
+        slot_ctx_q2[k] <= '0;
+      end
+    end else begin
+      slot_valid_q1 <= slot_valid;
+      slot_valid_q2 <= slot_valid_q1;
+      slot_ctx_q1   <= slot_ctx;
+      slot_ctx_q2   <= slot_ctx_q1;
+    end
+  end
+
+  assign granted = slot_valid_q2 & rm_gnt_i;
+
+  always_comb begin
+    denied_o = '0;
+    for (int unsigned k = 0; k < CandPerLane; k++) begin
+      if (slot_valid_q2[k] && !rm_gnt_i[k]) begin
+        denied_o[slot_ctx_q2[k]] = 1'b1;
+      end
+    end
+  end
+
+  // ROOT PASSES
+  // A context at the root steps without a read, so it takes the RANK1 slot of
+  // a cycle whose offers won no grant. A root context that waits too long
+  // suppresses one cycle of offers to make such a slot.
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      root_oldest[i] = root_ready_i[i];
+      for (int unsigned j = 0; j < NumCtx; j++) begin
+        if (root_ready_i[j] && older_q[j][i]) begin
+          root_oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign suppress = (root_wait_q == 2'(RootWaitMax));
+
+  always_comb begin
+    pass_valid_o  = 1'b0;
+    pass_ctx_o    = '0;
+    pass_inject_o = 1'b0;
+    for (int unsigned k = 0; k < CandPerLane; k++) begin
+      if (granted[k]) begin
+        pass_valid_o = 1'b1;
+        pass_ctx_o   = slot_ctx_q2[k];
+      end
+    end
+    if (!pass_valid_o && (root_ready_i != '0)) begin
+      pass_valid_o  = 1'b1;
+      pass_inject_o = 1'b1;
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (root_oldest[i]) begin
+          pass_ctx_o = ctx_t'(i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_wait_q <= '0;
+    end else if (pass_inject_o || suppress || (root_ready_i == '0)) begin
+      root_wait_q <= '0;
+    end else begin
+      root_wait_q <= root_wait_q + 2'd1;
+    end
+  end
+
+  // AGE ORDER
+  // Contexts entering together are ordered by index.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        for (int unsigned j = 0; j < NumCtx; j++) begin
+          older_q[i][j] <= (i < j);
+        end
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        for (int unsigned j = 0; j < NumCtx; j++) begin
+          if (i == j) begin
+            older_q[i][j] <= 1'b0;
+          end else if (enter_i[i] && enter_i[j]) begin
+            older_q[i][j] <= (i < j);
+          end else if (enter_i[i]) begin
+            older_q[i][j] <= 1'b0;
+          end else if (enter_i[j]) begin
+            older_q[i][j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  one_grant_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(granted))
+  else $error("imd_lane_issue: more than one grant in a cycle");
+
+  grant_only_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rm_gnt_i & ~slot_valid_q2) == '0)
+  else $error("imd_lane_issue: grant for a slot that was not offered");
+
+  offered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (offer_o & ~ready_i) == '0);
+
+  root_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_i & root_ready_i) == '0);
+
+  age_antisymmetric :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    older_q[0][NumCtx-1] != older_q[NumCtx-1][0]);
+`endif
+
+endmodule
