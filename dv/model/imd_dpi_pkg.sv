@@ -1,0 +1,52 @@
+package imd_dpi_pkg;
+
+  // CORRUPTIONS
+  localparam int BadFailDeeper = 1;
+  localparam int BadFailLoop   = 2;
+  localparam int BadSuffixLoop = 3;
+  localparam int BadCont       = 4;
+  localparam int BadKind       = 5;
+  localparam int BadRange      = 6;
+
+  // STAGED BYTES
+  import "DPI-C" function void imd_dpi_bytes_clear();
+  import "DPI-C" function void imd_dpi_bytes_push(input byte unsigned value);
+  import "DPI-C" function int  imd_dpi_bytes_len();
+  import "DPI-C" function byte unsigned imd_dpi_bytes_get(input int index);
+
+  // IMAGE BUILDER
+  import "DPI-C" function int  imd_dpi_image_new();
+  import "DPI-C" function void imd_dpi_image_free(input int handle);
+  import "DPI-C" function int  imd_dpi_image_add(input int handle, input int rule);
+  import "DPI-C" function int  imd_dpi_image_build(input int handle);
+  import "DPI-C" function int  imd_dpi_image_lines(input int handle);
+  import "DPI-C" function int  imd_dpi_image_line(input int handle, input int line,
+                                                  output bit [511:0] data);
+  import "DPI-C" function int  imd_dpi_image_state(input int handle, input int start_line,
+                                                   output int line, output int depth);
+  import "DPI-C" function int  imd_dpi_image_corrupt(input int handle, input int kind,
+                                                     input int seed);
+  import "DPI-C" function int  imd_dpi_image_walk(input int handle, input int limit,
+                                                  input int start_line, input int start_depth,
+                                                  input int own_lo, input int own_hi,
+                                                  output int malformed, output int reads,
+                                                  output int final_line, output int final_depth);
+
+  // Of the last walk: 0 deepest state, 1 misses at depth 63 or 64, 2 failure reads
+  import "DPI-C" function int  imd_dpi_walk_stat(input int which);
+
+  // NAIVE MATCHER
+  import "DPI-C" function int  imd_dpi_naive_new();
+  import "DPI-C" function void imd_dpi_naive_free(input int handle);
+  import "DPI-C" function int  imd_dpi_naive_add(input int handle, input int rule);
+  import "DPI-C" function int  imd_dpi_naive_scan(input int handle, input int own_lo,
+                                                  input int own_hi);
+
+  import "DPI-C" function void imd_dpi_result(input int index, output int rule, output int end_index);
+
+  function automatic void stage_bytes(byte unsigned bytes[$]);
+    imd_dpi_bytes_clear();
+    foreach (bytes[i]) imd_dpi_bytes_push(bytes[i]);
+  endfunction
+
+endpackage
