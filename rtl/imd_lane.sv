@@ -453,7 +453,8 @@ module imd_lane import imd_pkg::*; #(
     // image checks
     // A path-compressed line counts as malformed until its walker takes a
     // branch of its own here, beside the bitmap step.
-    bad = r2_q.err || (fields_node.kind != LineBitmap);
+    bad = r2_q.err || (fields_node.kind != LineBitmap) ||
+        (fields_node.n_inline > 4'(InlineIds));
     unique case (r2_q.step)
       StepRootLoad: bad = bad || (fields_node.depth != '0);
       StepGoto:     bad = bad || (fields_node.depth != r2_q.exp);

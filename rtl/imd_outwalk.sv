@@ -91,8 +91,8 @@ module imd_outwalk
   always_comb begin
     logic [5:0] cont_expected;
     cont_expected = prev_cont_q[line_ctx_i] - 6'd1;
-    line_bad_o = line_err_i || (line_i.kind != LineList) ||
-        (32'(lines_q[line_ctx_i]) >= MaxListLines);
+    line_bad_o = line_err_i || (line_i.kind != LineList) || (line_i.n_ids == '0) ||
+        (line_i.n_ids > 4'(IdsPerLine)) || (32'(lines_q[line_ctx_i]) >= MaxListLines);
     unique case (expect_q[line_ctx_i])
       ExpFirst: begin
         line_bad_o = line_bad_o || (line_i.depth > prev_depth_q[line_ctx_i]);
@@ -106,7 +106,7 @@ module imd_outwalk
       end
     endcase
     line_bad_o = line_valid_i && !line_stop_i && line_bad_o;
-    line_n_ids = (line_i.n_ids > 4'(IdsPerLine)) ? 4'(IdsPerLine) : line_i.n_ids;
+    line_n_ids = line_i.n_ids;
     line_more  = line_i.next_vld;
   end
 
@@ -214,7 +214,7 @@ module imd_outwalk
               if (start_valid_i && (32'(start_ctx_i) == c)) begin
                 phase_q[c] <= OwHold;
                 ids_q[c] <= start_ids_i;
-                n_q[c] <= (start_n_inline_i > 4'(InlineIds)) ? 4'(InlineIds) : start_n_inline_i;
+                n_q[c] <= start_n_inline_i;
                 idx_q[c] <= '0;
                 offset_q[c] <= start_offset_i;
                 more_q[c] <= start_list_vld_i;
