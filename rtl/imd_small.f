@@ -1,0 +1,2 @@
++define+IMD_SMALL
+-f rtl/imd.f
