@@ -190,8 +190,8 @@ are 64 bits.
      - 4 bursts awaiting R
 
 Bursts never cross a 4 KiB boundary. WSTRB is all ones. AxCACHE and AxPROT are
-zero. The W beats of a burst follow the order of the AW requests, and W may
-be presented in the cycle its AW is. Responses are taken in order per ID, and
+zero. The W beats of a burst follow the order of the AW requests and never
+precede their own AW. Responses are taken in order per ID, and
 the slave may interleave B and R freely because each channel uses one ID. A
 response with RESP other than OKAY is an error (see Errors).
 
@@ -204,13 +204,15 @@ stays high until TREADY. There is no TKEEP.
 APB
 ~~~
 
-APB4 with 16-bit addresses and 32-bit data. PREADY is high in the access
-phase, so every transfer completes without wait states. PSTRB is ignored and
-a write replaces the whole register. PSLVERR is raised, and a write has no
-effect, for an address outside the register map, a per-tenant register of a
-tenant at or above ``NumTenants``, a write to a read-only register, and a
-write to ``RegCmd`` while a command is busy. Reads of write-only registers
-return zero.
+APB4 with 16-bit addresses and 32-bit data. PREADY is low while ``rst_ni``
+is low and high from the first clock edge after release, so every transfer
+after reset completes without wait states. Read data is taken in the setup
+phase. PSTRB selects the bytes a write changes. PSLVERR is raised, and a
+write has no effect, for an address that is not word aligned or lies outside
+the register map, a per-tenant register of a tenant at or above
+``NumTenants``, a write to a read-only register, a write of a ring size below
+4, and a write to ``RegCmd`` while a command is busy. Reads of write-only
+registers return zero.
 
 Segments and refusals
 ---------------------
@@ -229,8 +231,12 @@ floor and a cap for each, and the global registers size the shared pools.
   count of such segments (12 bits, saturating) goes into the ``unrec`` field of
   its next record and then restarts.
 - Buffer blocks are taken as beats arrive, by the same rule. A segment whose
-  next block cannot be granted is refused with ``StNoBuffer``. Its blocks are
-  freed at once and the rest of its beats are dropped.
+  next block cannot be granted is refused with ``StNoBuffer`` and the rest of
+  its beats are dropped. Its blocks are released one per cycle behind the
+  refusal, and each returns to the tenant's allotment a few cycles after its
+  release (at most ``NumLanes`` + 4 cycles), so a segment that follows
+  closely can still find the allotment full. The same holds for blocks
+  released by the lanes.
 - Piece records are taken at the end of the segment, one per piece, by the
   same rule. A segment whose pieces cannot be granted is refused with
   ``StNoBuffer``.
@@ -590,8 +596,12 @@ Each failure is strictly shallower and each suffix link strictly shorter, so
 a loop of either kind is found within 64 steps.
 
 The header is checked when the image is loaded: kind 4, the magic, version 1
-and ``n_lines`` at most the region's length. A load that fails the check
-leaves its slot failed.
+and ``n_lines`` from 1 to the region's length. Reserved header fields are not
+checked. A load reads exactly the region's length in lines, and host bytes
+0 to 15 of a line arrive in the first beat (bits 127:0). A load that fails the
+check writes no line and leaves its slot failed. A load that meets a read
+error has written the lines before the failing one and also leaves its slot
+failed.
 
 Reports
 -------
@@ -637,7 +647,9 @@ up to the record's ``head`` field.
 Stall and truncate
 ~~~~~~~~~~~~~~~~~~
 
-A tenant whose report queue is close to full is held. In stall mode
+A tenant is held while its report queue (``RptQueueDepth`` entries) has fewer
+than ``NumLanes`` free entries, so a report already offered by every lane
+still fits. In stall mode
 (``RegTCtrl`` bit 1 clear) its contexts stop at their next output and resume
 once ring credits return, and no report is lost. In truncate mode the reports
 of an output found while the tenant is held are dropped and counted per piece.
@@ -796,7 +808,7 @@ Global registers
      - ``RegIrqStatus``
      - W1C
      - 0
-     - [0] command done, [1] tenant stopped, [2] ring error, [3] slot freed
+     - [0] command done, [1] tenant stopped, [2] ring error (any tenant's error rising), [3] slot freed
    * - 0x018
      - ``RegIrqEnable``
      - RW
@@ -984,7 +996,10 @@ means the configured total divided by ``NumTenants``.
      - node reads charged, wrapping
 
 Software keeps the floors of all tenants plus the shared pool within the
-configured total of each kind, and each cap at or above its floor. Changing a
+configured total of each kind, and each cap at or above its floor. Register
+values and counters are kept across a tenant reset, and counters are cleared
+only by ``rst_ni``. A counter read includes every event at least two cycles
+before the read's setup phase. Changing a
 limit while traffic runs takes effect on the next admission. Writing the ring
 base or size while the ring holds unwritten reports is not supported.
 
@@ -1036,7 +1051,7 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - retires a slot at once, flows pinned to it take a gap at their next segment
    * - 5
      - tenant reset
-     - closes the tenant's flows, clears its stop and ring error, empties its report queue and sets its head to zero
+     - closes the tenant's flows, clears its stop and ring error, empties its report queue, sets its head to zero and restarts its sequence numbers at 0
 
 .. list-table::
    :header-rows: 1
@@ -1052,7 +1067,7 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - slot not free or failed
    * - 2
      - ``CmdOverlap``
-     - region overlaps a slot of any tenant that is not free
+     - region overlaps a loading, ready, active or draining slot of any tenant
    * - 3
      - ``CmdBadRegion``
      - zero length, or the region runs past the rule memory
@@ -1069,7 +1084,9 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - ``CmdBadOp``
      - unknown op or tenant out of range
 
-A slot counts the flows pinned to it and its unretired segments. A draining
+A successful load gives the slot the tenant's next epoch number, counted
+from 0 after reset. A slot counts the flows pinned to it and its unretired
+segments. A draining
 slot whose count reaches zero becomes free and sets ``RegIrqStatus`` bit 3. A
 migrating segment counts on both its old and its new slot until its bridge
 piece has ended or been discarded, so the old image stays in place while the
@@ -1147,11 +1164,11 @@ Ordering
    * - a load and live slots of any tenant
      - the overlap check sees slot states at the command's start, a load never writes a region that any non-free slot holds
    * - lane reads and load writes on one bank half
-     - reads first, a load write waits at most 16 cycles
+     - reads first, a load write reaches its half at most 18 cycles after it is taken
    * - lanes on one bank half
      - round robin across lanes, one read per half per cycle
    * - ingress writes and lane fetches on one buffer bank
-     - both bounded, see doc/architecture.rst
+     - they take turns, a write waits at most 1 cycle and a fetch at most 2 x NumLanes - 1 cycles
    * - record indices
      - an index is reused only after its record has left and its final state was consumed
    * - buffer blocks
