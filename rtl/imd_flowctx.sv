@@ -1,0 +1,862 @@
+// Flow context store: ownership, offsets and the per-flow chain of segments.
+module imd_flowctx
+  import imd_pkg::*;
+#(
+    parameter imd_cfg_t Cfg = ImdCfgFull
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    output logic init_done_o,
+    input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
+    input logic [Cfg.NumTenants-1:0] tenant_stop_i,
+    input logic [Cfg.NumTenants-1:0] tenant_reset_i,
+    input logic [Cfg.NumTenants-1:0] cur_valid_i,  // tenant has an active image
+    input logic [Cfg.NumTenants-1:0] cur_slot_i,  // its slot
+    // from ingress
+    input logic hdr_valid_i,
+    input seg_hdr_t hdr_i,
+    output logic hdr_ready_o,
+    input logic piece_valid_i,
+    input piece_t piece_i,
+    output logic piece_ready_o,
+    // to the scheduler
+    output logic sp_valid_o,
+    output sched_piece_t sp_o,
+    input logic sp_ready_i,
+    output logic sgo_valid_o,
+    output state_go_t sgo_o,
+    input logic sgo_ready_i,
+    // to the completion unit
+    output logic rc_valid_o,
+    output rec_create_t rc_o,
+    input logic rc_ready_i,
+    output logic sdone_valid_o,  // final state of rec consumed
+    output rec_t sdone_rec_o,
+    input logic sdone_ready_i,
+    // final states from the lanes
+    input logic fstate_valid_i[Cfg.NumLanes],
+    input fstate_t fstate_i[Cfg.NumLanes],
+    output logic fstate_ready_o[Cfg.NumLanes],
+    // pinned-flow counts to image update
+    output logic pin_valid_o,
+    output tenant_t pin_tenant_o,
+    output logic pin_slot_o,
+    output logic pin_inc_o  // 1 pins, 0 unpins
+);
+
+  localparam int unsigned NumFlows = Cfg.NumFlows;
+  localparam int unsigned NumTenants = Cfg.NumTenants;
+  localparam int unsigned NumLanes = Cfg.NumLanes;
+  localparam int unsigned FlowIdxW = clog2_min1(NumFlows);
+  localparam int unsigned LaneIdxW = clog2_min1(NumLanes);
+  localparam int unsigned TenIdxW = clog2_min1(NumTenants);
+  localparam int unsigned FlowCntW = 15;
+  // Tenant generation width. Tests narrow it to make the numbers wrap.
+`ifdef IMD_FLOW_GEN_W
+  localparam int unsigned GenW = `IMD_FLOW_GEN_W;
+`else
+  localparam int unsigned GenW = 8;
+`endif
+  localparam int unsigned PinEvents = 4;
+
+  typedef logic [GenW-1:0] gen_t;
+  typedef logic [FlowIdxW-1:0] flow_idx_t;
+  typedef logic [TenIdxW-1:0] ten_idx_t;
+
+  typedef struct packed {
+    logic      open;
+    tenant_t   owner;
+    gen_t      gen;
+    logic      slot;
+    ac_state_t state;
+    logic      state_valid;
+    logic      gap;
+    logic      pend_valid;
+    rec_t      pend;
+    off_t      next_off;
+  } ctx_t;
+
+  localparam int unsigned CtxBits = $bits(ctx_t);
+
+  // Piece fields that the header's pass through the pipeline decides
+  typedef struct packed {
+    logic       refused;   // store refused the segment, its pieces are emptied
+    logic       slot;
+    off_t       seg_off;
+    ac_state_t  start;
+    logic       gap;
+    logic       park;
+    logic [4:0] n_pieces;
+  } stamp_t;
+
+  typedef struct packed {
+    tenant_t tenant;
+    logic    slot;
+    logic    inc;
+  } pin_evt_t;
+
+  typedef enum logic [1:0] {
+    PhHdrRead   = 2'd0,  // header op reads its context
+    PhSideRead  = 2'd1,  // header op computes, final-state or sweep op reads
+    PhHdrWrite  = 2'd2,  // header op writes, side op computes
+    PhSideWrite = 2'd3   // side op writes, tenant resets apply
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    SideNone   = 2'd0,
+    SideFstate = 2'd1,
+    SideSweep  = 2'd2
+  } side_e;
+
+  // PHASE AND INIT
+  phase_e    phase_q;
+  logic      init_busy_q;
+  flow_idx_t init_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q     <= PhHdrRead;
+      init_busy_q <= 1'b1;
+      init_idx_q  <= '0;
+    end else begin
+      phase_q <= phase_e'(phase_q + 2'd1);
+      if (init_busy_q) begin
+        init_idx_q <= init_idx_q + 1'b1;
+        if (32'(init_idx_q) == NumFlows - 1) begin
+          init_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // TENANT STATE
+  gen_t                  cur_gen_q     [NumTenants];
+  gen_t                  oldest_q      [NumTenants];  // oldest generation a context may hold
+  gen_t                  snap_q        [NumTenants];  // generations at the start of the sweep pass
+  logic [  FlowCntW-1:0] flows_q       [NumTenants];  // open flows
+  logic [NumTenants-1:0] reset_pend_q;
+  logic [NumTenants-1:0] reset_apply;
+  logic                  reset_blocked;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      reset_apply[t] = (reset_pend_q[t] || tenant_reset_i[t]) && (phase_q == PhSideWrite)
+                       && (gen_t'(cur_gen_q[t] + 1'b1) != oldest_q[t]);
+    end
+  end
+
+  assign reset_blocked = (reset_pend_q != '0);
+
+  // CONTEXT RAM
+  logic      ram_req;
+  logic      ram_we;
+  flow_idx_t ram_addr;
+  ctx_t      ram_wdata;
+  ctx_t      ram_rdata;
+
+  imd_ram_sp #(
+      .Depth(NumFlows),
+      .Width(CtxBits)
+  ) u_ctx_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // OUTPUT QUEUES
+  logic         [1:0] unused_rc_count;
+  logic         [2:0] unused_stamp_count;
+  logic         [1:0] unused_sgo_count;
+  logic         [1:0] unused_sdone_count;
+  logic         [1:0] unused_sp_count;
+  logic               rc_push;
+  rec_create_t        rc_data;
+  logic               rc_in_ready;
+  logic               stamp_push;
+  stamp_t             stamp_data;
+  logic               stamp_in_ready;
+  logic               stamp_valid;
+  stamp_t             stamp_head;
+  logic               stamp_pop;
+  logic               sgo_push;
+  state_go_t          sgo_data;
+  logic               sgo_in_ready;
+  logic               sdone_push;
+  rec_t               sdone_data;
+  logic               sdone_in_ready;
+  logic               sp_push;
+  sched_piece_t       sp_data;
+  logic               sp_in_ready;
+
+  imd_fifo #(
+      .data_t(rec_create_t),
+      .Depth (2)
+  ) u_rc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rc_push),
+      .in_ready_o (rc_in_ready),
+      .in_data_i  (rc_data),
+      .out_valid_o(rc_valid_o),
+      .out_ready_i(rc_ready_i),
+      .out_data_o (rc_o),
+      .count_o    (unused_rc_count)
+  );
+
+  imd_fifo #(
+      .data_t(stamp_t),
+      .Depth (4)
+  ) u_stamp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (stamp_push),
+      .in_ready_o (stamp_in_ready),
+      .in_data_i  (stamp_data),
+      .out_valid_o(stamp_valid),
+      .out_ready_i(stamp_pop),
+      .out_data_o (stamp_head),
+      .count_o    (unused_stamp_count)
+  );
+
+  imd_fifo #(
+      .data_t(state_go_t),
+      .Depth (2)
+  ) u_sgo_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sgo_push),
+      .in_ready_o (sgo_in_ready),
+      .in_data_i  (sgo_data),
+      .out_valid_o(sgo_valid_o),
+      .out_ready_i(sgo_ready_i),
+      .out_data_o (sgo_o),
+      .count_o    (unused_sgo_count)
+  );
+
+  imd_fifo #(
+      .data_t(rec_t),
+      .Depth (2)
+  ) u_sdone_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sdone_push),
+      .in_ready_o (sdone_in_ready),
+      .in_data_i  (sdone_data),
+      .out_valid_o(sdone_valid_o),
+      .out_ready_i(sdone_ready_i),
+      .out_data_o (sdone_rec_o),
+      .count_o    (unused_sdone_count)
+  );
+
+  imd_fifo #(
+      .data_t(sched_piece_t),
+      .Depth (2)
+  ) u_sp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sp_push),
+      .in_ready_o (sp_in_ready),
+      .in_data_i  (sp_data),
+      .out_valid_o(sp_valid_o),
+      .out_ready_i(sp_ready_i),
+      .out_data_o (sp_o),
+      .count_o    (unused_sp_count)
+  );
+
+  // ISSUE
+  // Each FIFO takes at most one entry per four-cycle frame, so space seen at
+  // issue is still there when the result is pushed two cycles later.
+  logic                hdr_issue;
+  logic                side_take_fstate;
+  logic                side_take_sweep;
+  logic [NumLanes-1:0] fs_req;
+  logic [NumLanes-1:0] fs_gnt;
+  logic [LaneIdxW-1:0] fs_idx;
+  logic                fs_any;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      fs_req[l] = fstate_valid_i[l];
+    end
+  end
+
+  imd_rr_arb #(
+      .N(NumLanes)
+  ) u_fs_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (fs_req),
+      .accept_i(side_take_fstate),
+      .gnt_o   (fs_gnt),
+      .idx_o   (fs_idx),
+      .valid_o (fs_any)
+  );
+
+  assign hdr_issue = (phase_q == PhHdrRead) && !init_busy_q && !reset_blocked && hdr_valid_i
+                     && rc_in_ready && stamp_in_ready;
+  assign hdr_ready_o = hdr_issue;
+  assign side_take_fstate = (phase_q == PhSideRead) && !init_busy_q && fs_any
+                            && sgo_in_ready && sdone_in_ready;
+  assign side_take_sweep = (phase_q == PhSideRead) && !init_busy_q && !side_take_fstate;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      fstate_ready_o[l] = side_take_fstate && fs_gnt[l];
+    end
+  end
+
+  // HEADER OP REGISTERS
+  logic                           a_valid_q;  // header op in flight this frame
+  seg_hdr_t                       a_hdr_q;
+  logic                           a_done_q;  // computed, waiting for its write
+  ctx_t                           a_ctx_q;  // context after the header op
+  logic                           a_park_q;
+  rec_t                           a_park_pred_q;  // predecessor the segment parks behind
+
+  // SIDE OP REGISTERS
+  side_e                          b_kind_q;
+  fstate_t                        b_fs_q;
+  flow_idx_t                      b_flow_q;
+  logic                           b_succ_v_q;
+  logic                           b_done_q;
+  logic                           b_we_q;
+  ctx_t                           b_ctx_q;
+  flow_idx_t                      sweep_idx_q;
+
+  // SUCCESSOR TABLE
+  logic      [Cfg.NumRecords-1:0] succ_valid_q;
+  rec_t                           succ_rdata;
+
+  imd_ram_1r1w #(
+      .Depth(Cfg.NumRecords),
+      .Width(RecW)
+  ) u_succ_ram (
+      .clk_i  (clk_i),
+      .we_i   (a_done_q && a_park_q),
+      .waddr_i(a_park_pred_q[clog2_min1(Cfg.NumRecords)-1:0]),
+      .wdata_i(a_hdr_q.rec),
+      .re_i   (side_take_fstate),
+      .raddr_i(fstate_i[fs_idx].rec[clog2_min1(Cfg.NumRecords)-1:0]),
+      .rdata_o(succ_rdata)
+  );
+
+  // RAM PORT
+  always_comb begin
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    if (init_busy_q) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = init_idx_q;
+    end else begin
+      unique case (phase_q)
+        PhHdrRead: begin
+          ram_req  = hdr_issue;
+          ram_addr = flow_idx_t'(hdr_i.flow);
+        end
+        PhSideRead: begin
+          ram_req  = side_take_fstate || side_take_sweep;
+          ram_addr = side_take_fstate ? flow_idx_t'(fstate_i[fs_idx].flow) : sweep_idx_q;
+        end
+        PhHdrWrite: begin
+          ram_req   = a_done_q;
+          ram_we    = 1'b1;
+          ram_addr  = flow_idx_t'(a_hdr_q.flow);
+          ram_wdata = a_ctx_q;
+        end
+        default: begin
+          ram_req   = b_done_q && b_we_q;
+          ram_we    = 1'b1;
+          ram_addr  = b_flow_q;
+          ram_wdata = b_ctx_q;
+        end
+      endcase
+    end
+  end
+
+  // HEADER OP
+  // Computed in the cycle after the read from the RAM's registered output.
+  ctx_t            a_cur;
+  ctx_t            a_next;
+  tenant_t         a_tenant;
+  logic            a_live;
+  logic            a_own;
+  logic            a_accept;
+  logic            a_reopen;
+  logic            a_make_gap;
+  logic            a_has_pieces;
+  logic            a_park;
+  status_e         a_status;
+  logic      [7:0] a_flags;
+  off_t            a_seg_off;
+  ac_state_t       a_start;
+  logic            a_start_gap;
+  pin_evt_t        a_pins       [3];
+  logic      [2:0] a_pin_v;
+  logic            a_flow_inc;
+  logic            a_flow_dec;
+
+  assign a_cur    = ram_rdata;
+  assign a_tenant = a_hdr_q.tenant;
+
+  always_comb begin
+    a_live       = a_cur.open && (a_cur.gen == cur_gen_q[ten_idx_t'(a_cur.owner)]);
+    a_own        = a_live && (a_cur.owner == a_tenant);
+    a_has_pieces = (a_hdr_q.n_pieces != '0);
+    a_accept     = 1'b0;
+    a_reopen     = 1'b0;
+    a_make_gap   = 1'b0;
+    a_status     = a_hdr_q.status;
+    a_next       = a_cur;
+    a_seg_off    = '0;
+    a_start      = RootState;
+    a_start_gap  = 1'b0;
+    a_park       = 1'b0;
+    a_flags      = '0;
+    a_flags[FlagOpen]  = a_hdr_q.open;
+    a_flags[FlagClose] = a_hdr_q.close;
+    a_pin_v      = '0;
+    a_flow_inc   = 1'b0;
+    a_flow_dec   = 1'b0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      a_pins[i] = '0;
+    end
+
+    // checks
+    if (a_hdr_q.status != StOk) begin
+      a_make_gap = a_own;
+    end else if (tenant_stop_i[ten_idx_t'(a_tenant)]) begin
+      a_status   = StImageErr;
+      a_make_gap = a_own;
+    end else if (!cur_valid_i[ten_idx_t'(a_tenant)]) begin
+      a_status   = StNoImage;
+      a_make_gap = a_own;
+    end else if (a_hdr_q.open) begin
+      if (a_live && !a_own) begin
+        a_status = StNotOwner;
+      end else if (!a_own && (flows_q[ten_idx_t'(a_tenant)] >= tenant_cfg_i[ten_idx_t'(a_tenant)].flow_max)) begin
+        a_status = StFlowQuota;
+      end else begin
+        a_accept = 1'b1;
+        a_reopen = 1'b1;
+      end
+    end else if (!a_live) begin
+      a_status = StNotOpen;
+    end else if (!a_own) begin
+      a_status = StNotOwner;
+    end else begin
+      a_accept = 1'b1;
+    end
+
+    // gap
+    if (a_make_gap) begin
+      a_next.state       = RootState;
+      a_next.state_valid = 1'b1;
+      a_next.gap         = 1'b1;
+      a_next.pend_valid  = 1'b0;
+      a_next.next_off    = a_cur.next_off + off_t'(a_hdr_q.len);
+    end
+
+    // open
+    if (a_reopen) begin
+      if (a_cur.open) begin
+        a_pin_v[0]       = 1'b1;
+        a_pins[0].tenant = a_cur.owner;
+        a_pins[0].slot   = a_cur.slot;
+        a_pins[0].inc    = 1'b0;
+      end
+      a_pin_v[1]         = 1'b1;
+      a_pins[1].tenant   = a_tenant;
+      a_pins[1].slot     = cur_slot_i[ten_idx_t'(a_tenant)];
+      a_pins[1].inc      = 1'b1;
+      a_flow_inc         = !a_own;
+      a_next.open        = 1'b1;
+      a_next.owner       = a_tenant;
+      a_next.gen         = cur_gen_q[ten_idx_t'(a_tenant)];
+      a_next.slot        = cur_slot_i[ten_idx_t'(a_tenant)];
+      a_next.state       = RootState;
+      a_next.state_valid = 1'b1;
+      a_next.gap         = 1'b0;
+      a_next.pend_valid  = 1'b0;
+      a_next.next_off    = '0;
+    end
+
+    // chain member
+    if (a_accept) begin
+      a_seg_off       = a_next.next_off;
+      a_next.next_off = a_next.next_off + off_t'(a_hdr_q.len);
+      if (a_has_pieces) begin
+        if (a_next.state_valid) begin
+          a_start          = a_next.state;
+          a_start_gap      = a_next.gap;
+          a_flags[FlagGap] = a_next.gap;
+        end else begin
+          a_park = 1'b1;
+        end
+        a_next.gap         = 1'b0;
+        a_next.state_valid = 1'b0;
+        a_next.pend_valid  = 1'b1;
+        a_next.pend        = a_hdr_q.rec;
+      end
+    end
+
+    // close
+    if (a_accept && a_hdr_q.close) begin
+      a_next.open        = 1'b0;
+      a_pin_v[2]         = 1'b1;
+      a_pins[2].tenant   = a_tenant;
+      a_pins[2].slot     = a_next.slot;
+      a_pins[2].inc      = 1'b0;
+      a_flow_dec         = 1'b1;
+    end
+  end
+
+  // SIDE OP
+  // A header op of the same frame on the same flow wrote its context after
+  // the side op's read, so its result is forwarded.
+  ctx_t      b_cur;
+  ctx_t      b_next;
+  logic      b_fwd;
+  logic      b_succ_hit;
+  rec_t      b_succ_rec;
+  logic      b_live;
+  logic      b_save;
+  logic      b_stale;
+  ac_state_t b_state;
+
+  assign b_fwd   = a_done_q && (flow_idx_t'(a_hdr_q.flow) == b_flow_q);
+  assign b_cur   = b_fwd ? a_ctx_q : ram_rdata;
+  assign b_state = b_fs_q.ok ? b_fs_q.state : RootState;
+
+  always_comb begin
+    b_live = b_cur.open && (b_cur.gen == cur_gen_q[ten_idx_t'(b_cur.owner)]);
+    b_succ_hit = b_succ_v_q || (a_done_q && a_park_q && (a_park_pred_q == b_fs_q.rec));
+    b_succ_rec = (a_done_q && a_park_q && (a_park_pred_q == b_fs_q.rec)) ? a_hdr_q.rec : succ_rdata;
+    b_save     = (b_kind_q == SideFstate) && !b_succ_hit && b_live
+                 && (b_cur.owner == b_fs_q.tenant) && b_cur.pend_valid
+                 && (b_cur.pend == b_fs_q.rec);
+    b_stale = (b_kind_q == SideSweep) && b_cur.open && (b_cur.gen != cur_gen_q[ten_idx_t'(b_cur.owner)]);
+    b_next = b_cur;
+    if (b_save) begin
+      b_next.state       = b_state;
+      b_next.state_valid = 1'b1;
+      b_next.gap         = !b_fs_q.ok;
+      b_next.pend_valid  = 1'b0;
+    end
+    if (b_stale) begin
+      b_next.open = 1'b0;
+    end
+  end
+
+  // PIPELINE REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q   <= 1'b0;
+      a_done_q    <= 1'b0;
+      a_park_q    <= 1'b0;
+      b_kind_q    <= SideNone;
+      b_succ_v_q  <= 1'b0;
+      b_done_q    <= 1'b0;
+      b_we_q      <= 1'b0;
+      sweep_idx_q <= '0;
+    end else begin
+      unique case (phase_q)
+        PhHdrRead: begin
+          a_valid_q <= hdr_issue;
+          b_done_q  <= 1'b0;
+        end
+        PhSideRead: begin
+          a_done_q <= a_valid_q;
+          a_park_q <= a_valid_q && a_park;
+          a_valid_q <= 1'b0;
+          b_kind_q <= side_take_fstate ? SideFstate : side_take_sweep ? SideSweep : SideNone;
+          b_succ_v_q <= side_take_fstate && succ_valid_q[fstate_i[fs_idx].rec[clog2_min1(
+              Cfg.NumRecords
+          )-1:0]];
+          if (side_take_sweep) begin
+            sweep_idx_q <= (32'(sweep_idx_q) == NumFlows - 1) ? '0 : sweep_idx_q + 1'b1;
+          end
+        end
+        PhHdrWrite: begin
+          b_done_q <= (b_kind_q != SideNone);
+          b_we_q   <= b_save || b_stale;
+        end
+        default: begin
+          a_done_q <= 1'b0;
+          a_park_q <= 1'b0;
+          b_kind_q <= SideNone;
+          b_done_q <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_issue) begin
+      a_hdr_q <= hdr_i;
+    end
+    if (phase_q == PhSideRead) begin
+      a_ctx_q       <= a_next;
+      a_park_pred_q <= a_cur.pend;
+      if (side_take_fstate) begin
+        b_fs_q   <= fstate_i[fs_idx];
+        b_flow_q <= flow_idx_t'(fstate_i[fs_idx].flow);
+      end else begin
+        b_flow_q <= sweep_idx_q;
+      end
+    end
+    if (phase_q == PhHdrWrite) begin
+      b_ctx_q <= b_next;
+    end
+  end
+
+  // HEADER RESULTS
+  // Pushed in the write cycle from the values held since the compute cycle.
+  rec_create_t a_rc_q;
+  stamp_t      a_stamp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_q == PhSideRead) begin
+      a_rc_q.rec         <= a_hdr_q.rec;
+      a_rc_q.tenant      <= a_hdr_q.tenant;
+      a_rc_q.flow        <= a_hdr_q.flow;
+      a_rc_q.seq         <= a_hdr_q.seq;
+      a_rc_q.len         <= a_hdr_q.len;
+      a_rc_q.status      <= a_status;
+      a_rc_q.flags       <= a_flags;
+      a_rc_q.n_pieces    <= a_hdr_q.n_pieces;
+      a_rc_q.need_state  <= a_accept && a_has_pieces;
+      a_rc_q.unrec       <= a_hdr_q.unrec;
+      a_rc_q.slot        <= a_accept ? a_next.slot : 1'b0;
+      a_rc_q.slot_vld    <= a_accept;
+      a_stamp_q.refused  <= !a_accept;
+      a_stamp_q.slot     <= a_next.slot;
+      a_stamp_q.seg_off  <= a_seg_off;
+      a_stamp_q.start    <= a_start;
+      a_stamp_q.gap      <= a_start_gap;
+      a_stamp_q.park     <= a_park;
+      a_stamp_q.n_pieces <= a_hdr_q.n_pieces;
+    end
+  end
+
+  assign rc_push          = (phase_q == PhHdrWrite) && a_done_q && a_hdr_q.rec_vld;
+  assign rc_data          = a_rc_q;
+  assign stamp_push       = (phase_q == PhHdrWrite) && a_done_q && (a_hdr_q.n_pieces != '0);
+  assign stamp_data       = a_stamp_q;
+
+  // FINAL-STATE RESULTS
+  assign sgo_push         = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate) && b_succ_hit;
+  assign sgo_data.tenant  = b_fs_q.tenant;
+  assign sgo_data.rec     = b_succ_rec;
+  assign sgo_data.state   = b_state;
+  assign sgo_data.gap     = !b_fs_q.ok;
+  assign sgo_data.discard = tenant_stop_i[ten_idx_t'(b_fs_q.tenant)];
+  assign sdone_push       = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate);
+  assign sdone_data       = b_fs_q.rec;
+
+  // SUCCESSOR VALID BITS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      succ_valid_q <= '0;
+    end else begin
+      if ((phase_q == PhSideRead) && a_valid_q && a_park) begin
+        succ_valid_q[a_cur.pend[clog2_min1(Cfg.NumRecords)-1:0]] <= 1'b1;
+      end
+      if (sgo_push) begin
+        succ_valid_q[b_fs_q.rec[clog2_min1(Cfg.NumRecords)-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // FLOW COUNTS, GENERATIONS AND SWEEP WINDOW
+  logic sweep_first;
+  logic sweep_last;
+
+  assign sweep_first = side_take_sweep && (sweep_idx_q == '0);
+  assign sweep_last  = (phase_q == PhHdrWrite) && (b_kind_q == SideSweep)
+                       && (32'(b_flow_q) == NumFlows - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_pend_q <= '0;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        cur_gen_q[t] <= '0;
+        oldest_q[t]  <= '0;
+        snap_q[t]    <= '0;
+        flows_q[t]   <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        reset_pend_q[t] <= (reset_pend_q[t] || tenant_reset_i[t]) && !reset_apply[t];
+        if (reset_apply[t]) begin
+          cur_gen_q[t] <= cur_gen_q[t] + 1'b1;
+          flows_q[t]   <= '0;
+        end else if ((phase_q == PhSideRead) && a_valid_q && (a_tenant == tenant_t'(t))) begin
+          flows_q[t] <= flows_q[t] + FlowCntW'(a_flow_inc) - FlowCntW'(a_flow_dec);
+        end
+        if (sweep_first) begin
+          snap_q[t] <= cur_gen_q[t];
+        end
+        if (sweep_last) begin
+          oldest_q[t] <= snap_q[t];
+        end
+      end
+    end
+  end
+
+  // PIN EVENTS
+  // A frame makes at most four events and four cycles pass between the
+  // header op's events, so the staging entries drain before they refill.
+  pin_evt_t                 pin_q    [PinEvents];
+  logic     [PinEvents-1:0] pin_v_q;
+  logic     [PinEvents-1:0] pin_pick;
+
+  assign pin_pick = pin_v_q & (~pin_v_q + 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_v_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < PinEvents; i++) begin
+        if (pin_pick[i]) begin
+          pin_v_q[i] <= 1'b0;
+        end
+      end
+      if ((phase_q == PhSideRead) && a_valid_q) begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          if (a_pin_v[i]) begin
+            pin_v_q[i] <= 1'b1;
+          end
+        end
+      end
+      if ((phase_q == PhHdrWrite) && b_stale) begin
+        pin_v_q[3] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((phase_q == PhSideRead) && a_valid_q) begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        pin_q[i] <= a_pins[i];
+      end
+    end
+    if ((phase_q == PhHdrWrite) && b_stale) begin
+      pin_q[3].tenant <= b_cur.owner;
+      pin_q[3].slot   <= b_cur.slot;
+      pin_q[3].inc    <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    pin_valid_o  = (pin_v_q != '0);
+    pin_tenant_o = '0;
+    pin_slot_o   = 1'b0;
+    pin_inc_o    = 1'b0;
+    for (int unsigned i = 0; i < PinEvents; i++) begin
+      if (pin_pick[i]) begin
+        pin_tenant_o = pin_q[i].tenant;
+        pin_slot_o   = pin_q[i].slot;
+        pin_inc_o    = pin_q[i].inc;
+      end
+    end
+  end
+
+  logic [FlowW-1:0] unused_fs_flow;
+  assign unused_fs_flow = b_fs_q.flow;
+
+  // PIECE STAMPING
+  logic [4:0] piece_cnt_q;
+  logic       piece_last;
+
+  assign piece_ready_o = stamp_valid && sp_in_ready;
+  assign sp_push       = piece_valid_i && piece_ready_o;
+  assign piece_last    = (piece_cnt_q + 5'd1 == stamp_head.n_pieces);
+  assign stamp_pop     = sp_push && piece_last;
+
+  always_comb begin
+    sp_data               = '0;
+    sp_data.piece         = piece_i;
+    sp_data.piece.slot    = stamp_head.slot;
+    sp_data.piece.seg_off = stamp_head.seg_off;
+    sp_data.piece.start   = RootState;
+    sp_data.piece.gap     = 1'b0;
+    if (stamp_head.refused) begin
+      // Emptied piece, the lane only releases its blocks
+      sp_data.piece.last     = piece_i.first;
+      sp_data.piece.own      = piece_i.first;
+      sp_data.piece.dep      = 1'b0;
+      sp_data.piece.final_st = 1'b0;
+    end else if (piece_i.dep) begin
+      sp_data.piece.start = stamp_head.start;
+      sp_data.piece.gap   = stamp_head.gap;
+      sp_data.park        = stamp_head.park;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      piece_cnt_q <= '0;
+    end else if (sp_push) begin
+      piece_cnt_q <= piece_last ? '0 : piece_cnt_q + 5'd1;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  hdr_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hdr_valid_i && !hdr_ready_o |=> hdr_valid_i && $stable(
+      hdr_i
+  ));
+  piece_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_valid_i && !piece_ready_o |=> piece_valid_i && $stable(
+      piece_i
+  ));
+  piece_rec_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sp_push |-> (piece_i.rec == sp_data.piece.rec));
+  park_has_pred :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q && a_park |-> a_cur.pend_valid)
+  else $error("imd_flowctx: segment parks with no pending predecessor");
+  one_successor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q && a_park
+      |-> !succ_valid_q[a_cur.pend[clog2_min1(
+      Cfg.NumRecords
+  )-1:0]])
+  else $error("imd_flowctx: predecessor already has a successor");
+  fs_flow_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    side_take_fstate |-> (32'(fstate_i[fs_idx].flow) < NumFlows));
+  rc_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rc_push |-> rc_in_ready);
+  stamp_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stamp_push |-> stamp_in_ready);
+  sgo_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sgo_push |-> sgo_in_ready);
+  sdone_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sdone_push |-> sdone_in_ready);
+  pin_no_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q |-> ((pin_v_q & ~pin_pick & 4'b0111) == '0));
+  no_ops_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_busy_q |-> !hdr_ready_o && !side_take_fstate);
+`endif
+
+endmodule
