@@ -84,7 +84,6 @@ module imd_image
   logic [7:0] next_epoch_q[NumTenants];
   logic [NumTenants-1:0] stop_q;
   logic [NumTenants-1:0] reset_pulse_q;
-  logic [NumTenants-1:0] reset_clear_q;
 
   // COMMAND STATE
   cmd_state_e cmd_state_q;
@@ -261,9 +260,9 @@ module imd_image
   assign cmd_result_o = result_q;
 
   // COUNT UPDATES
-  // Registered once on entry. A tenant reset clears the pinned-flow counts
-  // of that tenant one cycle after its pulse, which drops every pin or unpin
-  // the flow store sent up to and including the pulse cycle.
+  // Registered once on entry. A tenant reset leaves the pinned-flow counts
+  // alone, because the flow store unpins every flow it closes, the stale
+  // ones through its background sweep.
   count_upd_t upd_q[NumCountSrc];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -337,9 +336,6 @@ module imd_image
           flows_next = flows_q[t][s] + FlowCntW'(flow_delta);
         end else if ((flow_delta < 0) && (flows_q[t][s] != '0)) begin
           flows_next = flows_q[t][s] - 1'b1;
-        end
-        if (reset_clear_q[t]) begin
-          flows_next = '0;
         end
         segs_next = segs_q[t][s];
         if (seg_delta > 0) begin
@@ -424,7 +420,6 @@ module imd_image
         next_epoch_q[t]  <= '0;
         stop_q[t]        <= 1'b0;
         reset_pulse_q[t] <= 1'b0;
-        reset_clear_q[t] <= 1'b0;
       end else begin
         if (load_done && (load_result == CmdOk) && (32'(cmd_q.tenant) == t)) begin
           next_epoch_q[t] <= next_epoch_q[t] + 1'b1;
@@ -435,7 +430,6 @@ module imd_image
           stop_q[t] <= 1'b0;
         end
         reset_pulse_q[t] <= reset_hit;
-        reset_clear_q[t] <= reset_pulse_q[t];
       end
     end
 
@@ -472,7 +466,7 @@ module imd_image
     for (genvar s = 0; s < 2; s++) begin : g_assert_slot
       no_flow_underflow :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (g_tenant[t].g_slot[s].flow_delta < 0) && !reset_clear_q[t] |->
+        (g_tenant[t].g_slot[s].flow_delta < 0) |->
         (flows_q[t][s] != '0) || (g_tenant[t].g_slot[s].flow_delta > 0));
       no_seg_underflow :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

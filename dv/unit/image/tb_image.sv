@@ -752,12 +752,6 @@ module tb_image;
         if (pin_valid) model.flows[pin_tenant][pin_slot] += pin_inc ? 1 : -1;
         if (seg_pin_valid) model.segs[seg_pin_tenant][seg_pin_slot]++;
         if (retire_valid) model.segs[retire_tenant][retire_slot]--;
-        for (int r = 0; r < NumTenants; r++) begin
-          if (tenant_reset[r]) begin
-            model.flows[r][0] = 0;
-            model.flows[r][1] = 0;
-          end
-        end
       end
 
       // HANDSHAKES OF THIS CYCLE
