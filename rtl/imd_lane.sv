@@ -131,6 +131,8 @@ module imd_lane import imd_pkg::*; #(
   logic [ NumCtx-1:0] disp_take;
   logic [CtxIdxW-1:0] disp_ctx;
 
+  // Busy count and ready come from state alone, because the scheduler
+  // picks the lane from them in the cycle it dispatches.
   always_comb begin
     disp_ctx = '0;
     busy_o   = '0;
@@ -144,7 +146,10 @@ module imd_lane import imd_pkg::*; #(
       end
     end
     disp_ready_o = (free != '0);
-    disp_take    = '0;
+  end
+
+  always_comb begin
+    disp_take = '0;
     if (disp_valid_i && disp_ready_o) begin
       disp_take[disp_ctx] = 1'b1;
     end
@@ -689,7 +694,10 @@ module imd_lane import imd_pkg::*; #(
 
         if (disp_take[c]) begin
           disp_q[c]     <= disp_i;
-          phase_q[c]    <= tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ? CtxEnd : CtxReady;
+          // A piece of a refused segment comes empty and only releases
+          // its blocks, so it ends without a rule-memory read.
+          phase_q[c]    <= (tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ||
+                            (disp_i.piece.first == disp_i.piece.last)) ? CtxEnd : CtxReady;
           status_q[c]   <= tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ? StImageErr : StOk;
           step_q[c]     <= StepRootLoad;
           line_q[c]     <= line_t'(RootLine);
