@@ -18,15 +18,23 @@ VRUN_FLAGS := +verilator+rand+reset+2
 
 # Every test fragment appends to TESTS and defines its build and run rules
 # with the vtest macro: name, top module, source list, extra Verilator
-# arguments, seed, run arguments.
+# arguments, seed, run arguments. Tests with the same top, sources and
+# arguments share one build.
 TESTS :=
-define vtest
+define vbuild
 $(BUILD)/$(1)/V$(2): $(3) $(wildcard rtl/*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(4) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
-$(BUILD)/$(1)/result: $(BUILD)/$(1)/V$(2)
-	@cd $(BUILD)/$(1) && timeout 900 ./V$(2) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
+BUILT_$(1) := 1
+endef
+
+define vtest
+$(eval vkey := bin_$(2)_$(shell printf '%s' '$(3) $(4)' | md5sum | cut -c1-8))
+$(if $(BUILT_$(vkey)),,$(eval $(call vbuild,$(vkey),$(2),$(3),$(4))))
+$(BUILD)/$(1)/result: $(BUILD)/$(vkey)/V$(2)
+	@mkdir -p $(BUILD)/$(1)
+	@cd $(BUILD)/$(1) && timeout 900 ../$(vkey)/V$(2) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
 	  rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
 	  then echo pass > result; else echo "fail (exit $$$$rc)" > result; fi
 	@echo "$(1): $$$$(cat $(BUILD)/$(1)/result)"
