@@ -1,0 +1,590 @@
+#include "imd_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+// LINE LAYOUT, bit offsets in the 512-bit line
+#define KIND_LSB 0
+#define DEPTH_LSB 4
+#define OUT_LSB 11
+#define NINLINE_LSB 12
+#define CHILD_LSB 16
+#define FAIL_LSB 32
+#define LIST_LSB 48
+#define LISTVLD_LSB 63
+#define IDS_LSB 64
+#define BITMAP_LSB 256
+#define LIST_NEXT_LSB 16
+#define LIST_NEXTVLD_LSB 31
+#define LIST_CONT_LSB 32
+#define HDR_MAGIC_LSB 8
+#define HDR_VERSION_LSB 40
+#define HDR_NLINES_LSB 56
+
+#define LINE_BYTES 64
+#define PIECE_BYTES 512
+#define OVERLAP_BYTES 63
+#define STATE_THRESHOLD 1024
+#define MAX_LIST_LINES 256
+#define ROOT_LINE 1
+#define UNREC_MAX 4095
+
+#define KIND_BITMAP 1
+#define KIND_LIST 3
+#define KIND_HEADER 4
+#define IMAGE_MAGIC 0x494D4431u
+#define IMAGE_VERSION 1
+
+// STATE
+typedef struct {
+  int state;
+  int epoch;
+  int base;
+  int limit;
+  int count;  // pinned flows and unretired segments
+} slot_t;
+
+typedef struct {
+  int enable;
+  int trunc;
+  int flow_max;
+  int rec_floor;
+  int rec_cap;
+  int seq;
+  int unrec;
+  int stopped;
+  int gen;
+  int open_flows;
+  int rec_held;
+  int cur_valid;
+  int cur_slot;
+  int next_epoch;
+  slot_t slot[2];
+} tenant_t;
+
+typedef struct {
+  int open;
+  int owner;
+  int gen;
+  int slot;
+  int line;
+  int depth;
+  int gap;
+  int instance;
+  uint32_t next_off;
+} flow_t;
+
+typedef struct {
+  uint64_t page;
+  uint8_t *data;
+} host_page_t;
+
+static struct {
+  int num_tenants;
+  int num_flows;
+  int rm_lines;
+  int seg_limit;
+  int enable;
+  int rec_shared;
+  tenant_t tenant[IMD_MAX_TENANTS];
+  flow_t flow[IMD_MAX_FLOWS];
+  uint8_t *rm;
+  host_page_t *pages;
+  int n_pages;
+  int cap_pages;
+  imd_outcome_t out;
+  imd_report_t *reports;
+  int cap_reports;
+} m;
+
+// BIT FIELDS
+static uint32_t field(const uint8_t *line, int lsb, int width) {
+  uint32_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    v |= (uint32_t)((line[bit >> 3] >> (bit & 7)) & 1) << i;
+  }
+  return v;
+}
+
+static int bit(const uint8_t *line, int pos) { return (line[pos >> 3] >> (pos & 7)) & 1; }
+
+// HOST MEMORY
+static uint8_t *host_page(uint64_t page, int create) {
+  for (int i = 0; i < m.n_pages; i++)
+    if (m.pages[i].page == page) return m.pages[i].data;
+  if (!create) return NULL;
+  if (m.n_pages == m.cap_pages) {
+    m.cap_pages = m.cap_pages ? 2 * m.cap_pages : 64;
+    m.pages = (host_page_t *)realloc(m.pages, sizeof(host_page_t) * m.cap_pages);
+  }
+  m.pages[m.n_pages].page = page;
+  m.pages[m.n_pages].data = (uint8_t *)calloc(4096, 1);
+  return m.pages[m.n_pages++].data;
+}
+
+void imd_host_clear(void) {
+  for (int i = 0; i < m.n_pages; i++) free(m.pages[i].data);
+  m.n_pages = 0;
+}
+
+void imd_host_write_bytes(uint64_t addr, const uint8_t *data, int len) {
+  for (int i = 0; i < len; i++) {
+    uint64_t a = addr + i;
+    host_page(a >> 12, 1)[a & 4095] = data[i];
+  }
+}
+
+void imd_host_read_bytes(uint64_t addr, uint8_t *data, int len) {
+  for (int i = 0; i < len; i++) {
+    uint64_t a = addr + i;
+    uint8_t *page = host_page(a >> 12, 0);
+    data[i] = page ? page[a & 4095] : 0;
+  }
+}
+
+// CONFIGURATION
+void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_lines, int seg_limit) {
+  free(m.rm);
+  free(m.reports);
+  m.reports = NULL;
+  m.cap_reports = 0;
+  memset(m.tenant, 0, sizeof(m.tenant));
+  memset(m.flow, 0, sizeof(m.flow));
+  m.num_tenants = num_tenants;
+  m.num_flows = num_flows;
+  m.rm_lines = rm_lines;
+  m.seg_limit = seg_limit;
+  m.enable = 0;
+  m.rec_shared = num_records / 2;
+  for (int i = 0; i < num_tenants; i++) {
+    m.tenant[i].rec_floor = num_records / num_tenants / 4;
+    m.tenant[i].rec_cap = num_records;
+    m.tenant[i].flow_max = num_flows;
+  }
+  m.rm = (uint8_t *)calloc((size_t)rm_lines, LINE_BYTES);
+}
+
+void imd_model_global(int enable, int rec_shared) {
+  m.enable = enable;
+  m.rec_shared = rec_shared;
+}
+
+void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_floor, int rec_cap) {
+  tenant_t *t = &m.tenant[tenant];
+  t->enable = enable;
+  t->trunc = trunc;
+  t->flow_max = flow_max;
+  t->rec_floor = rec_floor;
+  t->rec_cap = rec_cap;
+}
+
+// IMAGE COMMANDS
+static int slot_busy(const slot_t *s) { return s->state != IMD_SLOT_FREE && s->state != IMD_SLOT_FAILED; }
+
+int imd_model_load(int tenant, int slot, uint64_t host_addr, int base, int limit, int dma_err) {
+  tenant_t *t = &m.tenant[tenant];
+  slot_t *s = &t->slot[slot];
+  if (slot_busy(s)) return IMD_CMD_SLOT_BUSY;
+  if (limit == 0 || base + limit > m.rm_lines) return IMD_CMD_BAD_REGION;
+  for (int i = 0; i < m.num_tenants; i++)
+    for (int j = 0; j < 2; j++) {
+      slot_t *o = &m.tenant[i].slot[j];
+      if (o->state == IMD_SLOT_FREE || o->state == IMD_SLOT_FAILED) continue;
+      if (i == tenant && j == slot) continue;
+      if (base < o->base + o->limit && o->base < base + limit) return IMD_CMD_OVERLAP;
+    }
+
+  s->base = base;
+  s->limit = limit;
+  s->count = 0;
+  if (dma_err) {
+    s->state = IMD_SLOT_FAILED;
+    return IMD_CMD_DMA_ERR;
+  }
+  uint8_t hdr[LINE_BYTES];
+  imd_host_read_bytes(host_addr, hdr, LINE_BYTES);
+  int n_lines = (int)field(hdr, HDR_NLINES_LSB, 16);
+  if (field(hdr, KIND_LSB, 4) != KIND_HEADER || field(hdr, HDR_MAGIC_LSB, 32) != IMAGE_MAGIC ||
+      field(hdr, HDR_VERSION_LSB, 8) != IMAGE_VERSION || n_lines < 1 || n_lines > limit) {
+    s->state = IMD_SLOT_FAILED;
+    return IMD_CMD_BAD_HEADER;
+  }
+  imd_host_read_bytes(host_addr, m.rm + (size_t)base * LINE_BYTES, limit * LINE_BYTES);
+  s->state = IMD_SLOT_READY;
+  s->epoch = t->next_epoch;
+  t->next_epoch = (t->next_epoch + 1) & 0xff;
+  return IMD_CMD_OK;
+}
+
+static void slot_release(tenant_t *t, int slot) {
+  slot_t *s = &t->slot[slot];
+  if (s->count > 0) s->count--;
+  if (s->state == IMD_SLOT_DRAINING && s->count == 0) s->state = IMD_SLOT_FREE;
+}
+
+int imd_model_activate(int tenant, int slot) {
+  tenant_t *t = &m.tenant[tenant];
+  slot_t *s = &t->slot[slot];
+  if (s->state != IMD_SLOT_READY) return IMD_CMD_NOT_READY;
+  if (t->cur_valid && t->cur_slot != slot) {
+    slot_t *old = &t->slot[t->cur_slot];
+    old->state = old->count ? IMD_SLOT_DRAINING : IMD_SLOT_FREE;
+  }
+  s->state = IMD_SLOT_ACTIVE;
+  t->cur_valid = 1;
+  t->cur_slot = slot;
+  return IMD_CMD_OK;
+}
+
+void imd_model_reset_tenant(int tenant) {
+  tenant_t *t = &m.tenant[tenant];
+  t->stopped = 0;
+  t->gen++;
+  t->open_flows = 0;
+  t->seq = 0;
+}
+
+int imd_model_slot_state(int tenant, int slot) { return m.tenant[tenant].slot[slot].state; }
+
+int imd_model_stopped(int tenant) { return m.tenant[tenant].stopped; }
+
+// AUTOMATON WALK
+typedef struct {
+  const tenant_t *tenant;
+  const slot_t *slot;
+  int malformed;
+  const uint8_t *root;
+  uint32_t seg_off;
+  int own;
+  int last;
+  int collect;
+} walk_t;
+
+static const uint8_t *read_line(walk_t *w, int rel) {
+  int abs = w->slot->base + rel;
+  if (rel >= w->slot->limit || abs >= m.rm_lines) {
+    w->malformed = 1;
+    return NULL;
+  }
+  return m.rm + (size_t)abs * LINE_BYTES;
+}
+
+static int rank_below(const uint8_t *line, int byte) {
+  int n = 0;
+  for (int i = 0; i < byte; i++) n += bit(line, BITMAP_LSB + i);
+  return n;
+}
+
+static void add_report(uint32_t rule, uint32_t offset) {
+  if (m.out.n_reports == m.cap_reports) {
+    m.cap_reports = m.cap_reports ? 2 * m.cap_reports : 256;
+    m.reports = (imd_report_t *)realloc(m.reports, sizeof(imd_report_t) * m.cap_reports);
+  }
+  m.reports[m.out.n_reports].rule = rule;
+  m.reports[m.out.n_reports].offset = offset;
+  m.out.n_reports++;
+}
+
+// Unroll one output of node at segment end offset e
+static void outputs(walk_t *w, const uint8_t *node, int e) {
+  uint32_t offset = w->seg_off + (uint32_t)e;
+  int n_inline = field(node, NINLINE_LSB, 4);
+  for (int i = 0; i < n_inline && i < 8; i++) add_report(field(node, IDS_LSB + 20 * i, 20), offset);
+  if (!bit(node, LISTVLD_LSB)) return;
+
+  int line = field(node, LIST_LSB, 13);
+  int prev_depth = field(node, DEPTH_LSB, 7);
+  int prev_cont = -1;
+  for (int n = 0;; n++) {
+    if (n >= MAX_LIST_LINES) {
+      w->malformed = 1;
+      return;
+    }
+    const uint8_t *l = read_line(w, line);
+    if (!l) return;
+    int depth = field(l, DEPTH_LSB, 7);
+    int ok = field(l, KIND_LSB, 4) == KIND_LIST;
+    if (n == 0)
+      ok = ok && depth <= prev_depth;
+    else if (prev_cont > 0)
+      ok = ok && depth == prev_depth && (int)field(l, LIST_CONT_LSB, 6) == prev_cont - 1;
+    else
+      ok = ok && depth < prev_depth;
+    if (!ok) {
+      w->malformed = 1;
+      return;
+    }
+    int n_ids = field(l, NINLINE_LSB, 4);
+    for (int i = 0; i < n_ids && i < 8; i++) add_report(field(l, IDS_LSB + 20 * i, 20), offset);
+    if (!bit(l, LIST_NEXTVLD_LSB)) return;
+    prev_depth = depth;
+    prev_cont = field(l, LIST_CONT_LSB, 6);
+    line = field(l, LIST_NEXT_LSB, 13);
+  }
+}
+
+// Consume one byte from (line, node). Returns the new node or NULL on a
+// malformed image; *line and *depth follow. A NULL node with line
+// ROOT_LINE means the root.
+static const uint8_t *step(walk_t *w, int *line, const uint8_t *node, uint8_t b, int e) {
+  int depth = *line == ROOT_LINE ? 0 : field(node, DEPTH_LSB, 7);
+  for (;;) {
+    if (*line == ROOT_LINE) {
+      if (!bit(w->root, BITMAP_LSB + b)) return w->root;
+      int child = field(w->root, CHILD_LSB, 13) + rank_below(w->root, b);
+      const uint8_t *c = read_line(w, child);
+      if (!c) return NULL;
+      if (field(c, KIND_LSB, 4) != KIND_BITMAP || field(c, DEPTH_LSB, 7) != 1) {
+        w->malformed = 1;
+        return NULL;
+      }
+      *line = child;
+      if (bit(c, OUT_LSB) && e >= w->own && e < w->last) outputs(w, c, e);
+      return w->malformed ? NULL : c;
+    }
+    if (bit(node, BITMAP_LSB + b)) {
+      int child = field(node, CHILD_LSB, 13) + rank_below(node, b);
+      const uint8_t *c = read_line(w, child);
+      if (!c) return NULL;
+      if (field(c, KIND_LSB, 4) != KIND_BITMAP || (int)field(c, DEPTH_LSB, 7) != depth + 1) {
+        w->malformed = 1;
+        return NULL;
+      }
+      *line = child;
+      if (bit(c, OUT_LSB) && e >= w->own && e < w->last) outputs(w, c, e);
+      return w->malformed ? NULL : c;
+    }
+    int fail = field(node, FAIL_LSB, 13);
+    if (fail == ROOT_LINE) {
+      *line = ROOT_LINE;
+      node = w->root;
+      depth = 0;
+      continue;
+    }
+    const uint8_t *f = read_line(w, fail);
+    if (!f) return NULL;
+    int fdepth = field(f, DEPTH_LSB, 7);
+    if (field(f, KIND_LSB, 4) != KIND_BITMAP || fdepth >= depth) {
+      w->malformed = 1;
+      return NULL;
+    }
+    *line = fail;
+    node = f;
+    depth = fdepth;
+  }
+}
+
+// Walk data[first, last) from (line, depth). Returns 0 on a malformed image.
+static int walk(walk_t *w, const uint8_t *data, int first, int last, int own, int *line, int *depth) {
+  w->own = own;
+  w->last = last;
+  w->root = read_line(w, ROOT_LINE);
+  if (!w->root || field(w->root, KIND_LSB, 4) != KIND_BITMAP || field(w->root, DEPTH_LSB, 7) != 0) {
+    w->malformed = 1;
+    return 0;
+  }
+  const uint8_t *node = w->root;
+  if (*line != ROOT_LINE) {
+    node = read_line(w, *line);
+    if (!node || field(node, KIND_LSB, 4) != KIND_BITMAP) {
+      w->malformed = 1;
+      return 0;
+    }
+  }
+  for (int j = first; j < last; j++) {
+    node = step(w, line, node, data[j], j);
+    if (!node) return 0;
+  }
+  *depth = *line == ROOT_LINE ? 0 : field(node, DEPTH_LSB, 7);
+  return 1;
+}
+
+// ADMISSION
+static int take_record(tenant_t *t) {
+  if (t->rec_held < t->rec_floor) {
+    t->rec_held++;
+    return 1;
+  }
+  int shared = 0;
+  for (int i = 0; i < m.num_tenants; i++) {
+    int over = m.tenant[i].rec_held - m.tenant[i].rec_floor;
+    if (over > 0) shared += over;
+  }
+  if (t->rec_held < t->rec_cap && shared < m.rec_shared) {
+    t->rec_held++;
+    return 1;
+  }
+  return 0;
+}
+
+void imd_model_retire(int tenant, int slot, int slot_vld) {
+  tenant_t *t = &m.tenant[tenant];
+  if (t->rec_held > 0) t->rec_held--;
+  if (slot_vld) slot_release(t, slot);
+}
+
+// SEGMENTS
+static int flow_live(const flow_t *f, int tenant) {
+  return f->open && f->owner == tenant && f->gen == m.tenant[tenant].gen;
+}
+
+static int flow_open_current(const flow_t *f) { return f->open && f->gen == m.tenant[f->owner].gen; }
+
+static void make_gap(flow_t *f, int len) {
+  m.out.gap_made = 1;
+  f->next_off += (uint32_t)len;
+  f->line = ROOT_LINE;
+  f->depth = 0;
+  f->gap = 1;
+}
+
+static void close_flow(flow_t *f) {
+  tenant_t *t = &m.tenant[f->owner];
+  f->open = 0;
+  if (t->open_flows > 0) t->open_flows--;
+  slot_release(t, f->slot);
+}
+
+// Scan an accepted segment piece by piece. Returns 0 on a malformed image.
+static int scan(tenant_t *t, flow_t *f, const uint8_t *data, int len) {
+  walk_t w;
+  memset(&w, 0, sizeof(w));
+  w.tenant = t;
+  w.slot = &t->slot[f->slot];
+  w.seg_off = m.out.seg_off;
+  int pieces = (len + PIECE_BYTES - 1) / PIECE_BYTES;
+  int final_line = ROOT_LINE;
+  int final_depth = 0;
+  int ok = 1;
+
+  for (int k = 0; k < pieces && ok; k++) {
+    int first = k == 0 ? 0 : PIECE_BYTES * k - OVERLAP_BYTES;
+    int last = PIECE_BYTES * (k + 1) < len ? PIECE_BYTES * (k + 1) : len;
+    int line = k == 0 ? f->line : ROOT_LINE;
+    int depth = k == 0 ? f->depth : 0;
+    ok = walk(&w, data, first, last, PIECE_BYTES * k, &line, &depth);
+    if (k == pieces - 1) {
+      final_line = line;
+      final_depth = depth;
+    }
+  }
+
+  if (ok && len > STATE_THRESHOLD) {
+    final_line = ROOT_LINE;
+    ok = walk(&w, data, len - 64, len, len, &final_line, &final_depth);
+  }
+
+  if (!ok) {
+    f->line = ROOT_LINE;
+    f->depth = 0;
+    f->gap = 1;
+    return 0;
+  }
+  f->line = final_line;
+  f->depth = final_depth;
+  return 1;
+}
+
+const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close,
+                                       const uint8_t *data, int len, int forced_status) {
+  imd_outcome_t *o = &m.out;
+  memset(o, 0, sizeof(*o));
+  o->tenant = tenant;
+  o->flow = flow;
+  o->len = len;
+  o->exact = 1;
+  o->reports = NULL;
+  if (tenant >= m.num_tenants) return o;
+
+  tenant_t *t = &m.tenant[tenant];
+  flow_t *f = &m.flow[flow];
+  o->seq = t->seq;
+  t->seq = (t->seq + 1) & 0xffff;
+
+  // ingress
+  int status = IMD_ST_OK;
+  if (forced_status == IMD_ST_BAD_KEEP)
+    status = IMD_ST_BAD_KEEP;
+  else if (len > m.seg_limit)
+    status = IMD_ST_TOO_LONG;
+  else if (!t->enable || !m.enable)
+    status = IMD_ST_TENANT_OFF;
+  else if (t->stopped)
+    status = IMD_ST_IMAGE_ERR;
+  else
+    status = forced_status;
+  o->rec_vld = take_record(t);
+  if (!o->rec_vld) {
+    if (t->unrec < UNREC_MAX) t->unrec++;
+    if (flow_live(f, tenant)) make_gap(f, len);
+    return o;
+  }
+  o->unrec = t->unrec;
+  t->unrec = 0;
+  o->flags = (open ? IMD_FLAG_OPEN : 0) | (close ? IMD_FLAG_CLOSE : 0);
+  if (status != IMD_ST_OK) {
+    o->status = status;
+    if (flow_live(f, tenant)) make_gap(f, len);
+    return o;
+  }
+
+  // flow store
+  if (t->stopped)
+    status = IMD_ST_IMAGE_ERR;
+  else if (!t->cur_valid)
+    status = IMD_ST_NO_IMAGE;
+  else if (open) {
+    if (flow_open_current(f) && f->owner != tenant)
+      status = IMD_ST_NOT_OWNER;
+    else if (!flow_live(f, tenant) && t->open_flows >= t->flow_max)
+      status = IMD_ST_FLOW_QUOTA;
+  } else if (!flow_open_current(f))
+    status = IMD_ST_NOT_OPEN;
+  else if (f->owner != tenant)
+    status = IMD_ST_NOT_OWNER;
+  if (status != IMD_ST_OK) {
+    o->status = status;
+    if (flow_live(f, tenant)) make_gap(f, len);
+    return o;
+  }
+
+  if (open) {
+    if (flow_live(f, tenant))
+      slot_release(t, f->slot);
+    else
+      t->open_flows++;
+    f->open = 1;
+    f->owner = tenant;
+    f->gen = t->gen;
+    f->next_off = 0;
+    f->line = ROOT_LINE;
+    f->depth = 0;
+    f->gap = 0;
+    f->slot = t->cur_slot;
+    f->instance++;
+    t->slot[f->slot].count++;
+  }
+
+  o->slot = f->slot;
+  o->slot_vld = 1;
+  o->instance = f->instance;
+  o->seg_off = f->next_off;
+  f->next_off += (uint32_t)len;
+  t->slot[f->slot].count++;
+
+  if (len > 0) {
+    if (f->gap) o->flags |= IMD_FLAG_GAP;
+    f->gap = 0;
+    if (!scan(t, f, data, len)) {
+      t->stopped = 1;
+      o->status = IMD_ST_IMAGE_ERR;
+      o->exact = 0;
+    }
+  }
+  o->reports = m.reports;
+
+  if (close) close_flow(f);
+  return o;
+}

@@ -1,0 +1,112 @@
+#ifndef IMD_MODEL_H
+#define IMD_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// STATUS AND RESULT CODES, as in imd_pkg
+enum {
+  IMD_ST_OK = 0,
+  IMD_ST_NO_BUFFER = 1,
+  IMD_ST_BAD_KEEP = 2,
+  IMD_ST_TOO_LONG = 3,
+  IMD_ST_TENANT_OFF = 4,
+  IMD_ST_NOT_OWNER = 5,
+  IMD_ST_NOT_OPEN = 6,
+  IMD_ST_FLOW_QUOTA = 7,
+  IMD_ST_IMAGE_ERR = 8,
+  IMD_ST_NO_IMAGE = 9
+};
+
+enum {
+  IMD_CMD_OK = 0,
+  IMD_CMD_SLOT_BUSY = 1,
+  IMD_CMD_OVERLAP = 2,
+  IMD_CMD_BAD_REGION = 3,
+  IMD_CMD_DMA_ERR = 4,
+  IMD_CMD_BAD_HEADER = 5,
+  IMD_CMD_NOT_READY = 6,
+  IMD_CMD_BAD_OP = 7
+};
+
+enum {
+  IMD_SLOT_FREE = 0,
+  IMD_SLOT_LOADING = 1,
+  IMD_SLOT_READY = 2,
+  IMD_SLOT_ACTIVE = 3,
+  IMD_SLOT_DRAINING = 4,
+  IMD_SLOT_FAILED = 5
+};
+
+enum {
+  IMD_FLAG_OPEN = 1 << 0,
+  IMD_FLAG_CLOSE = 1 << 1,
+  IMD_FLAG_GAP = 1 << 2,
+  IMD_FLAG_TRUNC = 1 << 3,
+  IMD_FLAG_RING_ERR = 1 << 4,
+  IMD_FLAG_MIGRATE = 1 << 5
+};
+
+#define IMD_MAX_TENANTS 64
+#define IMD_MAX_FLOWS 16384
+
+// One expected report
+typedef struct {
+  uint32_t rule;
+  uint32_t offset;  // flow offset of the match's last byte
+} imd_report_t;
+
+// Expected outcome of one segment
+typedef struct {
+  int rec_vld;      // a completion record will be emitted
+  int tenant;
+  int flow;
+  int seq;
+  int len;
+  int status;
+  int flags;        // open, close and gap
+  int unrec;
+  int exact;        // report list is exact, else an upper bound
+  int gap_made;     // the segment broke its flow's chain
+  int slot;         // image slot the segment counts on
+  int slot_vld;
+  uint32_t seg_off;
+  int instance;     // counts the opens of the flow
+  int n_reports;
+  imd_report_t *reports;
+} imd_outcome_t;
+
+// MODEL CONFIGURATION
+// Registers start at their reset values
+void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_lines, int seg_limit);
+void imd_model_global(int enable, int rec_shared);
+void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_floor, int rec_cap);
+
+// HOST MEMORY
+void imd_host_clear(void);
+void imd_host_write_bytes(uint64_t addr, const uint8_t *data, int len);
+void imd_host_read_bytes(uint64_t addr, uint8_t *data, int len);
+
+// IMAGE COMMANDS
+int imd_model_load(int tenant, int slot, uint64_t host_addr, int base, int limit, int dma_err);
+int imd_model_activate(int tenant, int slot);
+void imd_model_reset_tenant(int tenant);
+int imd_model_slot_state(int tenant, int slot);
+int imd_model_stopped(int tenant);
+
+// SEGMENTS
+// forced_status is an ingress refusal that the test arranged (StNoBuffer,
+// StBadKeep), or StOk. no_record forces a refusal without a record.
+const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close,
+                                       const uint8_t *data, int len, int forced_status);
+void imd_model_retire(int tenant, int slot, int slot_vld);
+
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

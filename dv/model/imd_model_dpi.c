@@ -1,0 +1,257 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "imd_image.h"
+#include "imd_model.h"
+#include "imd_naive.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_SETS 64
+#define STAGE_BYTES 16384
+#define HISTORY_BYTES 63
+#define MAX_NAIVE 65536
+
+// PATTERN SETS
+typedef struct {
+  imd_image_t *image;
+  imd_naive_t *naive;
+} pattern_set_t;
+
+static pattern_set_t sets[MAX_SETS];
+static int n_sets;
+static int set_of_slot[IMD_MAX_TENANTS][2];
+
+// SEGMENT STATE
+static uint8_t stage[STAGE_BYTES];
+static uint8_t history[IMD_MAX_FLOWS][HISTORY_BYTES];
+static int history_len[IMD_MAX_FLOWS];
+static const imd_outcome_t *outcome;
+static uint32_t naive_rules[MAX_NAIVE];
+static uint32_t naive_ends[MAX_NAIVE];
+static int naive_count;
+static int naive_mismatch;
+
+// STAGING
+void imd_ref_stage(int index, int value) {
+  if (index >= 0 && index < STAGE_BYTES) stage[index] = (uint8_t)value;
+}
+
+int imd_ref_stage_get(int index) { return index >= 0 && index < STAGE_BYTES ? stage[index] : 0; }
+
+// PATTERN SETS
+int imd_ref_set_new(void) {
+  if (n_sets == MAX_SETS) return -1;
+  sets[n_sets].image = imd_image_new();
+  sets[n_sets].naive = imd_naive_new();
+  return n_sets++;
+}
+
+int imd_ref_set_add(int set, int len, int rule) {
+  int r = imd_image_add(sets[set].image, stage, len, (uint32_t)rule);
+  if (r != IMD_OK) return r;
+  return imd_naive_add(sets[set].naive, stage, len, (uint32_t)rule) ? -1 : 0;
+}
+
+// Random patterns over the first alphabet letters of 'a'
+int imd_ref_set_random(int set, int count, int min_len, int max_len, int alphabet, int first_rule,
+                       int seed) {
+  uint32_t state = (uint32_t)seed * 2654435761u + 12345u;
+  for (int i = 0; i < count; i++) {
+    state = state * 1103515245u + 12345u;
+    int len = min_len + (int)((state >> 8) % (uint32_t)(max_len - min_len + 1));
+    for (int j = 0; j < len; j++) {
+      state = state * 1103515245u + 12345u;
+      stage[j] = (uint8_t)('a' + (state >> 16) % (uint32_t)alphabet);
+    }
+    int r = imd_ref_set_add(set, len, first_rule + i);
+    if (r) return r;
+  }
+  return 0;
+}
+
+int imd_ref_set_build(int set) {
+  int r = imd_image_build(sets[set].image);
+  if (r != IMD_OK) {
+    printf("image build failed: %s\n", imd_result_text(r));
+    return -1;
+  }
+  return (int)imd_image_lines(sets[set].image);
+}
+
+// The trigger string is left in the stage.
+int imd_ref_set_corrupt(int set, int kind, int seed) {
+  int len = 0;
+  int r = imd_image_corrupt(sets[set].image, kind, (uint32_t)seed, stage, &len);
+  if (r != IMD_OK) {
+    printf("image corruption failed: %s\n", imd_result_text(r));
+    return -1;
+  }
+  return len;
+}
+
+void imd_ref_set_place(int set, long long addr) {
+  uint32_t lines = imd_image_lines(sets[set].image);
+  for (uint32_t i = 0; i < lines; i++)
+    imd_host_write_bytes((uint64_t)addr + (uint64_t)i * IMD_LINE_BYTES, imd_image_line(sets[set].image, i),
+                         IMD_LINE_BYTES);
+}
+
+// MODEL
+void imd_ref_init(int tenants, int flows, int records, int rm_lines, int seg_limit) {
+  imd_model_init(tenants, flows, records, rm_lines, seg_limit);
+  memset(history_len, 0, sizeof(history_len));
+  memset(set_of_slot, 0xff, sizeof(set_of_slot));
+}
+
+int imd_ref_load(int tenant, int slot, int set, long long host_addr, int base, int limit, int dma_err) {
+  int r = imd_model_load(tenant, slot, (uint64_t)host_addr, base, limit, dma_err);
+  if (r == IMD_CMD_OK) set_of_slot[tenant][slot] = set;
+  return r;
+}
+
+static int cmp_match(uint32_t rule_a, uint32_t off_a, uint32_t rule_b, uint32_t off_b) {
+  if (off_a != off_b) return off_a < off_b ? -1 : 1;
+  if (rule_a != rule_b) return rule_a < rule_b ? -1 : 1;
+  return 0;
+}
+
+static int cmp_report(const void *a, const void *b) {
+  const imd_report_t *x = (const imd_report_t *)a;
+  const imd_report_t *y = (const imd_report_t *)b;
+  return cmp_match(x->rule, x->offset, y->rule, y->offset);
+}
+
+// Compare the model's reports with the naive matcher over the flow's bytes
+// since its last open or gap.
+static void naive_check(int flow, const uint8_t *data, int len) {
+  const imd_outcome_t *o = outcome;
+  int set = set_of_slot[o->tenant][o->slot];
+  int hist = history_len[flow];
+  naive_count = 0;
+  naive_mismatch = 0;
+  if (set < 0) {
+    printf("naive check: no pattern set for tenant %d slot %d\n", o->tenant, o->slot);
+    naive_mismatch = 1;
+    return;
+  }
+
+  uint8_t *text = (uint8_t *)malloc((size_t)(hist + len));
+  memcpy(text, history[flow], (size_t)hist);
+  memcpy(text + hist, data, (size_t)len);
+  uint32_t total = imd_naive_scan(sets[set].naive, text, hist + len, hist, hist + len, naive_rules,
+                                  naive_ends, MAX_NAIVE);
+  free(text);
+  if (total > MAX_NAIVE) {
+    printf("naive check: %u matches exceed the table\n", total);
+    naive_mismatch = 1;
+    total = MAX_NAIVE;
+  }
+  naive_count = (int)total;
+  for (int i = 0; i < naive_count; i++) naive_ends[i] = o->seg_off + (naive_ends[i] - (uint32_t)hist);
+
+  qsort(o->reports, (size_t)o->n_reports, sizeof(imd_report_t), cmp_report);
+  int i = 0;
+  int j = 0;
+  while (i < o->n_reports || j < naive_count) {
+    int c = i == o->n_reports ? 1
+            : j == naive_count
+                ? -1
+                : cmp_match(o->reports[i].rule, o->reports[i].offset, naive_rules[j], naive_ends[j]);
+    if (c == 0) {
+      i++;
+      j++;
+      continue;
+    }
+    if (naive_mismatch++ < 8) {
+      if (c < 0)
+        printf("naive check: model reports rule %u at offset %u, naive matcher does not (tenant %d flow %d seq %d)\n",
+               o->reports[i].rule, o->reports[i].offset, o->tenant, flow, o->seq);
+      else
+        printf("naive check: naive matcher reports rule %u at offset %u, model does not (tenant %d flow %d seq %d)\n",
+               naive_rules[j], naive_ends[j], o->tenant, flow, o->seq);
+    }
+    if (c < 0)
+      i++;
+    else
+      j++;
+  }
+}
+
+static void history_push(int flow, const uint8_t *data, int len) {
+  int hist = history_len[flow];
+  uint8_t text[HISTORY_BYTES];
+  int keep = hist + len > HISTORY_BYTES ? HISTORY_BYTES : hist + len;
+  for (int k = 0; k < keep; k++) {
+    int pos = hist + len - keep + k;
+    text[k] = pos < hist ? history[flow][pos] : data[pos - hist];
+  }
+  memcpy(history[flow], text, (size_t)keep);
+  history_len[flow] = keep;
+}
+
+int imd_ref_segment(int tenant, int flow, int open, int close, int len, int forced_status) {
+  outcome = imd_model_segment(tenant, flow, open, close, stage, len, forced_status);
+  naive_count = 0;
+  naive_mismatch = 0;
+  if (outcome->gap_made) history_len[flow] = 0;
+  if (!outcome->rec_vld || outcome->status != IMD_ST_OK) return outcome->rec_vld;
+  if (open || (outcome->flags & IMD_FLAG_GAP)) history_len[flow] = 0;
+  if (len > 0 && outcome->exact) naive_check(flow, stage, len);
+  history_push(flow, stage, len);
+  return 1;
+}
+
+void imd_ref_outcome(int *seq, int *status, int *flags, int *unrec, int *exact, int *slot, int *slot_vld,
+                     int *seg_off, int *instance, int *n_reports, int *mismatch) {
+  *instance = outcome->instance;
+  *seq = outcome->seq;
+  *status = outcome->status;
+  *flags = outcome->flags;
+  *unrec = outcome->unrec;
+  *exact = outcome->exact;
+  *slot = outcome->slot;
+  *slot_vld = outcome->slot_vld;
+  *seg_off = (int)outcome->seg_off;
+  *n_reports = outcome->n_reports;
+  *mismatch = naive_mismatch;
+}
+
+void imd_ref_report(int index, int *rule, int *offset) {
+  *rule = (int)outcome->reports[index].rule;
+  *offset = (int)outcome->reports[index].offset;
+}
+
+int imd_ref_naive_count(void) { return naive_count; }
+
+void imd_ref_naive_report(int index, int *rule, int *offset) {
+  *rule = (int)naive_rules[index];
+  *offset = (int)naive_ends[index];
+}
+
+// HOST MEMORY
+void imd_ref_host_read(long long addr, svBitVecVal *data) {
+  uint8_t bytes[16];
+  imd_host_read_bytes((uint64_t)addr, bytes, 16);
+  for (int w = 0; w < 4; w++)
+    data[w] = (svBitVecVal)bytes[4 * w] | (svBitVecVal)bytes[4 * w + 1] << 8 |
+              (svBitVecVal)bytes[4 * w + 2] << 16 | (svBitVecVal)bytes[4 * w + 3] << 24;
+}
+
+void imd_ref_host_write(long long addr, const svBitVecVal *data, const svBitVecVal *strb) {
+  for (int i = 0; i < 16; i++) {
+    if (!((strb[0] >> i) & 1)) continue;
+    uint8_t b = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+    imd_host_write_bytes((uint64_t)addr + (uint64_t)i, &b, 1);
+  }
+}
+
+void imd_ref_host_clear(void) { imd_host_clear(); }
+
+#ifdef __cplusplus
+}
+#endif

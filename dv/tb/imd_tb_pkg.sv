@@ -1,0 +1,1168 @@
+package imd_tb_pkg;
+  import imd_pkg::*;
+
+  // C REFERENCE
+  import "DPI-C" function void imd_ref_stage(int index, int value);
+  import "DPI-C" function int imd_ref_stage_get(int index);
+  import "DPI-C" function int imd_ref_set_new();
+  import "DPI-C" function int imd_ref_set_add(int set, int len, int rule);
+  import "DPI-C" function int imd_ref_set_random(int set, int count, int min_len, int max_len,
+                                                  int alphabet, int first_rule, int seed);
+  import "DPI-C" function int imd_ref_set_build(int set);
+  import "DPI-C" function int imd_ref_set_corrupt(int set, int kind, int seed);
+  import "DPI-C" function void imd_ref_set_place(int set, longint addr);
+  import "DPI-C" function void imd_ref_init(int tenants, int flows, int records, int rm_lines,
+                                            int seg_limit);
+  import "DPI-C" function void imd_model_global(int enable, int rec_shared);
+  import "DPI-C" function void imd_model_tenant(int tenant, int enable, int trunc, int flow_max,
+                                                 int rec_floor, int rec_cap);
+  import "DPI-C" function int imd_ref_load(int tenant, int slot, int set, longint host_addr, int base,
+                                            int limit, int dma_err);
+  import "DPI-C" function int imd_model_activate(int tenant, int slot);
+  import "DPI-C" function void imd_model_reset_tenant(int tenant);
+  import "DPI-C" function int imd_model_stopped(int tenant);
+  import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld);
+  import "DPI-C" function int imd_ref_segment(int tenant, int flow, int open, int close, int len,
+                                               int forced_status);
+  import "DPI-C" function void imd_ref_outcome(output int seq, output int status, output int flags,
+                                                output int unrec, output int exact, output int slot,
+                                                output int slot_vld, output int seg_off,
+                                                output int opens, output int n_reports,
+                                                output int mismatch);
+  import "DPI-C" function void imd_ref_report(int index, output int rule, output int offset);
+  import "DPI-C" function int imd_ref_naive_count();
+  import "DPI-C" function void imd_ref_naive_report(int index, output int rule, output int offset);
+  import "DPI-C" function void imd_ref_host_read(longint addr, output bit [127:0] data);
+  import "DPI-C" function void imd_ref_host_write(longint addr, input bit [127:0] data,
+                                                   input bit [15:0] strb);
+  import "DPI-C" function void imd_ref_host_clear();
+
+  // Image corruptions of the image builder
+  localparam int BadFailDeeper = 1;
+  localparam int BadFailLoop = 2;
+  localparam int BadSuffixLoop = 3;
+  localparam int BadCont = 4;
+  localparam int BadKind = 5;
+  localparam int BadRange = 6;
+
+  localparam int Tenants = ImdCfg.NumTenants;
+  localparam int RmLines = ImdCfg.NumBanks * 512;
+  localparam int SegLimit = ImdCfg.MaxSegBytes;
+  localparam longint ImageHostBase = 64'h1000_0000;
+  localparam longint RingHostBase = 64'h2000_0000;
+
+  // ERRORS AND SHARED STATE
+  int errors;
+  int rm_grants;
+  bit release_next;  // reset ends at the next edge, ports act in the first cycle after it
+  bit check_reset_ports;  // port levels while in reset, checked by the reset test
+  bit verbose = $test$plusargs("VERBOSE");
+  bit region_vld[64][2];
+  int region_base[64][2];
+  int region_limit[64][2];
+
+  function automatic void tb_error(string msg);
+    errors++;
+    if (errors <= 40) $display("[%0t] ERROR %s", $time, msg);
+  endfunction
+
+  function automatic bit region_holds(int tenant, int abs_line);
+    for (int s = 0; s < 2; s++)
+      if (region_vld[tenant][s] && abs_line >= region_base[tenant][s] &&
+          abs_line < region_base[tenant][s] + region_limit[tenant][s])
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned lo, int unsigned hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // SEGMENT
+  class imd_segment;
+    int tenant;
+    int flow;
+    bit open;
+    bit close;
+    byte unsigned data[$];
+    bit bad_keep;  // send the last beat with an unpacked TKEEP
+
+    function new(int tenant, int flow, bit open, bit close);
+      this.tenant = tenant;
+      this.flow = flow;
+      this.open = open;
+      this.close = close;
+    endfunction
+  endclass
+
+  // Expected completion record
+  class imd_record;
+    int tenant;
+    int flow;
+    int seq;
+    int status;
+    int flags;
+    int unrec;
+    int len;
+    int exact;
+    int slot;
+    int slot_vld;
+    int seg_off;
+    int opens;
+    int n_reports;
+    int blocks;       // admission charged to the tenant while the record is open
+    int pieces;
+  endclass
+
+  // SEGMENT STREAM DRIVER
+  class imd_seg_driver;
+    virtual imd_tb_if vif;
+    mailbox #(imd_segment) queue = new();
+    int gap_pct = 20;       // idle cycle between beats
+    int seg_gap_max = 4;    // idle cycles between segments
+    int busy;
+    int sent;
+
+    function new(virtual imd_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.seg_req <= '0;
+    endfunction
+
+    task run();
+      imd_segment seg;
+      idle();
+      forever begin
+        queue.get(seg);
+        busy = 1;
+        if (!release_next) repeat (rand_range(0, seg_gap_max)) @(posedge vif.clk);
+        while (!vif.rst_n && !release_next) @(posedge vif.clk);
+        send(seg);
+        busy = 0;
+        sent++;
+      end
+    endtask
+
+    function int pending();
+      return queue.num() + busy;
+    endfunction
+
+    task send(imd_segment seg);
+      int len = seg.data.size();
+      int beats = len == 0 ? 1 : (len + 15) / 16;
+      for (int b = 0; b < beats; b++) begin
+        seg_req_t req = '0;
+        int n = len - 16 * b > 16 ? 16 : len - 16 * b;
+        while (chance(gap_pct)) begin
+          vif.seg_req.tvalid <= 1'b0;
+          @(posedge vif.clk);
+        end
+        req.tvalid = 1'b1;
+        for (int i = 0; i < 16; i++) req.tdata[8*i+:8] = i < n ? seg.data[16*b+i] : 8'($urandom);
+        req.tkeep = n <= 0 ? 16'h0 : 16'((32'h1 << n) - 1);
+        if (seg.bad_keep && b == beats - 1) req.tkeep = 16'h0002;
+        req.tlast = b == beats - 1;
+        req.tuser.tenant = tenant_t'(seg.tenant);
+        req.tuser.flow = flow_t'(seg.flow);
+        req.tuser.open = seg.open;
+        req.tuser.close = seg.close;
+        vif.seg_req <= req;
+        do begin
+          @(posedge vif.clk);
+          if (!vif.rst_n && !release_next) begin
+            vif.seg_req.tvalid <= 1'b0;
+            return;
+          end
+        end while (!(vif.seg_rsp.tready && vif.rst_n));
+      end
+      vif.seg_req.tvalid <= 1'b0;
+    endtask
+  endclass
+
+  // APB DRIVER
+  class imd_apb_driver;
+    virtual imd_tb_if vif;
+    semaphore lock = new(1);
+
+    function new(virtual imd_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    task transfer(bit write, logic [15:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                  output bit slverr);
+      apb_req_t req = '0;
+      int waits = 0;
+      lock.get();
+      req.psel = 1'b1;
+      req.pwrite = write;
+      req.paddr = addr;
+      req.pwdata = wdata;
+      req.pstrb = 4'hF;
+      vif.apb_req <= req;
+      @(posedge vif.clk);
+      req.penable = 1'b1;
+      vif.apb_req <= req;
+      do begin
+        @(posedge vif.clk);
+        if (++waits > 64) begin
+          tb_error($sformatf("APB: no PREADY for address 0x%04x", addr));
+          break;
+        end
+      end while (!vif.apb_rsp.pready);
+      if (waits > 1) tb_error($sformatf("APB: %0d wait states at address 0x%04x", waits - 1, addr));
+      rdata = vif.apb_rsp.prdata;
+      slverr = vif.apb_rsp.pslverr;
+      vif.apb_req <= '0;
+      lock.put();
+    endtask
+
+    task write(logic [15:0] addr, logic [31:0] data, bit expect_err = 0);
+      logic [31:0] rdata;
+      bit err;
+      transfer(1, addr, data, rdata, err);
+      if (err != expect_err) tb_error($sformatf("APB: write 0x%04x PSLVERR %0d, expected %0d", addr, err, expect_err));
+    endtask
+
+    task read(logic [15:0] addr, output logic [31:0] data);
+      bit err;
+      transfer(0, addr, 0, data, err);
+      if (err) tb_error($sformatf("APB: read 0x%04x PSLVERR", addr));
+    endtask
+
+    function logic [15:0] treg(int tenant, logic [6:0] offset);
+      return RegTenantBase + 16'(tenant * RegTenantStride) + 16'(offset);
+    endfunction
+  endclass
+
+  // Ring write seen by the host memory
+  class imd_burst;
+    longint addr;
+    int beats;
+    bit err;
+    bit [127:0] data[$];
+    longint aw_cycle;
+  endclass
+
+  typedef class imd_scoreboard;
+
+  // HOST MEMORY AXI SLAVE
+  class imd_axi_slave;
+    virtual imd_tb_if vif;
+    imd_scoreboard sb;
+    longint cycle;
+
+    // backpressure and latency
+    int aw_ready_pct = 70;
+    int w_ready_pct = 70;
+    int ar_ready_pct = 70;
+    int r_gap_pct = 20;
+    int b_lat_min = 1;
+    int b_lat_max = 20;
+    int r_lat_min = 2;
+    int r_lat_max = 30;
+
+    // error injection, a count of bursts inside an address window
+    longint wr_err_lo, wr_err_hi;
+    int wr_err_count;
+    longint rd_err_lo, rd_err_hi;
+    int rd_err_count;
+
+    // stale responses presented in the first cycle after reset
+    bit stale_b;
+    bit stale_r;
+
+    axi_ax_t aw_q[$];
+    longint aw_cycle_q[$];
+    axi_w_t w_q[$];
+    imd_burst b_q[$];
+    longint b_due[$];
+    axi_ax_t ar_q[2][$];     // per read ID (0 unused by the design, kept for order checks)
+    longint ar_due[2][$];
+    int r_beat;
+    int r_id;
+    bit r_busy;
+    bit r_err;
+    int wr_out;
+    int rd_out;
+    axi_req_t req_d;
+    axi_rsp_t rsp_d;
+    int wr_bursts;
+    int rd_bursts;
+
+    function new(virtual imd_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void clear();
+      aw_q.delete();
+      aw_cycle_q.delete();
+      w_q.delete();
+      b_q.delete();
+      b_due.delete();
+      for (int i = 0; i < 2; i++) begin
+        ar_q[i].delete();
+        ar_due[i].delete();
+      end
+      r_busy = 0;
+      wr_out = 0;
+      rd_out = 0;
+      req_d = '0;
+      rsp_d = '0;
+    endfunction
+
+    function void check_ax(axi_ax_t ax, bit write);
+      string ch = write ? "AW" : "AR";
+      longint last_byte = ax.addr + 16 * (longint'(ax.len) + 1) - 1;
+      if (ax.id != (write ? AxiIdRing : AxiIdImage)) tb_error($sformatf("AXI %s: ID %0d", ch, ax.id));
+      if (ax.burst != 2'b01) tb_error($sformatf("AXI %s: burst type %0d", ch, ax.burst));
+      if (ax.size != 3'd4) tb_error($sformatf("AXI %s: size %0d", ch, ax.size));
+      if (ax.len > 15) tb_error($sformatf("AXI %s: length %0d beats", ch, ax.len + 1));
+      if (ax.addr[3:0] != 0) tb_error($sformatf("AXI %s: unaligned address 0x%0x", ch, ax.addr));
+      if ((ax.addr >> 12) != (last_byte >> 12)) tb_error($sformatf("AXI %s: burst at 0x%0x crosses 4 KiB", ch, ax.addr));
+      if (ax.cache != 0 || ax.prot != 0) tb_error($sformatf("AXI %s: AxCACHE/AxPROT not zero", ch));
+    endfunction
+
+    // Valid and payload held until the handshake
+    function void check_stable(axi_req_t req);
+      if (req_d.aw_valid && !rsp_d.aw_ready && (!req.aw_valid || req.aw != req_d.aw))
+        tb_error("AXI AW: request changed before AWREADY");
+      if (req_d.w_valid && !rsp_d.w_ready && (!req.w_valid || req.w != req_d.w))
+        tb_error("AXI W: beat changed before WREADY");
+      if (req_d.ar_valid && !rsp_d.ar_ready && (!req.ar_valid || req.ar != req_d.ar))
+        tb_error("AXI AR: request changed before ARREADY");
+    endfunction
+
+    function bit take_error(ref longint lo, ref longint hi, ref int count, input longint addr);
+      if (count > 0 && addr >= lo && addr < hi) begin
+        count--;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // Complete write bursts whose beats have all arrived
+    function void assemble();
+      while (aw_q.size() > 0 && w_q.size() >= int'(aw_q[0].len) + 1) begin
+        axi_ax_t aw = aw_q.pop_front();
+        imd_burst b = new();
+        b.addr = aw.addr;
+        b.beats = int'(aw.len) + 1;
+        b.aw_cycle = aw_cycle_q.pop_front();
+        b.err = take_error(wr_err_lo, wr_err_hi, wr_err_count, aw.addr);
+        for (int i = 0; i < b.beats; i++) begin
+          axi_w_t w = w_q.pop_front();
+          if (w.last != (i == b.beats - 1)) tb_error($sformatf("AXI W: WLAST %0d on beat %0d of %0d", w.last, i, b.beats));
+          if (w.strb != 16'hFFFF) tb_error($sformatf("AXI W: WSTRB 0x%04x", w.strb));
+          b.data.push_back(w.data);
+          if (!b.err) imd_ref_host_write(aw.addr + 16 * i, w.data, w.strb);
+        end
+        b_q.push_back(b);
+        b_due.push_back(cycle + rand_range(b_lat_min, b_lat_max));
+      end
+    endfunction
+
+    task run();
+      axi_rsp_t rsp;
+      bit was_reset = 1;
+      forever begin
+        axi_req_t req;
+        @(posedge vif.clk);
+        cycle++;
+        req = vif.axi_req;
+        rsp = vif.axi_rsp;
+        if (!vif.rst_n) begin
+          if (check_reset_ports && cycle > 1 && (req.aw_valid || req.w_valid || req.ar_valid || req.b_ready || req.r_ready))
+            tb_error("AXI: master valid or ready high in reset");
+          clear();
+          rsp = '0;
+          if (release_next && stale_b) begin
+            rsp.b_valid = 1'b1;
+            rsp.b.id = AxiIdRing;
+          end
+          if (release_next && stale_r) begin
+            rsp.r_valid = 1'b1;
+            rsp.r.id = AxiIdImage;
+            rsp.r.last = 1'b1;
+            rsp.r.data = {4{32'hDEAD_BEEF}};
+          end
+          rsp_d = rsp;
+          vif.axi_rsp <= rsp;
+          was_reset = 1;
+          continue;
+        end
+        check_stable(req);
+
+        // HANDSHAKES
+        if (req.aw_valid && rsp.aw_ready) begin
+          check_ax(req.aw, 1);
+          aw_q.push_back(req.aw);
+          aw_cycle_q.push_back(cycle);
+          wr_out++;
+          wr_bursts++;
+          if (wr_out > AxiMaxWrOut) tb_error($sformatf("AXI: %0d write bursts outstanding", wr_out));
+        end
+        // A W beat may be taken before its AW handshake, but its AW must be presented.
+        if (req.w_valid && rsp.w_ready) begin
+          int beats_owed = 0;
+          foreach (aw_q[i]) beats_owed += int'(aw_q[i].len) + 1;
+          if (req.aw_valid && !rsp.aw_ready) beats_owed += int'(req.aw.len) + 1;
+          if (w_q.size() >= beats_owed) tb_error("AXI W: beat ahead of its AW");
+          w_q.push_back(req.w);
+        end
+        assemble();
+        if (rsp.b_valid && req.b_ready) begin
+          if (was_reset && stale_b) stale_b = 0;
+          else begin
+            imd_burst b = b_q.pop_front();
+            void'(b_due.pop_front());
+            wr_out--;
+            if (sb != null) sb.ring_burst(b, cycle);
+          end
+        end
+        if (req.ar_valid && rsp.ar_ready) begin
+          check_ax(req.ar, 0);
+          ar_q[req.ar.id == AxiIdImage].push_back(req.ar);
+          ar_due[req.ar.id == AxiIdImage].push_back(cycle + rand_range(r_lat_min, r_lat_max));
+          rd_out++;
+          rd_bursts++;
+          if (rd_out > AxiMaxRdOut) tb_error($sformatf("AXI: %0d read bursts outstanding", rd_out));
+        end
+        if (rsp.r_valid && req.r_ready) begin
+          if (was_reset && stale_r) stale_r = 0;
+          else if (rsp.r.last) begin
+            void'(ar_q[r_id].pop_front());
+            void'(ar_due[r_id].pop_front());
+            r_busy = 0;
+            rd_out--;
+          end else r_beat++;
+        end
+        if (!stale_b && !stale_r) was_reset = 0;
+        req_d = req;
+        rsp_d = rsp;
+
+        // NEXT OUTPUTS
+        rsp.aw_ready = chance(aw_ready_pct);
+        rsp.w_ready = chance(w_ready_pct);
+        rsp.ar_ready = chance(ar_ready_pct);
+        if (was_reset && stale_b) begin
+          rsp.b_valid = 1'b1;
+          rsp.b.id = AxiIdRing;
+          rsp.b.resp = 2'b00;
+        end else if (!(rsp.b_valid && !req.b_ready)) begin
+          rsp.b_valid = b_q.size() > 0 && b_due[0] <= cycle;
+          if (rsp.b_valid) begin
+            rsp.b.id = AxiIdRing;
+            rsp.b.resp = b_q[0].err ? 2'b10 : 2'b00;
+          end
+        end
+        if (was_reset && stale_r) begin
+          rsp.r_valid = 1'b1;
+          rsp.r.id = AxiIdImage;
+          rsp.r.last = 1'b1;
+          rsp.r.resp = 2'b00;
+          rsp.r.data = {4{32'hDEAD_BEEF}};
+        end else if (!(rsp.r_valid && !req.r_ready)) begin
+          rsp.r_valid = 1'b0;
+          if (!r_busy) begin
+            int ready_ids[$];
+            for (int i = 0; i < 2; i++) if (ar_q[i].size() > 0 && ar_due[i][0] <= cycle) ready_ids.push_back(i);
+            if (ready_ids.size() > 0) begin
+              r_id = ready_ids[$urandom % ready_ids.size()];
+              r_busy = 1;
+              r_beat = 0;
+              r_err = take_error(rd_err_lo, rd_err_hi, rd_err_count, ar_q[r_id][0].addr);
+            end
+          end
+          if (r_busy && !chance(r_gap_pct)) begin
+            axi_ax_t ar = ar_q[r_id][0];
+            bit [127:0] data;
+            imd_ref_host_read(ar.addr + 16 * r_beat, data);
+            rsp.r_valid = 1'b1;
+            rsp.r.id = ar.id;
+            rsp.r.data = data;
+            rsp.r.resp = r_err ? 2'b10 : 2'b00;
+            rsp.r.last = r_beat == int'(ar.len);
+          end
+        end
+        vif.axi_rsp <= rsp;
+      end
+    endtask
+  endclass
+
+  // COMPLETION SINK
+  class imd_cpl_sink;
+    virtual imd_tb_if vif;
+    mailbox #(bit [127:0]) records = new();
+    int ready_pct = 70;
+    bit [63:0] beat0;
+    bit have_beat0;
+    cpl_req_t req_d;
+    bit ready_d;
+    bit seen_edge;     // the first edge applies the asynchronous reset
+
+    function new(virtual imd_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    task run();
+      forever begin
+        cpl_req_t req;
+        @(posedge vif.clk);
+        req = vif.cpl_req;
+        if (!vif.rst_n) begin
+          if (check_reset_ports && req.tvalid && seen_edge) tb_error("completion: TVALID high in reset");
+          seen_edge = 1;
+          have_beat0 = 0;
+          req_d = '0;
+          ready_d = 0;
+          vif.cpl_rsp.tready <= release_next;
+          continue;
+        end
+        if (req_d.tvalid && !ready_d && (!req.tvalid || req.tdata != req_d.tdata || req.tlast != req_d.tlast))
+          tb_error("completion: beat changed before TREADY");
+        if (req.tvalid && vif.cpl_rsp.tready) begin
+          if (!have_beat0) begin
+            if (req.tlast) tb_error("completion: TLAST on beat 0");
+            beat0 = req.tdata;
+            have_beat0 = 1;
+          end else begin
+            if (!req.tlast) tb_error("completion: no TLAST on beat 1");
+            records.put({req.tdata, beat0});
+            have_beat0 = 0;
+          end
+        end
+        req_d = req;
+        ready_d = vif.cpl_rsp.tready;
+        vif.cpl_rsp.tready <= chance(ready_pct);
+      end
+    endtask
+  endclass
+
+  // RING STATE OF ONE TENANT, as software sees it
+  class imd_ring;
+    longint base;
+    int log2;
+    int head;          // entries written, free running
+    int tail;          // last tail written by software
+    bit err;           // ring disabled by a write error
+    longint err_cycle;
+    bit trunc;
+    bit drain = 1;     // software consumes entries
+
+    function int size();
+      return 1 << log2;
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  class imd_scoreboard;
+    imd_record expected[64][$];
+    int exp_report[bit [87:0]];     // model reports not yet seen, value is the sequence number
+    int naive_report[bit [87:0]];
+    bit seen_report[bit [87:0]];
+    bit [87:0] seq_keys[bit [21:0]][$];
+    int seq_written[bit [21:0]];
+    int seq_last_pos[bit [21:0]];
+    imd_record rec_info[bit [21:0]];
+    imd_ring ring[64];
+    int records;
+    int reports;
+    int pending;
+    int out_records[64];
+    int out_blocks[64];
+    int out_pieces[64];
+    longint last_progress;
+    longint cycle;
+
+    function new();
+      for (int t = 0; t < 64; t++) ring[t] = new();
+    endfunction
+
+    // A re-opened flow starts again at offset 0, so the open count is part of the key
+    function bit [87:0] key(int tenant, int flow, int opens, int rule, int offset);
+      return {6'(tenant), 14'(flow), 16'(opens), 20'(rule), 32'(offset)};
+    endfunction
+
+    function bit [21:0] seq_key(int tenant, int seq);
+      return {6'(tenant), 16'(seq)};
+    endfunction
+
+    function void clear();
+      for (int t = 0; t < 64; t++) begin
+        expected[t].delete();
+        ring[t] = new();
+      end
+      exp_report.delete();
+      naive_report.delete();
+      seen_report.delete();
+      seq_keys.delete();
+      seq_written.delete();
+      seq_last_pos.delete();
+      rec_info.delete();
+      pending = 0;
+      out_records = '{default: 0};
+      out_blocks = '{default: 0};
+      out_pieces = '{default: 0};
+    endfunction
+
+    // Expected outcome of a segment just given to the model
+    function void expect_segment(imd_record r);
+      int rule, offset;
+      bit [21:0] sk = seq_key(r.tenant, r.seq);
+      expected[r.tenant].push_back(r);
+      rec_info[sk] = r;
+      out_records[r.tenant]++;
+      out_blocks[r.tenant] += r.blocks;
+      out_pieces[r.tenant] += r.pieces;
+      seq_written[sk] = 0;
+      seq_last_pos[sk] = -1;
+      pending++;
+      for (int i = 0; i < r.n_reports; i++) begin
+        bit [87:0] k;
+        imd_ref_report(i, rule, offset);
+        k = key(r.tenant, r.flow, r.opens, rule, offset);
+        if (exp_report.exists(k)) tb_error($sformatf("model: report tenant %0d flow %0d rule %0d offset %0d twice", r.tenant, r.flow, rule, offset));
+        exp_report[k] = r.seq;
+        seq_keys[sk].push_back(k);
+      end
+      for (int i = 0; i < imd_ref_naive_count(); i++) begin
+        imd_ref_naive_report(i, rule, offset);
+        naive_report[key(r.tenant, r.flow, r.opens, rule, offset)] = r.seq;
+      end
+    endfunction
+
+    function int ring_of(longint addr);
+      for (int t = 0; t < Tenants; t++)
+        if (ring[t].log2 != 0 && addr >= ring[t].base && addr < ring[t].base + 16 * ring[t].size()) return t;
+      return -1;
+    endfunction
+
+    // A ring burst acknowledged by the host memory
+    function void ring_burst(imd_burst b, longint now);
+      int t = ring_of(b.addr);
+      imd_ring rg;
+      if (t < 0) begin
+        tb_error($sformatf("ring: write to 0x%0x outside every ring", b.addr));
+        return;
+      end
+      rg = ring[t];
+      last_progress = now;
+      if (rg.err && b.aw_cycle > rg.err_cycle)
+        tb_error($sformatf("ring: tenant %0d written %0d cycles after its ring error", t, b.aw_cycle - rg.err_cycle));
+      // The failed entries keep their positions, so bursts already issued
+      // behind them still land where the head says.
+      if (b.err) begin
+        if (!rg.err) rg.err_cycle = now;
+        rg.err = 1;
+        rg.head += b.beats;
+        return;
+      end
+      for (int i = 0; i < b.beats; i++) begin
+        longint want = rg.base + 16 * (rg.head % rg.size());
+        bit [127:0] e = b.data[i];
+        if (b.addr + 16 * i != want)
+          tb_error($sformatf("ring: tenant %0d entry %0d written at 0x%0x, head position is 0x%0x", t, rg.head, b.addr + 16 * i, want));
+        if (rg.head - rg.tail >= rg.size())
+          tb_error($sformatf("ring: tenant %0d entry %0d written without credit (tail %0d, size %0d)", t, rg.head, rg.tail, rg.size()));
+        ring_entry(t, e, rg.head);
+        rg.head++;
+      end
+    endfunction
+
+    function void ring_entry(int t, bit [127:0] e, int pos);
+      int rule = int'(e[19:0]);
+      int flow = int'(e[45:32]);
+      int offset = int'(e[95:64]);
+      int seq = int'(e[111:96]);
+      bit [21:0] sk = seq_key(t, seq);
+      int opens = rec_info.exists(sk) ? rec_info[sk].opens : -1;
+      bit [87:0] k = key(t, flow, opens, rule, offset);
+      reports++;
+      if (e[31:20] != 0 || e[63:46] != 0 || e[127:112] != 0)
+        tb_error($sformatf("ring: tenant %0d entry %0d has reserved bits set", t, pos));
+      if (seen_report.exists(k)) begin
+        tb_error($sformatf("invariant: tenant %0d flow %0d rule %0d offset %0d reported twice", t, flow, rule, offset));
+        return;
+      end
+      seen_report[k] = 1;
+      // a malformed image may report what its damaged lines say
+      if (!naive_report.exists(k) && !(rec_info.exists(sk) && !rec_info[sk].exact))
+        tb_error($sformatf("naive: tenant %0d flow %0d rule %0d offset %0d seq %0d is not a match of the stream", t, flow, rule, offset, seq));
+      if (!exp_report.exists(k)) begin
+        tb_error($sformatf("ring: unexpected report tenant %0d flow %0d rule %0d offset %0d seq %0d", t, flow, rule, offset, seq));
+        return;
+      end
+      if (exp_report[k] != seq)
+        tb_error($sformatf("ring: report tenant %0d flow %0d rule %0d offset %0d carries seq %0d, expected %0d", t, flow, rule, offset, seq, exp_report[k]));
+      exp_report.delete(k);
+      if (rec_info.exists(sk)) begin
+        imd_record r = rec_info[sk];
+        // arrival order: the report lies inside its own segment's bytes of the flow
+        if (r.flow != flow || int'(32'(offset - r.seg_off)) < 0 || 32'(offset - r.seg_off) >= r.len)
+          tb_error($sformatf("order: report offset %0d of seq %0d lies outside its segment [%0d, %0d) of flow %0d",
+                             offset, seq, r.seg_off, r.seg_off + r.len, r.flow));
+        seq_written[sk]++;
+        seq_last_pos[sk] = pos;
+      end
+    endfunction
+
+    // A completion record from the stream
+    function void record(bit [127:0] raw, longint now, output imd_record r);
+      cpl_beat0_t b0 = raw[63:0];
+      cpl_beat1_t b1 = raw[127:64];
+      int t = int'(b0.tenant);
+      bit [21:0] sk;
+      int written, model_total, head_gap, acked_gap;
+      string id;
+      r = null;
+      records++;
+      last_progress = now;
+      id = $sformatf("tenant %0d seq %0d flow %0d", t, b0.seq, b0.flow);
+      if (b0.rsvd0 != 0 || b0.rsvd1 != 0) tb_error($sformatf("record %s: reserved bits set", id));
+      if (t >= Tenants || expected[t].size() == 0) begin
+        tb_error($sformatf("record %s: not expected (status %0d)", id, b0.status));
+        return;
+      end
+      r = expected[t].pop_front();
+      pending--;
+      out_records[t]--;
+      out_blocks[t] -= r.blocks;
+      out_pieces[t] -= r.pieces;
+      if (verbose)
+        $display("[%0t] record %s status %0d flags 0x%02x len %0d reports %0d drops %0d head %0d", $time, id,
+                 b0.status, b0.flags, b1.len, b1.n_reports, b1.n_drops, b1.head);
+      if (int'(b0.seq) != r.seq) begin
+        tb_error($sformatf("record %s: out of order, expected seq %0d", id, r.seq));
+        return;
+      end
+      if (int'(b0.flow) != r.flow) tb_error($sformatf("record %s: flow, expected %0d", id, r.flow));
+      if (int'(b0.status) != r.status) tb_error($sformatf("record %s: status %0d, expected %0d", id, b0.status, r.status));
+      if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
+      if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
+      if ((b0.flags & 8'h07) != r.flags) tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap 0x%02x", id, b0.flags, r.flags));
+      if (b0.flags[7:6] != 0) tb_error($sformatf("record %s: reserved flags 0x%02x", id, b0.flags));
+
+      sk = seq_key(t, r.seq);
+      written = seq_written[sk];
+      model_total = r.n_reports;
+      if (int'(b1.n_reports) != written)
+        tb_error($sformatf("record %s: %0d reports and %0d drops counted, %0d written to the ring before the record, model %0d",
+                           id, b1.n_reports, b1.n_drops, written, r.n_reports));
+      if (!r.exact) begin
+        if (written > model_total) tb_error($sformatf("record %s: %0d reports written, model allows %0d", id, written, model_total));
+      end else if (ring[t].err) begin
+        if (int'(b1.n_reports) + int'(b1.n_drops) != model_total)
+          tb_error($sformatf("record %s: %0d written + %0d dropped, model %0d", id, b1.n_reports, b1.n_drops, model_total));
+        if (written < model_total && !b0.flags[FlagRingErr])
+          tb_error($sformatf("record %s: %0d of %0d reports lost to a ring error without FlagRingErr", id, model_total - written, model_total));
+      end else if (ring[t].trunc) begin
+        if (int'(b1.n_reports) + int'(b1.n_drops) != model_total)
+          tb_error($sformatf("record %s: %0d written + %0d dropped, model %0d", id, b1.n_reports, b1.n_drops, model_total));
+        if (b0.flags[FlagTrunc] != (b1.n_drops != 0)) tb_error($sformatf("record %s: FlagTrunc %0d with %0d drops", id, b0.flags[FlagTrunc], b1.n_drops));
+      end else begin
+        if (int'(b1.n_reports) != model_total) tb_error($sformatf("record %s: %0d reports, model %0d", id, b1.n_reports, model_total));
+        if (b1.n_drops != 0) tb_error($sformatf("record %s: %0d drops in stall mode", id, b1.n_drops));
+        if (b0.flags[FlagTrunc] || b0.flags[FlagRingErr]) tb_error($sformatf("record %s: flags 0x%02x", id, b0.flags));
+      end
+      if (b0.flags[FlagRingErr] && !ring[t].err) tb_error($sformatf("record %s: FlagRingErr without a ring error", id));
+
+      // head covers the segment's entries and no more than were written
+      if (!ring[t].err) begin
+        head_gap = int'(signed'(16'(b1.head - 16'(seq_last_pos[sk] + 1))));
+        acked_gap = int'(signed'(16'(16'(ring[t].head) - b1.head)));
+        if (written > 0 && head_gap < 0)
+          tb_error($sformatf("record %s: head %0d before its last entry %0d", id, b1.head, seq_last_pos[sk]));
+        if (acked_gap < 0) tb_error($sformatf("record %s: head %0d ahead of the %0d entries written", id, b1.head, ring[t].head));
+      end
+
+      // reports of the segment that the design dropped legitimately
+      foreach (seq_keys[sk][i]) begin
+        bit [87:0] k = seq_keys[sk][i];
+        if (exp_report.exists(k)) begin
+          if (r.exact && !ring[t].err && !ring[t].trunc)
+            tb_error($sformatf("record %s: left before report rule %0d offset %0d was written", id, k[51:32], k[31:0]));
+          exp_report.delete(k);
+        end
+      end
+      seq_keys.delete(sk);
+      imd_model_retire(t, r.slot, r.slot_vld);
+    endfunction
+
+    function void final_check();
+      int shown = 0;
+      for (int t = 0; t < Tenants; t++)
+        if (expected[t].size() > 0)
+          tb_error($sformatf("end: tenant %0d has %0d records outstanding, first seq %0d", t, expected[t].size(), expected[t][0].seq));
+      foreach (exp_report[k]) begin
+        if (shown++ < 8)
+          tb_error($sformatf("end: report tenant %0d flow %0d rule %0d offset %0d never written", k[87:82], k[81:68], k[51:32], k[31:0]));
+      end
+    endfunction
+  endclass
+
+  // TENANT SETTINGS
+  class imd_tenant_cfg;
+    bit enable = 1;
+    bit trunc = 0;
+    bit ring_en = 1;
+    int ring_log2 = 6;
+    int ctx_min = 2;
+    int ctx_max = 8;
+    int blk_floor = 24;
+    int blk_cap = 88;
+    int rec_floor = 16;
+    int rec_cap = 64;
+    int piece_floor = 16;
+    int piece_cap = 64;
+    int flow_max = 256;
+    int read_quantum = 256;
+    int rpt_quantum = 16;
+  endclass
+
+  // ENVIRONMENT
+  class imd_env;
+    virtual imd_tb_if vif;
+    imd_seg_driver seg;
+    imd_apb_driver apb;
+    imd_axi_slave axi;
+    imd_cpl_sink cpl;
+    imd_scoreboard sb;
+    longint cycle;
+    longint watchdog_cycles = 50000;
+    longint max_cycles = 5000000;
+    int drain_delay_max = 200;
+    int set_lines[64];
+    int blk_shared = ImdCfg.NumBlocks / 4;
+    bit throttle = 1;  // keep every tenant within its floors, so no refusal depends on timing
+    int blk_budget[64];
+    int rec_budget[64];
+    int piece_budget[64];
+    int rec_shared = ImdCfg.NumRecords / 2;
+    int piece_shared = ImdCfg.NumPieces / 2;
+    bit check_rm_reads = 1;
+
+    function new(virtual imd_tb_if vif);
+      this.vif = vif;
+      seg = new(vif);
+      apb = new(vif);
+      axi = new(vif);
+      cpl = new(vif);
+      sb = new();
+      axi.sb = sb;
+    endfunction
+
+    // Reset is asserted ahead of the first clock edge, so the asynchronous
+    // reset has taken effect when the first edge comes.
+    task start();
+      #2;
+      vif.rst_n = 1'b0;
+      vif.apb_req <= '0;
+      imd_ref_init(Tenants, ImdCfg.NumFlows, ImdCfg.NumRecords, RmLines, SegLimit);
+      fork
+        seg.run();
+        axi.run();
+        cpl.run();
+        clock();
+        scoreboard();
+        software();
+      join_none
+    endtask
+
+    task clock();
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+        sb.cycle = cycle;
+        if (check_reset_ports && !vif.rst_n && cycle > 1) begin
+          if (vif.seg_rsp.tready) tb_error("reset: TREADY high in reset");
+          if (vif.apb_rsp.pready) tb_error("reset: PREADY high in reset");
+        end
+        if (cycle > max_cycles) begin
+          tb_error($sformatf("watchdog: %0d cycles", cycle));
+          finish();
+        end
+        if (sb.pending > 0 && cycle - sb.last_progress > watchdog_cycles) begin
+          tb_error($sformatf("watchdog: no record or report for %0d cycles with %0d records outstanding",
+                             watchdog_cycles, sb.pending));
+          finish();
+        end
+        if (sb.pending == 0) sb.last_progress = cycle;
+      end
+    endtask
+
+    task scoreboard();
+      bit [127:0] raw;
+      imd_record r;
+      forever begin
+        cpl.records.get(raw);
+        sb.record(raw, cycle, r);
+      end
+    endtask
+
+    // Software consumes ring entries and returns credits
+    task software();
+      forever begin
+        repeat (rand_range(20, drain_delay_max)) @(posedge vif.clk);
+        if (!vif.rst_n) continue;
+        for (int t = 0; t < Tenants; t++) begin
+          imd_ring rg = sb.ring[t];
+          if (rg.log2 != 0 && rg.drain && rg.tail != rg.head) begin
+            int head = rg.head;
+            apb.write(apb.treg(t, RegTRingTail), 32'(head & 16'hFFFF));
+            rg.tail = head;
+          end
+        end
+      end
+    endtask
+
+    // RESET AND CONFIGURATION
+    task reset(int cycles = 10);
+      vif.rst_n <= 1'b0;
+      reset_release(cycles);
+    endtask
+
+    // Reset in mid-traffic: everything in flight is lost, the model restarts
+    task reset_assert();
+      imd_segment s;
+      bit [127:0] raw;
+      vif.rst_n <= 1'b0;
+      while (seg.queue.try_get(s)) ;
+      while (cpl.records.try_get(raw)) ;
+      sb.clear();
+      imd_ref_init(Tenants, ImdCfg.NumFlows, ImdCfg.NumRecords, RmLines, SegLimit);
+      @(posedge vif.clk);
+      for (int t = 0; t < 64; t++) region_vld[t] = '{0, 0};
+    endtask
+
+    // Ports see release_next at the release edge and act in the cycle after it.
+    task reset_release(int cycles = 10);
+      repeat (cycles - 1) @(posedge vif.clk);
+      @(negedge vif.clk);
+      release_next = 1;
+      @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      @(posedge vif.clk);
+      release_next = 0;
+    endtask
+
+    task wait_init();
+      logic [31:0] data;
+      int polls = 0;
+      do begin
+        apb.read(RegStatus, data);
+        if (++polls > 20000) begin
+          tb_error("init: RegStatus never shows initialization done");
+          finish();
+        end
+      end while (!data[0]);
+    endtask
+
+    task global_setup();
+      apb.write(RegBlkShared, blk_shared);
+      apb.write(RegRecShared, rec_shared);
+      apb.write(RegPieceShared, piece_shared);
+      apb.write(RegCtrl, 32'h1);
+      imd_model_global(1, rec_shared);
+    endtask
+
+    task tenant_setup(int t, imd_tenant_cfg c);
+      imd_ring rg = sb.ring[t];
+      longint ring_base = RingHostBase + 64'(t) * 64'h10_0000;
+      apb.write(apb.treg(t, RegTReadQuantum), c.read_quantum);
+      apb.write(apb.treg(t, RegTRptQuantum), c.rpt_quantum);
+      apb.write(apb.treg(t, RegTCtxLimits), {16'h0, 8'(c.ctx_max), 8'(c.ctx_min)});
+      apb.write(apb.treg(t, RegTBlkLimits), {5'h0, 11'(c.blk_cap), 5'h0, 11'(c.blk_floor)});
+      apb.write(apb.treg(t, RegTRecLimits), {5'h0, 11'(c.rec_cap), 5'h0, 11'(c.rec_floor)});
+      apb.write(apb.treg(t, RegTPieceLimits), {5'h0, 11'(c.piece_cap), 5'h0, 11'(c.piece_floor)});
+      apb.write(apb.treg(t, RegTFlowMax), c.flow_max);
+      apb.write(apb.treg(t, RegTRingBaseLo), ring_base[31:0]);
+      apb.write(apb.treg(t, RegTRingBaseHi), ring_base[63:32]);
+      apb.write(apb.treg(t, RegTRingSize), c.ring_log2);
+      apb.write(apb.treg(t, RegTRingTail), 0);
+      apb.write(apb.treg(t, RegTCtrl), {29'h0, c.ring_en, c.trunc, c.enable});
+      rg.base = ring_base;
+      rg.log2 = c.ring_log2;
+      rg.head = 0;
+      rg.tail = 0;
+      rg.trunc = c.trunc;
+      blk_budget[t] = c.blk_floor;
+      rec_budget[t] = c.rec_floor;
+      piece_budget[t] = c.piece_floor;
+      imd_model_tenant(t, c.enable, c.trunc, c.flow_max, c.rec_floor, c.rec_cap);
+    endtask
+
+    task command(logic [31:0] cmd, output int result);
+      logic [31:0] data;
+      int polls = 0;
+      apb.write(RegCmd, cmd);
+      do begin
+        apb.read(RegCmdStatus, data);
+        if (++polls > 50000) begin
+          tb_error($sformatf("command 0x%0x never ends", cmd));
+          finish();
+        end
+      end while (data[0]);
+      result = int'(data[7:4]);
+    endtask
+
+    // Load a pattern set; the model predicts the result
+    task load(int t, int slot, int set, int base, int limit = 0, int dma_err = 0);
+      longint host = ImageHostBase + 64'(t) * 64'h4_0000 + 64'(slot) * 64'h2_0000;
+      int lines = set_lines[set];
+      int expected, result;
+      if (limit == 0) limit = lines;
+      if (limit < 0) limit = 0;
+      imd_ref_set_place(set, host);
+      if (dma_err) begin
+        axi.rd_err_lo = host;
+        axi.rd_err_hi = host + 64'(limit) * 64;
+        axi.rd_err_count = 1;
+      end
+      expected = imd_ref_load(t, slot, set, host, base, limit, dma_err);
+      apb.write(RegCmdHostLo, host[31:0]);
+      apb.write(RegCmdHostHi, host[63:32]);
+      apb.write(RegCmdRegion, {3'h0, 13'(limit), 3'h0, 13'(base)});
+      command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdLoad}, result);
+      axi.rd_err_count = 0;
+      if (result != expected) tb_error($sformatf("load tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+      if (expected == CmdOk) begin
+        region_vld[t][slot] = 1;
+        region_base[t][slot] = base;
+        region_limit[t][slot] = limit;
+      end
+    endtask
+
+    task activate(int t, int slot);
+      int expected = imd_model_activate(t, slot);
+      int result;
+      command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdActivate}, result);
+      if (result != expected) tb_error($sformatf("activate tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+    endtask
+
+    task tenant_reset(int t);
+      int result;
+      imd_model_reset_tenant(t);
+      command({15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset}, result);
+      if (result != CmdOk) tb_error($sformatf("reset tenant %0d: result %0d", t, result));
+      sb.ring[t].head = 0;
+      sb.ring[t].tail = 0;
+      sb.ring[t].err = 0;
+      apb.write(apb.treg(t, RegTRingTail), 0);
+    endtask
+
+    // PATTERN SETS
+    function int pattern_set(int count, int min_len, int max_len, int alphabet, int first_rule, int seed);
+      int set = imd_ref_set_new();
+      if (imd_ref_set_random(set, count, min_len, max_len, alphabet, first_rule, seed) != 0)
+        tb_error("pattern set: builder refused a pattern");
+      return set;
+    endfunction
+
+    function void add_pattern(int set, string text, int rule);
+      for (int i = 0; i < text.len(); i++) imd_ref_stage(i, text[i]);
+      if (imd_ref_set_add(set, text.len(), rule) != 0) tb_error($sformatf("pattern set: builder refused '%s'", text));
+    endfunction
+
+    function void build(int set);
+      int lines = imd_ref_set_build(set);
+      if (lines <= 0) tb_error("pattern set: image build failed");
+      set_lines[set] = lines;
+    endfunction
+
+    // SEGMENTS
+    task send(imd_segment s, int forced_status = StOk);
+      imd_record r = new();
+      int mismatch;
+      int len = s.data.size();
+      foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
+      if (s.bad_keep) forced_status = StBadKeep;
+      r.tenant = s.tenant;
+      r.flow = s.flow;
+      r.len = len;
+      r.blocks = len == 0 ? 1 : (len + 63) / 64;
+      r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold);
+      if (throttle && s.tenant < Tenants)
+        while (sb.out_records[s.tenant] > 0 &&
+               (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
+                sb.out_blocks[s.tenant] + r.blocks > blk_budget[s.tenant] ||
+                sb.out_pieces[s.tenant] + r.pieces > piece_budget[s.tenant]))
+          @(posedge vif.clk);
+      if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, len, forced_status)) begin
+        imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.seg_off, r.opens,
+                        r.n_reports, mismatch);
+        if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
+        sb.expect_segment(r);
+        if (verbose)
+          $display("[%0t] segment tenant %0d flow %0d seq %0d len %0d open %0d close %0d: status %0d flags 0x%02x reports %0d",
+                   $time, s.tenant, s.flow, r.seq, len, s.open, s.close, r.status, r.flags, r.n_reports);
+      end
+      seg.queue.put(s);
+    endtask
+
+    function imd_segment make(int t, int flow, bit open, bit close, int len, int alphabet = 4);
+      imd_segment s = new(t, flow, open, close);
+      for (int i = 0; i < len; i++) s.data.push_back(8'("a" + $urandom % alphabet));
+      return s;
+    endfunction
+
+    function imd_segment text(int t, int flow, bit open, bit close, string bytes);
+      imd_segment s = new(t, flow, open, close);
+      for (int i = 0; i < bytes.len(); i++) s.data.push_back(bytes[i]);
+      return s;
+    endfunction
+
+    task wait_done();
+      while (seg.pending() > 0 || sb.pending > 0) @(posedge vif.clk);
+    endtask
+
+    task wait_tenant(int t);
+      while (seg.pending() > 0 || sb.expected[t].size() > 0) @(posedge vif.clk);
+    endtask
+
+    task idle(int cycles);
+      repeat (cycles) @(posedge vif.clk);
+    endtask
+
+    task finish();
+      sb.final_check();
+      if (check_rm_reads && rm_grants == 0) tb_error("rule-memory bound checker saw no granted read");
+      $display("records %0d, ring entries %0d, rule-memory grants %0d, write bursts %0d, read bursts %0d, cycles %0d",
+               sb.records, sb.reports, rm_grants, axi.wr_bursts, axi.rd_bursts, cycle);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    endtask
+  endclass
+
+  // TEST BASE
+  virtual class imd_test;
+    imd_env env;
+
+    function new(imd_env env);
+      this.env = env;
+    endfunction
+
+    pure virtual task body();
+
+    // Reset, wait for the sweeps, enable the block
+    task bring_up();
+      env.reset();
+      env.wait_init();
+      env.global_setup();
+    endtask
+
+    task run();
+      env.start();
+      body();
+      env.wait_done();
+      repeat (100) @(posedge env.vif.clk);
+      env.finish();
+    endtask
+  endclass
+endpackage
