@@ -25,42 +25,42 @@ First review
      - With eight contexts per lane and the two arbitration iterations in their own stages, a denied context waits two cycles. A loop model gave 14.6 reads per cycle at six stages and 13.4 at eight, under the 14-read target. Two iterations in one stage need about 2.1 ns before crossbar wires.
      - target miss, timing
      - Twelve contexts per lane, one iteration per stage, at most eight stages, 32 bank halves
-     - ``make test-rulemem_full`` measures reads per cycle on uniform random lines. The top-level throughput test does not exist yet.
+     - ``make test-rulemem_full`` (15.30 reads per cycle on uniform random lines) and ``make test-matcher_throughput`` (15.18 on random text). The top-level throughput test does not exist yet.
    * - R2
      - Flow F has S1 (1,500 B) scanning when S2 arrives refused or zero-length. If S2 joins the chain it never yields a final state and S3 hangs. If S2 skips the chain, S1's late state crosses the gap and a match split across S2 is reported.
      - hang, spurious match
      - Every segment is a chain member. Pieceless members pass the state on, a gap restarts from the root and a late state from before a gap, close or re-open is discarded. Murphi model of the chain.
-     - ``make model`` and the flow-store unit tests. Top-level refusal and close tests are listed in the test plan.
+     - ``make model`` (chain run), ``flowctx_directed``, ``flowctx_random``, ``top_gap_settled``, ``top_zero_len``, ``top_reopen``
    * - R3
      - The last flow pinned to a draining slot sends a 1,500 B close segment. The slot is reported free at the close while the segment's pieces still read it. A flow that never closes keeps the slot draining for ever.
      - data corruption, update hang
      - The slot count holds pinned flows and unretired segments. Flows migrate at their next segment of 64 bytes or more through a bridge piece. A drain command retires an epoch.
-     - Slot counts are covered by the image unit tests. Migration and drain are not built, so their tests do not exist yet.
+     - Slot counts in ``image_small``, the migration rule in the ``make model`` slots run. Migration and drain are not built in RTL, so their tests do not exist yet.
    * - R4
      - One tenant sends zero-length, refused or match-free segments behind a segment held by a full ring. Its records queue behind the stuck one, the shared records run out and ingress stalls every tenant.
      - isolation breach, hang
      - Records are charged per tenant with a floor and a cap. Over the cap, segments are refused without a record and counted on the next record.
-     - Ingress unit tests. The top-level isolation test with a stalled ring does not exist yet.
+     - ``ingress_small``, ``top_rec_cap``. The top-level isolation test with a stalled ring does not exist yet.
    * - R5
      - Tenants 1 and 2 share region R. Tenant 2 drains its slot on R and loads a new image into it while tenant 1 walks it.
      - isolation breach, data corruption
      - A load is refused when its region overlaps any slot that is not free. Sharing goes through an attach command that writes nothing.
-     - Image unit overlap test. Attach is not built yet.
+     - ``image_small``, ``top_overlap``. Attach is not built yet.
    * - R6
      - A corrupt image has a match-list line whose suffix link points to itself. The walker emits the same IDs for ever.
      - duplicate reports, hang
      - Depth in match-list lines, suffix links strictly shorter, continuation lines with a falling count, a cap of 256 lines per output, unroll state per context
-     - Matcher tests with a suffix-link loop and a failure-pointer loop
+     - ``matcher_suffixloop``, ``matcher_failloop``, ``lanesmoke_small``, ``top_loops``
    * - R7
      - S1 has three pieces. Piece 2 ends first and the acknowledgement snapshot is taken then. Piece 0 ends later with three more reports and the record leaves before they are acknowledged.
      - completion before its reports
      - The snapshot is taken at the piece end that completes the segment's piece count
-     - Completion unit tests with pieces ending out of order under slow acknowledgements
+     - ``cpl_unit`` (pieces ending out of order under slow acknowledgements), ``top_slow_b``
    * - R8
      - Two 1,500 B segments of one flow arrive back to back. S2's piece 0 waits for S1's last piece, so two full pieces run in series.
      - latency target miss
      - A state piece over the last 64 bytes, started from the root and dispatched first
-     - Not built. The latency test does not exist yet.
+     - The state piece is cut by ingress and checked in ``ingress_small`` and ``top_long``. The latency test does not exist yet.
    * - R9
      - A 1,500 B segment costs about 1.12 reads per payload byte, so 14 reads per cycle is about 45 Gb/s. Patterns of 1 to 64 bytes match about 11% of random bytes, more reports than one per cycle.
      - overstated capacity, report-bound test
@@ -70,12 +70,12 @@ First review
      - One line per node with a 17-bit failure pointer per chain byte puts a 2,000-pattern image at 447 to 472 KiB.
      - capacity shortfall
      - Two-bit failure codes, explicit pointers only for the rest, leaf IDs inline, budget 200 KiB
-     - Image-builder size check in the matcher tests
+     - ``image_budget``, which fails today because path-compressed nodes are not built
    * - R11
      - A tenant at 70% load keeps about six contexts busy. With its maximum at the fair share, the wait for a context puts the 99th percentile near 16,000 cycles.
      - latency target miss
      - Minimum at part of the fair share, maximum about twice it, least-loaded placement
-     - Scheduler unit tests on context limits. The latency test does not exist yet.
+     - ``sched_reserve``. The latency test does not exist yet.
 
 Second reading
 --------------
@@ -93,24 +93,24 @@ Second reading
      - Block 0 of a migrating segment is read by the bridge piece, but its reference count covers only the scan piece. Scan piece 0 runs at once on the new image, frees the block, and the block is reused by another tenant before the bridge piece reads it.
      - data corruption
      - Every segment of 64 bytes or more takes one extra reference on block 0 at cutting, dropped by the flow store when the segment does not migrate
-     - Rule in doc/interface.rst. Migration is not built, so the test is in the test plan only.
+     - Rule in doc/interface.rst. Migration is not built, so the test is in the test plan only, and the block-0 reference is not taken yet.
    * - S2
      - One tenant reads a single hot line from many contexts of each lane. With four candidates per lane taken oldest first, its contexts fill the candidate slots and another tenant gets 2 to 3 reads per cycle against a share of 7.
      - isolation breach
      - A lane offers at most one candidate per bank half, and each half grants round robin across lanes
-     - Rule-memory bench hot-line test
+     - ``rulemem_full`` and ``rulemem_small`` hot-line cases, other tenants at 101% to 103% of their all-random rate
    * - S3
      - Context minimums at the full fair share add up to all 192 contexts, so no tenant can exceed its share and the latency target is out of reach. Lending reserved contexts instead breaks the guarantee.
      - latency target miss, isolation breach
      - Minimums are set at part of the share, only unreserved contexts are lent, up to the maximum
-     - Scheduler unit test on reservations
+     - ``sched_reserve``. The latency and isolation models were not rerun.
    * - S4
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption
      - A migrating segment counts on both slots until its bridge piece ends or is discarded
-     - Rule in doc/interface.rst. Migration is not built, so the test is in the test plan only.
+     - Rule in doc/interface.rst and the ``make model`` slots run. Migration is not built in RTL, so the test is in the test plan only.
    * - S5
      - A generation or epoch number wraps after 256 tenant resets or drains and brings an idle stale flow context back to life.
      - isolation breach, stale state
      - A background sweep invalidates contexts of retired numbers, and no number is reused before a full sweep
-     - Flow-store unit test with a narrow generation counter
+     - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation, ``make model`` gen and nowindow runs

@@ -1,0 +1,259 @@
+Imaichi-DPI architecture
+========================
+
+One instance scans the payload of one 50 Gb/s port pair. It runs on a single
+450 MHz clock (2.222 ns) with one active-low asynchronous reset. Segments are
+stored in a 64 KiB segment buffer and cut into pieces, and each piece is
+scanned by one context of one of 16 matcher lanes. The lanes walk an
+Aho-Corasick automaton held in 512 KiB of rule memory. Reports go to
+per-tenant rings in host memory through a 128-bit AXI4 master, and each
+segment then leaves as a completion record.
+
+::
+
+   s_seg ──► imd_ingress ──► imd_flowctx ──► imd_sched
+               │  ▲                ▲             │ dispatch
+               ▼  │ release        │ final state ▼
+            imd_segbuf ◄─ fetch ─ imd_lane x16 (imd_outwalk inside)
+                                   │  ▲      │ reports, markers
+                          requests ▼  │      ▼
+                              imd_rulemem   imd_report ──► imd_dma ◄── imd_image
+                              (imd_xbar,        │            │  AXI4      │ load writes
+                               imd_bank x16)    ▼            ▼            ▼
+                                             imd_cpl ──► m_cpl      imd_rulemem
+                              imd_regs (APB): configuration, commands, counters, irq
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``imd_ingress``
+     - stream slave, admission of records, blocks and pieces, write combining, cutting into pieces
+   * - ``imd_segbuf``
+     - eight single-port banks interleaved by 32-byte chunk, free-block list, reference counts, lane fetch and release ports
+   * - ``imd_flowctx``
+     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning
+   * - ``imd_sched``
+     - per-tenant piece queues, parked dependent pieces, context minimum and maximum, least-loaded dispatch, read charges
+   * - ``imd_lane``
+     - twelve contexts, byte windows, the node-read loop, cached root, image checks, ownership, piece end
+   * - ``imd_outwalk``
+     - per-context match-list unrolling and report slots inside each lane
+   * - ``imd_rulemem``, ``imd_xbar``, ``imd_bank``
+     - 16 banks of two halves, the request and response crossbars, region check, load writes
+   * - ``imd_report``
+     - report collection, per-tenant queues in one RAM, hold signals, ring credits, bursts
+   * - ``imd_dma``
+     - AXI4 master for ring bursts and image reads
+   * - ``imd_image``
+     - image slots, load, activate, tenant stop and reset
+   * - ``imd_cpl``
+     - segment records in per-tenant arrival order, completion stream
+   * - ``imd_regs``
+     - APB register block, commands, interrupt, counters
+
+Every unit takes the one configuration struct ``imd_cfg_t``. Messages between
+units are packed structs of ``imd_pkg`` on valid/ready handshakes, with
+full-size field widths in every configuration.
+
+What passes between units
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Message
+   * - ingress
+     - flow store
+     - segment header (``seg_hdr_t``), then its pieces (``piece_t``) with block lists
+   * - flow store
+     - scheduler
+     - pieces with slot, flow offset and start state, or parked until the state arrives (``sched_piece_t``), state hand-off (``state_go_t``)
+   * - flow store
+     - completion unit
+     - record creation (``rec_create_t``) in arrival order, final state consumed (``sdone``)
+   * - scheduler
+     - lane
+     - dispatch (``dispatch_t``) with the region base and limit
+   * - lane
+     - rule memory
+     - up to four read requests per cycle (``rm_req_t``), grant two cycles later, data five cycles later
+   * - lane
+     - segment buffer
+     - 32-byte fetches and block releases
+   * - lane
+     - report path
+     - reports and piece-end markers (``lane_rpt_t``)
+   * - lane
+     - flow store, scheduler, image update
+     - final state (``fstate_t``), read charges and context release (``charge_t``), malformed image
+   * - report path
+     - DMA, completion unit
+     - ring bursts, piece ends with the snapshot (``piece_end_t``), acknowledged counts
+   * - completion unit
+     - ingress, image update
+     - record release, segment counts per slot
+
+Scan loop
+---------
+
+Each lane holds twelve contexts. A context makes at most one rule-memory read
+per pass of an eight-stage loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - t
+     - REQ
+     - the lane offers up to four ready contexts, oldest first and at most one per bank half, first request-grant-accept iteration
+   * - t+1
+     - ARB
+     - second iteration, grants, region check, macro address registered
+   * - t+2
+     - MEM
+     - macro read
+   * - t+3, t+4
+     - RSP1, RSP2
+     - response crossbar back to the lane
+   * - t+5
+     - RANK1
+     - node decode, partial popcounts of the node bitmap and the cached root bitmap
+   * - t+6
+     - RANK2
+     - rank sums, child address, failure handling, depth checks, output detection
+   * - t+7
+     - NEXT
+     - next address and candidate preparation
+
+A context is never in two stages at once, so the loop needs no hazard logic
+between contexts and never stalls. A context denied in ARB is offered again
+in the REQ two cycles later. The root of the image is cached per context, so
+a failure to the root costs no second read and a step at the root costs no
+read.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organisation
+     - Macros
+   * - rule memory
+     - 16 banks x 2 halves x 256 rows x 512 bits
+     - 64 fakeram7_256x256
+   * - segment buffer
+     - 8 banks x 256 rows x 256 bits
+     - 8 fakeram7_256x256
+   * - flow contexts
+     - 16,384 x 96 bits
+     - single-port wrapper
+   * - report queues
+     - NumTenants x 32 entries x 128 bits
+     - single-port wrapper
+   * - piece records, segment records
+     - 1,024 entries each
+     - wrappers
+
+Flow control
+------------
+
+- The segment stream is back-pressured only by the buffer write port, the
+  piece channel and the flow store, never by one tenant's allotment.
+- A lane offers a context to the rule memory only when the context is ready,
+  and the loop never waits on a grant.
+- A lane's report port is offered every cycle and may change its offer, so a
+  held tenant's report never blocks another tenant's report in the same lane.
+- The report path holds a tenant early enough that reports already in lanes
+  still fit in its queue.
+
+Front end
+---------
+
+- Ingress takes one beat per cycle and write-combines two beats into a
+  32-byte chunk. A chunk write and a lane fetch that meet on a buffer bank
+  take turns, and lanes are served round robin per bank, so a write waits at
+  most one cycle and a fetch at most 2 x NumLanes - 1 cycles. Fetch data
+  returns three cycles after the request is taken.
+- Block releases from the lanes and the reference counts set by ingress
+  share one count update per cycle, round robin, so a release waits at most
+  NumLanes cycles.
+- A segment's header and pieces leave ingress only after all its chunks are
+  written and its block counts set.
+- The flow store works in four-cycle frames. Each frame takes one segment
+  header and one final state or one step of the background sweep, with
+  forwarding between the two, so frames never overlap. The sweep closes and
+  unpins contexts of retired generations, and a tenant reset waits while the
+  next generation number could still be held by a context.
+
+Back end
+--------
+
+- The report path takes one report or marker per cycle from the lanes and
+  holds a tenant while fewer than NumLanes entries of its 32-entry queue are
+  free. Markers take the tenant's enqueued count as their snapshot.
+- The DMA keeps at most eight ring bursts and four image reads outstanding,
+  and ignores any response for which it has nothing outstanding.
+- The completion unit keeps each tenant's records as a linked list in arrival
+  order, so only the head of each tenant is examined.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Budget
+     - Measured
+     - Measured by
+   * - clock, rule memory with crossbar and one lane
+     - 450 MHz, 2.222 ns
+     - worst slack -97.8 ps at the slow corner, data pins only
+     - ``make synth-core``
+   * - clock, rule memory with crossbar alone
+     - 450 MHz, 2.222 ns
+     - worst slack +585.7 ps
+     - ``make synth-core CORE_TOP=imd_rulemem``
+   * - node reads on uniform random lines, 192 contexts busy
+     - at least 14 per cycle
+     - 15.30 per cycle
+     - ``make test-rulemem_full``
+   * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 4 bytes
+     - at least 14 per cycle
+     - 15.18 per cycle
+     - ``make test-matcher_throughput``
+   * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
+     - at least 14 per cycle
+     - not measured, such an image does not fit without path-compressed nodes
+     -
+   * - ingress
+     - 16 bytes per cycle for segments of 64 bytes and more
+     - 16.0 bytes per cycle
+     - ``make test-ingress_small``
+   * - flow store
+     - one segment every four cycles
+     - 3.99 cycles per segment
+     - ``make test-flowctx_rate``
+   * - image size
+     - 2,000 random patterns of 1 to 64 bytes within 200 KiB
+     - 3,958 KiB with bitmap nodes only
+     - ``make test-image_budget``
+   * - segment latency
+     - 8,000 cycles from the last beat at the 99th percentile, 70% load
+     - not measured
+     -
+   * - isolation
+     - every other tenant at least 90% of its weighted read share
+     - 101% to 103% of the all-random rate beside a hot-line tenant, at the rule memory only
+     - ``make test-rulemem_full``
