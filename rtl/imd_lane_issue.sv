@@ -42,6 +42,8 @@ module imd_lane_issue
   ctx_t                   slot_ctx_q1   [CandPerLane];
   logic [CandPerLane-1:0] slot_valid_q2;
   ctx_t                   slot_ctx_q2   [CandPerLane];
+  logic [     NumCtx-1:0] pick_q1       [CandPerLane];
+  logic [     NumCtx-1:0] pick_q2       [CandPerLane];  // one-hot, for the denial
   logic [CandPerLane-1:0] granted;
 
   // ELIGIBILITY
@@ -69,33 +71,37 @@ module imd_lane_issue
   end
 
   // CANDIDATES
+  // Eligible ranks are distinct, so each slot picks its context one-hot and
+  // the request fields are an AND-OR without an index decode.
+  logic [NumCtx-1:0] pick[CandPerLane];
+
   always_comb begin
     offer_o = '0;
     for (int unsigned k = 0; k < CandPerLane; k++) begin
-      slot_valid[k] = 1'b0;
-      slot_ctx[k]   = '0;
-    end
-    for (int unsigned i = 0; i < NumCtx; i++) begin
-      if (eligible[i] && (32'(rank[i]) < CandPerLane)) begin
-        offer_o[i] = 1'b1;
-        for (int unsigned k = 0; k < CandPerLane; k++) begin
-          if (32'(rank[i]) == k) begin
-            slot_valid[k] = 1'b1;
-            slot_ctx[k]   = ctx_t'(i);
-          end
-        end
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        pick[k][i] = eligible[i] && (32'(rank[i]) == k);
       end
+      offer_o = offer_o | pick[k];
     end
   end
 
   always_comb begin
     for (int unsigned k = 0; k < CandPerLane; k++) begin
-      rm_req_o[k].valid  = slot_valid[k];
-      rm_req_o[k].ctx    = slot_ctx[k];
-      rm_req_o[k].line   = line_i[slot_ctx[k]];
-      rm_req_o[k].base   = base_i[slot_ctx[k]];
-      rm_req_o[k].limit  = limit_i[slot_ctx[k]];
-      rm_req_o[k].tenant = tenant_i[slot_ctx[k]];
+      slot_valid[k] = |pick[k];
+      slot_ctx[k]   = '0;
+      rm_req_o[k]   = '0;
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (pick[k][i]) begin
+          slot_ctx[k]        = slot_ctx[k] | ctx_t'(i);
+          rm_req_o[k].line   = rm_req_o[k].line | line_i[i];
+          rm_req_o[k].base   = rm_req_o[k].base | base_i[i];
+          rm_req_o[k].limit  = rm_req_o[k].limit | limit_i[i];
+          rm_req_o[k].tenant = rm_req_o[k].tenant | tenant_i[i];
+          rm_req_o[k].half   = rm_req_o[k].half | RmHalfW'(half_i[i]);
+        end
+      end
+      rm_req_o[k].valid = slot_valid[k];
+      rm_req_o[k].ctx   = slot_ctx[k];
     end
   end
 
@@ -107,23 +113,27 @@ module imd_lane_issue
       for (int unsigned k = 0; k < CandPerLane; k++) begin
         slot_ctx_q1[k] <= '0;
         slot_ctx_q2[k] <= '0;
+        pick_q1[k]     <= '0;
+        pick_q2[k]     <= '0;
       end
     end else begin
       slot_valid_q1 <= slot_valid;
       slot_valid_q2 <= slot_valid_q1;
       slot_ctx_q1   <= slot_ctx;
       slot_ctx_q2   <= slot_ctx_q1;
+      pick_q1       <= pick;
+      pick_q2       <= pick_q1;
     end
   end
 
   assign granted = slot_valid_q2 & rm_gnt_i;
 
+  // The offer is kept one-hot as well, so the grant meets no context decode
+  // on its way to the next offer.
   always_comb begin
     denied_o = '0;
     for (int unsigned k = 0; k < CandPerLane; k++) begin
-      if (slot_valid_q2[k] && !rm_gnt_i[k]) begin
-        denied_o[slot_ctx_q2[k]] = 1'b1;
-      end
+      denied_o = denied_o | (pick_q2[k] & {NumCtx{!rm_gnt_i[k]}});
     end
   end
 

@@ -54,6 +54,7 @@ package imd_pkg;
   localparam int unsigned TenantW = 6;
   localparam int unsigned FlowW   = 14;
   localparam int unsigned LineW   = 13;   // rule-memory line index
+  localparam int unsigned RmHalfW = 5;    // rule-memory bank half
   localparam int unsigned BlockW  = 10;
   localparam int unsigned ChunkW  = 11;   // 32-byte chunk of the segment buffer
   localparam int unsigned RecW    = 10;
@@ -276,6 +277,7 @@ package imd_pkg;
     line_t   base;
     line_t   limit;
     tenant_t tenant;
+    logic [RmHalfW-1:0] half;  // bank half of base + line
   } rm_req_t;
 
   typedef struct packed {

@@ -66,8 +66,10 @@ module imd_xbar
   endfunction
 
   // REQ: DECODE AND REGION CHECK
-  // The check is computed beside iteration 1 and registered. It takes effect
-  // in ARB, where a refused candidate still takes its grant but no read.
+  // The lane sends the bank half it computed beside the line, so the
+  // decode needs no add. The sum is only registered for the row and the
+  // region check, which take effect in ARB, where a refused candidate still
+  // takes its grant but no read.
   logic    [  LineW:0] abs_sum  [NumLanes][NumCand];
   logic    [HalfW-1:0] half     [NumLanes][NumCand];
   halves_t             dec      [NumLanes][NumCand];
@@ -77,7 +79,7 @@ module imd_xbar
     for (int unsigned l = 0; l < NumLanes; l++) begin
       for (int unsigned c = 0; c < NumCand; c++) begin
         abs_sum[l][c] = {1'b0, req_i[l][c].base} + {1'b0, req_i[l][c].line};
-        half[l][c] = abs_sum[l][c][HalfW-1:0];
+        half[l][c] = req_i[l][c].half[HalfW-1:0];
         dec[l][c] = '0;
         dec[l][c][half[l][c]] = req_i[l][c].valid;
         in_region[l][c] = (req_i[l][c].line < req_i[l][c].limit) && (32'(abs_sum[l][c]) < MemLines);
@@ -113,7 +115,7 @@ module imd_xbar
         cand_gnt1[l][c] = |(dec[l][c] & gnt_col1[l]);
       end
       accept1[l]    = first_cand(cand_gnt1[l]);
-      lane_done1[l] = |cand_gnt1[l];
+      lane_done1[l] = |gnt_col1[l];
     end
   end
 
@@ -284,12 +286,12 @@ module imd_xbar
     end
   end
 
-  logic unused_tenant;
+  logic unused_bits;
   always_comb begin
-    unused_tenant = 1'b0;
+    unused_bits = 1'b0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       for (int unsigned c = 0; c < NumCand; c++) begin
-        unused_tenant = unused_tenant ^ (^req_i[l][c].tenant);
+        unused_bits = unused_bits ^ (^req_i[l][c].tenant) ^ (^req_i[l][c].half) ^ (^abs_sum[l][c][HalfW-1:0]);
       end
     end
   end
@@ -323,6 +325,14 @@ module imd_xbar
           !(req_i[l][c].valid && req_i[l][d].valid && (half[l][c] == half[l][d])))
         else $error("imd_xbar: lane %0d offers two candidates on half %0d", l, half[l][c]);
       end
+      half_of_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_i[l][c].valid |->
+          (32'(req_i[l][c].half) == (32'(req_i[l][c].base) + 32'(req_i[l][c].line)) % NumHalves))
+      else
+        $error(
+            "imd_xbar: lane %0d offers half %0d for line %0d", l, req_i[l][c].half, req_i[l][c].line
+        );
       read_in_region :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         (accept[l][c] && ok1_q[l][c]) |->

@@ -476,6 +476,7 @@ package rm_tb_pkg;
           req[l][taken].base   = ctx.base;
           req[l][taken].limit  = ctx.limit;
           req[l][taken].tenant = tenant_t'(ctx.tenant);
+          req[l][taken].half   = RmHalfW'(abs_half(ctx));
           offer_ctx[slot][l][taken] = order[i];
           offer_vld[slot][l][taken] = 1'b1;
           offer_req[slot][l][taken] = req[l][taken];
