@@ -219,12 +219,8 @@ Budgets
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - worst slack -97.8 ps at the slow corner, data pins only
+     - worst slack +188.6 ps at the slow corner, data pins only, before placement
      - ``make synth-core``
-   * - clock, rule memory with crossbar alone
-     - 450 MHz, 2.222 ns
-     - worst slack +585.7 ps
-     - ``make synth-core CORE_TOP=imd_rulemem``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
      - 15.30 per cycle
