@@ -13,7 +13,7 @@ RTL_SMALL := rtl/imd_small.f
 VSIM_FLAGS := --binary --timing --assert -j $(JOBS) \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  -CFLAGS "-O1 -std=c++17" --output-split 20000
+  -CFLAGS "-O1 -std=c++17" --output-split 20000 --output-split-cfuncs 2000
 VRUN_FLAGS := +verilator+rand+reset+2
 
 # Every test fragment appends to TESTS and defines its build and run rules

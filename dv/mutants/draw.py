@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants from the unit sources and append them to the table."""
 
 import argparse
+import glob
 import hashlib
 import os
 import re
@@ -78,7 +78,7 @@ def balanced(code, start):
 
 
 def scan(path):
-    """Yield (line number, text, region start, region end, class) for candidates."""
+    """Yield line number, text, code, mutable region and class of each candidate."""
     with open(path) as f:
         lines = f.read().split("\n")
 
@@ -190,7 +190,6 @@ def candidates():
 
 
 def glob_files(pattern):
-    import glob
     return glob.glob(os.path.join(ROOT, pattern))
 
 

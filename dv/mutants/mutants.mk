@@ -3,7 +3,7 @@
 # scratch copies of the tree and run against their tests, and the unmutated
 # results in $(BUILD) must pass first.
 MUTANT_UNITS := ingress segbuf flowctx sched lane rulemem report dma image cpl regs
-MUTANT_JOBS  ?= 3
+MUTANT_JOBS  ?= 4
 MUTANT_TESTS := $(shell python3 dv/mutants/run.py --list-tests --units "$(MUTANT_UNITS)")
 
 .PHONY: mutants

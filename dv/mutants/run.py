@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Plant each mutant of the table in a scratch copy of the tree and run its unit test."""
 
 import argparse
 import concurrent.futures
@@ -48,6 +47,14 @@ def plant(tree, row):
     return None
 
 
+def line_count(row):
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return 0
+    with open(path) as f:
+        return sum(1 for text in f if text.strip() == row["old"])
+
+
 def run_make(tree, target, build, timeout, log):
     cmd = ["make", "-C", tree, target, f"BUILD={build}", "JOBS=2"]
     with open(log, "a") as out:
@@ -80,14 +87,13 @@ def run_one(row, timeout, log_dir, keep):
         if status is None:
             return row, "timeout", f"wall clock over {timeout} s"
 
+        # The result rule depends on the bench binary, so a missing result
+        # after a finished make is a build error
         test_dir = os.path.join(build, test)
-        built = any(n.startswith("V") and os.access(os.path.join(test_dir, n), os.X_OK)
-                    and os.path.isfile(os.path.join(test_dir, n))
-                    for n in (os.listdir(test_dir) if os.path.isdir(test_dir) else []))
-        if not built:
-            return row, "no build", "build error"
         result_file = os.path.join(test_dir, "result")
         if not os.path.exists(result_file):
+            if status != 0:
+                return row, "no build", "build error"
             return row, "error", "no result file"
         with open(result_file) as f:
             result = f.read().strip()
@@ -137,6 +143,7 @@ def main():
     parser.add_argument("--list-tests", action="store_true")
     parser.add_argument("--update", action="store_true", help="write results into the table")
     parser.add_argument("--keep", action="store_true")
+    parser.add_argument("--all", action="store_true", help="also plant settled rows")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -162,10 +169,18 @@ def main():
                 print(f"mutants: unmutated {test} is not passing ({result})")
                 return 1
 
-    os.makedirs(args.logs, exist_ok=True)
+    # Rows proved equivalent or waived are settled and not planted again
     outcome = {}
+    if not args.all:
+        for row in picked:
+            if row["result"] == "equivalent" or row["note"].startswith("waived:"):
+                found = line_count(row)
+                outcome[row["id"]] = (row["result"], "settled") if found == 1 else ("line gone", "")
+    pending = [r for r in picked if r["id"] not in outcome]
+
+    os.makedirs(args.logs, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, r, args.timeout, args.logs, args.keep) for r in picked]
+        jobs = [pool.submit(run_one, r, args.timeout, args.logs, args.keep) for r in pending]
         for job in concurrent.futures.as_completed(jobs):
             row, result, detail = job.result()
             outcome[row["id"]] = (result, detail)
@@ -175,7 +190,8 @@ def main():
     print()
     for row in picked:
         result, detail = outcome[row["id"]]
-        allowed = result in PASSING or (result == "survived" and row["note"].startswith(("waived:", "equivalent:")))
+        settled = row["result"] == "equivalent" or row["note"].startswith("waived:")
+        allowed = result in PASSING or (result == "survived" and settled)
         print(f"{'ok  ' if allowed else 'BAD '} {row['id']} {row['file']}:{row['line']} {result}")
         failed |= not allowed
 
@@ -183,9 +199,10 @@ def main():
         retired = read_table(args.retired) if os.path.exists(args.retired) else []
         kept = []
         for row in rows:
-            if row["id"] in outcome:
+            if row["id"] in outcome and outcome[row["id"]][1] != "settled":
                 result, detail = outcome[row["id"]]
-                row["result"] = result
+                if not (result == "survived" and row["result"] == "equivalent"):
+                    row["result"] = result
                 if result in ("no build", "line gone"):
                     row["note"] = f"retired, {result}"
                     retired.append(row)

@@ -1,5 +1,3 @@
-"""Read and write the mutant table."""
-
 HEADER = """\
 # Imaichi-DPI RTL mutants
 #
@@ -10,6 +8,7 @@ HEADER = """\
 # wall-clock time-out is no kill.
 #
 # Rows are appended by draw.py and results are written by run.py --update.
+# Rows M01 to M30 were drawn with the seed imaichi-dpi-mutants-1.
 # A row leaves the table only when it does not build or its line is gone.
 # A surviving row carries either a test that kills it, a proof of equivalence
 # or a waiver in the note column. At most two rows are waived.
