@@ -105,7 +105,9 @@ The test command is
 make lint elab test
 ```
 
-which is what `.ci/run` calls. `make model` runs the Murphi models (needs
-the `rumur` package), `make synth-core` times the rule memory with its
-crossbar and one lane at the slow corner (needs OpenROAD-flow-scripts in
-`$FLOW_HOME`), and `make mutants` runs the planted faults.
+which is what `.ci/run` calls, followed by `make mutants`, which plants 30
+one-line faults in copies of the tree and runs each against the unit test
+named in `dv/mutants/table.tsv`. `make model` runs the Murphi model of the
+flow chain (needs the `rumur` package) and `make synth-core` times the rule
+memory with its crossbar and one lane at the slow corner (needs
+OpenROAD-flow-scripts in `$FLOW_HOME`). Neither is part of CI.
