@@ -1080,7 +1080,6 @@ package imd_tb_pkg;
       imd_record r = new();
       int mismatch;
       int len = s.data.size();
-      foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
       if (s.bad_keep) forced_status = StBadKeep;
       r.tenant = s.tenant;
       r.flow = s.flow;
@@ -1093,6 +1092,9 @@ package imd_tb_pkg;
                 sb.out_blocks[s.tenant] + r.blocks > blk_budget[s.tenant] ||
                 sb.out_pieces[s.tenant] + r.pieces > piece_budget[s.tenant]))
           @(posedge vif.clk);
+      // Stage the bytes only now, because other threads share the model's
+      // staging buffer while this one waits for its budget.
+      foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
       if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, len, forced_status)) begin
         imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.seg_off, r.opens,
                         r.n_reports, mismatch);
