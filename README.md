@@ -80,6 +80,9 @@ not fit the rule memory. The throughput target on 2,000-pattern sets of 1 to
 | tenant order | plain round robin, not deficit-weighted in node reads |
 | report bursts | the report path writes one entry per burst |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
+| buffer release | blocks of a segment refused midway return to the allotment a few cycles after the refusal, and `top_gap` expects them at once |
+| completion unit | on seed 4 of its bench two records differ from the bench model in beat 0 (`cpl_unit_seed4` fails), not yet diagnosed |
+| planted faults | 27 of 30 killed, one proved equivalent with eqy, two waived with their reasons in `dv/mutants/table.tsv` |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
