@@ -29,16 +29,23 @@ $(BUILD)/$(1)/V$(2): $(3) $(wildcard rtl/*.sv) | $(BUILD)
 BUILT_$(1) := 1
 endef
 
-define vtest
-$(eval vkey := bin_$(2)_$(shell printf '%s' '$(3) $(4)' | md5sum | cut -c1-8))
-$(if $(BUILT_$(vkey)),,$(eval $(call vbuild,$(vkey),$(2),$(3),$(4))))
-$(BUILD)/$(1)/result: $(BUILD)/$(vkey)/V$(2)
+# Run rule shared by every test: name, build folder, simulation binary,
+# wall-clock limit in seconds, seed, run arguments. A test passes when it
+# exits 0, prints TEST PASSED and prints no error.
+define vrun
+$(BUILD)/$(1)/result: $(BUILD)/$(2)/$(3)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && timeout 900 ../$(vkey)/V$(2) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
+	@cd $(BUILD)/$(1) && timeout $(4) ../$(2)/$(3) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
 	  rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
 	  then echo pass > result; else echo "fail (exit $$$$rc)" > result; fi
 	@echo "$(1): $$$$(cat $(BUILD)/$(1)/result)"
 TESTS += $(1)
+endef
+
+define vtest
+$(eval vkey := bin_$(2)_$(shell printf '%s' '$(3) $(4)' | md5sum | cut -c1-8))
+$(if $(BUILT_$(vkey)),,$(eval $(call vbuild,$(vkey),$(2),$(3),$(4))))
+$(eval $(call vrun,$(1),$(vkey),V$(2),900,$(5),$(6)))
 endef
 
 include $(sort $(wildcard dv/*/*.mk dv/unit/*/*.mk syn/*.mk))

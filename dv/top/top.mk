@@ -17,13 +17,7 @@ endef
 
 # test name, build name, seed, run arguments
 define toptest
-$(BUILD)/$(1)/result: $(BUILD)/$(2)/Vimd_tb_top
-	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && timeout 600 ../$(2)/Vimd_tb_top $(VRUN_FLAGS) +verilator+seed+$(3) $(4) > run.log 2>&1; \
-	  rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
-	  then echo pass > result; else echo "fail (exit $$$$rc)" > result; fi
-	@echo "$(1): $$$$(cat $(BUILD)/$(1)/result)"
-TESTS += $(1)
+$(eval $(call vrun,$(1),$(2),Vimd_tb_top,600,$(3),$(4)))
 endef
 
 $(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
