@@ -274,7 +274,7 @@ module imd_sched
   // dispatch stages
   logic              deq_valid;         // A: tenant chosen, entry read
   logic [TenIdxW-1:0] deq_tenant;
-  logic              stage_b_q;         // B: data back, lane chosen
+  logic              stage_b_q;         // B: data back, merged
   logic [TenIdxW-1:0] stage_b_tenant_q;
   entry_t            stage_b_entry_q;
   logic              fwd_valid_q;       // next pointer written during A
