@@ -13,6 +13,8 @@ package imd_pkg;
     int unsigned NumPieces;      // piece records in the scheduler
     int unsigned RptQueueDepth;  // report entries per tenant
     int unsigned MaxSegBytes;    // longest accepted segment
+    int unsigned GenW;           // tenant generation in flow contexts
+    int unsigned EpochW;         // image epoch in flow contexts and slots
   } imd_cfg_t;
 
   localparam imd_cfg_t ImdCfgFull = '{
@@ -25,7 +27,9 @@ package imd_pkg;
     NumRecords:    1024,
     NumPieces:     1024,
     RptQueueDepth: 32,
-    MaxSegBytes:   9216
+    MaxSegBytes:   9216,
+    GenW:          8,
+    EpochW:        8
   };
 
   localparam imd_cfg_t ImdCfgSmall = '{
@@ -38,7 +42,9 @@ package imd_pkg;
     NumRecords:    256,
     NumPieces:     256,
     RptQueueDepth: 32,
-    MaxSegBytes:   9216
+    MaxSegBytes:   9216,
+    GenW:          8,
+    EpochW:        8
   };
 
   // Build-wide default, the reduced configuration under IMD_SMALL
