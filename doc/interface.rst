@@ -813,7 +813,7 @@ Global registers
      - ``RegIrqEnable``
      - RW
      - 0
-     - same bits as ``RegIrqStatus``
+     - [3:0] one enable per ``RegIrqStatus`` bit
    * - 0x020
      - ``RegBlkShared``
      - RW
@@ -838,12 +838,12 @@ Global registers
      - ``RegCmdHostLo``
      - RW
      - 0
-     - load source address [31:0], 64-byte aligned
+     - [31:6] load source address bits 31:6, bits 5:0 read as zero
    * - 0x038
      - ``RegCmdHostHi``
      - RW
      - 0
-     - load source address [63:32]
+     - [31:0] load source address bits 63:32
    * - 0x03C
      - ``RegCmdRegion``
      - RW
@@ -879,6 +879,21 @@ Global registers
      - RO
      - 0
      - tenants 63 to 32 with a ring error
+   * - 0x058
+     - ``RegVersion``
+     - RO
+     - 0x00000201
+     - [7:0] image format version, [15:8] register map version
+   * - 0x05C
+     - ``RegCfg2``
+     - RO
+     - configuration
+     - [15:0] segment records, [31:16] piece records
+   * - 0x060
+     - ``RegCfg3``
+     - RO
+     - configuration
+     - [15:0] rule-memory lines, [31:16] longest accepted segment in bytes
 
 Per-tenant registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -943,12 +958,12 @@ means the configured total divided by ``NumTenants``.
      - ``RegTRingBaseLo``
      - RW
      - 0
-     - ring base [31:6], bits 5:0 read as zero
+     - [31:6] ring base bits 31:6, bits 5:0 read as zero
    * - 0x28
      - ``RegTRingBaseHi``
      - RW
      - 0
-     - ring base [63:32]
+     - [31:0] ring base bits 63:32
    * - 0x2C
      - ``RegTRingSize``
      - RW
@@ -974,34 +989,123 @@ means the configured total divided by ``NumTenants``.
      - RO
      - 0
      - [12:0] region base, [28:16] region length
-   * - 0x60
-     - ``RegTCntSegs``
-     - RO
-     - 0
-     - segments taken from the stream, wrapping
-   * - 0x64
-     - ``RegTCntReports``
-     - RO
-     - 0
-     - reports entered into the queue, wrapping
-   * - 0x68
-     - ``RegTCntDrops``
-     - RO
-     - 0
-     - reports dropped, wrapping
-   * - 0x6C
-     - ``RegTCntReads``
-     - RO
-     - 0
-     - node reads charged, wrapping
 
 Software keeps the floors of all tenants plus the shared pool within the
 configured total of each kind, and each cap at or above its floor. Register
-values and counters are kept across a tenant reset, and counters are cleared
-only by ``rst_ni``. A counter read includes every event at least two cycles
-before the read's setup phase. Changing a
-limit while traffic runs takes effect on the next admission. Writing the ring
-base or size while the ring holds unwritten reports is not supported.
+values are kept across a tenant reset. Changing a limit while traffic runs
+takes effect on the next admission. Writing the ring base or size while the
+ring holds unwritten reports is not supported.
+
+Counters
+~~~~~~~~
+
+Every tenant has the 64-bit event counters below in a read-only counter page.
+Counter k of tenant t has its low word at 0x4000 + 0x100 t + 8 k and its high
+word 4 bytes above. Offsets from 0xA8 to 0xFF of a page are unmapped. A
+counter starts at zero on ``rst_ni``, is kept across a tenant reset and
+wraps modulo 2^64, which at the full rate of 16 bytes per cycle takes about
+80 years.
+
+We chose 64 bits because the byte and node-read counts can grow by 7.2e9 in
+a second (450 MHz times 16 bytes or 16 lanes), which would wrap a 32-bit
+counter within one read interval. Software that reads a counter at any
+interval sees every event as the difference of two reads.
+
+A read of a low word returns bits 31:0 and captures bits 63:32 of the same
+value. A read of the high word of any counter returns the last capture, so a
+low-word read followed by a high-word read gives one consistent 64-bit value
+even while the counter runs. The capture is zero after reset.
+
+An event enters the count of every read whose setup phase is at least three
+cycles after the event reaches the counter unit. For the record counters
+that event is the handshake of beat 1 on the completion stream. Events from
+different units in the same cycle, for the same tenant or not, are all
+counted. Tenant stops are the exception to the fixed latency. Stops wait in
+a pending set and enter one per cycle, lowest tenant first, so a stop is
+counted at most ``NumTenants`` + 3 cycles after its rise. A second rise of
+the same tenant's stop while its first is still pending is counted once.
+That needs a tenant reset command and a new malformed image within those
+cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x00
+     - ``RegCntSegs``
+     - segments taken from the stream with an in-range tenant, recorded or not
+   * - 0x08
+     - ``RegCntPieces``
+     - pieces cut from the tenant's segments
+   * - 0x10
+     - ``RegCntReads``
+     - node reads charged to the tenant by the lanes
+   * - 0x18
+     - ``RegCntReports``
+     - reports entered into the tenant's report queue
+   * - 0x20
+     - ``RegCntNoRecord``
+     - segments refused without a record, added from the ``unrec`` field of each completion record
+   * - 0x28
+     - ``RegCntBytes``
+     - segment length of every completion record with ``StOk``
+   * - 0x30
+     - ``RegCntWritten``
+     - reports written, from beat 1 of every completion record
+   * - 0x38
+     - ``RegCntDropped``
+     - reports dropped in truncate mode or by a ring error, from beat 1 of every completion record
+   * - 0x40 + 8 s
+     - ``RegCntStatus0`` to ``RegCntStatus9``
+     - completion records with status s, for s from 0 (``StOk``) to 9 (``StNoImage``)
+   * - 0x90
+     - ``RegCntStops``
+     - stops of the tenant by a malformed image, counted at the rise of its stopped bit
+   * - 0x98
+     - ``RegCntLoads``
+     - load commands of the tenant that ended with ``CmdOk``
+   * - 0xA0
+     - ``RegCntLoadErrs``
+     - load commands of the tenant that ended with any other result
+
+The record counters (``RegCntNoRecord`` to ``RegCntStatus9``) are updated
+when beat 1 of the record is taken on the completion stream. The sum of the
+status counters is therefore the number of records sent, and segments refused
+without a record reach ``RegCntNoRecord`` only with the tenant's next
+record. ``RegCntSegs`` counts them at once.
+
+Interrupts
+~~~~~~~~~~
+
+Each cause in ``RegIrqStatus`` is set by its event and stays set until
+software writes a one to its bit. ``irq_o`` is the OR of the causes that are
+set and enabled in ``RegIrqEnable``. It is taken from a register, so it
+follows a change of either register one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set by
+   * - 0
+     - command done
+     - the end of every command, whatever its result (``RegCmdStatus`` gives it), so the end of a load whether it succeeded or failed
+   * - 1
+     - tenant stopped
+     - a lane stopping a tenant on a malformed image
+   * - 2
+     - ring error
+     - a tenant's ring error bit rising, for any tenant
+   * - 3
+     - slot freed
+     - a draining slot's count reaching zero
+
+A cause that is raised in the cycle its write-one-to-clear takes effect stays
+set, so no event is lost. Writing a zero leaves a bit unchanged, and writes
+to ``RegIrqStatus`` bits above 3 have no effect.
 
 Slot states
 ~~~~~~~~~~~

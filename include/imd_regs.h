@@ -25,6 +25,9 @@
 #define IMD_REG_STOPPED_HI    0x004Cu
 #define IMD_REG_RING_ERR_LO   0x0050u
 #define IMD_REG_RING_ERR_HI   0x0054u
+#define IMD_REG_VERSION       0x0058u
+#define IMD_REG_CFG2          0x005Cu
+#define IMD_REG_CFG3          0x0060u
 
 /* TENANT REGISTERS */
 #define IMD_TENANT_BASE       0x1000u
@@ -49,17 +52,34 @@
 #define IMD_T_SLOT1           0x3Cu
 #define IMD_T_SLOT_REGION0    0x40u
 #define IMD_T_SLOT_REGION1    0x44u
-#define IMD_T_CNT_SEGS        0x60u
-#define IMD_T_CNT_REPORTS     0x64u
-#define IMD_T_CNT_DROPS       0x68u
-#define IMD_T_CNT_READS       0x6Cu
+
+/* COUNTER PAGE, 64-bit counters, low word first */
+#define IMD_CNT_BASE          0x4000u
+#define IMD_CNT_STRIDE        0x100u
+#define IMD_CNT_REG(t, off)   (IMD_CNT_BASE + (unsigned)(t) * IMD_CNT_STRIDE + (off))
+#define IMD_CNT_HI            0x4u
+#define IMD_CNT_NUM           21u
+
+#define IMD_CNT_SEGS          0x00u
+#define IMD_CNT_PIECES        0x08u
+#define IMD_CNT_READS         0x10u
+#define IMD_CNT_REPORTS       0x18u
+#define IMD_CNT_NO_RECORD     0x20u
+#define IMD_CNT_BYTES         0x28u
+#define IMD_CNT_WRITTEN       0x30u
+#define IMD_CNT_DROPPED       0x38u
+#define IMD_CNT_STATUS0       0x40u
+#define IMD_CNT_STATUS(s)     (IMD_CNT_STATUS0 + 8u * (unsigned)(s))
+#define IMD_CNT_STOPS         0x90u
+#define IMD_CNT_LOADS         0x98u
+#define IMD_CNT_LOAD_ERRS     0xA0u
 
 /* VALUES */
 #define IMD_ID_VALUE          0x494D4431u
 #define IMD_RING_LOG2_MIN     4u
 #define IMD_RING_LOG2_MAX     15u
 
-/* ID, CFG0, CFG1 */
+/* CFG0, CFG1, CFG2, CFG3 */
 #define IMD_CFG0_LANES_SHIFT     0
 #define IMD_CFG0_LANES_MASK      0x000000FFu
 #define IMD_CFG0_BANKS_SHIFT     8
@@ -72,6 +92,22 @@
 #define IMD_CFG1_FLOWS_MASK      0x0000FFFFu
 #define IMD_CFG1_BLOCKS_SHIFT    16
 #define IMD_CFG1_BLOCKS_MASK     0xFFFF0000u
+#define IMD_CFG2_RECORDS_SHIFT   0
+#define IMD_CFG2_RECORDS_MASK    0x0000FFFFu
+#define IMD_CFG2_PIECES_SHIFT    16
+#define IMD_CFG2_PIECES_MASK     0xFFFF0000u
+#define IMD_CFG3_RM_LINES_SHIFT  0
+#define IMD_CFG3_RM_LINES_MASK   0x0000FFFFu
+#define IMD_CFG3_MAX_SEG_SHIFT   16
+#define IMD_CFG3_MAX_SEG_MASK    0xFFFF0000u
+
+/* VERSION */
+#define IMD_VERSION_IMAGE_SHIFT  0
+#define IMD_VERSION_IMAGE_MASK   0x000000FFu
+#define IMD_VERSION_MAP_SHIFT    8
+#define IMD_VERSION_MAP_MASK     0x0000FF00u
+#define IMD_VERSION_IMAGE        1u
+#define IMD_VERSION_MAP          2u
 
 /* STATUS, CTRL */
 #define IMD_STATUS_INIT_DONE_SHIFT 0

@@ -613,6 +613,10 @@ package imd_pkg;
   localparam logic [15:0] RegStoppedHi  = 16'h004C;
   localparam logic [15:0] RegRingErrLo  = 16'h0050;
   localparam logic [15:0] RegRingErrHi  = 16'h0054;
+  localparam logic [15:0] RegVersion    = 16'h0058;
+  localparam logic [15:0] RegCfg2       = 16'h005C;
+  localparam logic [15:0] RegCfg3       = 16'h0060;
+  localparam int unsigned RegMapVersion = 2;
 
   localparam logic [15:0] RegTenantBase   = 16'h1000;
   localparam int unsigned RegTenantStride = 'h80;
@@ -634,10 +638,25 @@ package imd_pkg;
   localparam logic [6:0] RegTSlot1       = 7'h3C;
   localparam logic [6:0] RegTSlotRegion0 = 7'h40;
   localparam logic [6:0] RegTSlotRegion1 = 7'h44;
-  localparam logic [6:0] RegTCntSegs     = 7'h60;
-  localparam logic [6:0] RegTCntReports  = 7'h64;
-  localparam logic [6:0] RegTCntDrops    = 7'h68;
-  localparam logic [6:0] RegTCntReads    = 7'h6C;
+
+  // Counter page: counter k of tenant t at RegCntBase + RegCntStride t + 8 k,
+  // low word first
+  localparam logic [15:0] RegCntBase     = 16'h4000;
+  localparam int unsigned RegCntStride   = 'h100;
+  localparam int unsigned RegCntW        = 64;
+  localparam int unsigned RegCntNum      = 21;
+  localparam logic [7:0] RegCntSegs      = 8'h00;
+  localparam logic [7:0] RegCntPieces    = 8'h08;
+  localparam logic [7:0] RegCntReads     = 8'h10;
+  localparam logic [7:0] RegCntReports   = 8'h18;
+  localparam logic [7:0] RegCntNoRecord  = 8'h20;
+  localparam logic [7:0] RegCntBytes     = 8'h28;
+  localparam logic [7:0] RegCntWritten   = 8'h30;
+  localparam logic [7:0] RegCntDropped   = 8'h38;
+  localparam logic [7:0] RegCntStatus0   = 8'h40;  // status s at RegCntStatus0 + 8 s
+  localparam logic [7:0] RegCntStops     = 8'h90;
+  localparam logic [7:0] RegCntLoads     = 8'h98;
+  localparam logic [7:0] RegCntLoadErrs  = 8'hA0;
 
   // HELPERS
   function automatic int unsigned clog2_min1(int unsigned value);

@@ -28,24 +28,27 @@ module imd_regs
   input  logic [31:0] bad_tenant_count_i,
   input  logic        irq_stopped_i,
   input  logic        irq_slot_free_i,
-  // per-tenant counters
+    // counter events
   input  logic        seg_count_valid_i,
   input  tenant_t     seg_count_tenant_i,
-  input  logic        rpt_count_valid_i,
-  input  tenant_t     rpt_count_tenant_i,
-  input  logic        drop_count_valid_i,
-  input  tenant_t     drop_count_tenant_i,
-  input  count_t      drop_count_i,
+    input  logic        piece_count_valid_i,
+    input  tenant_t     piece_count_tenant_i,
   input  logic        read_count_valid_i,
   input  tenant_t     read_count_tenant_i,
-  input  logic [8:0]  read_count_i
+    input  logic [8:0]  read_count_i,
+    input  logic        rpt_count_valid_i,
+    input  tenant_t     rpt_count_tenant_i,
+    input  logic        cpl_fire_i,
+    input  logic [63:0] cpl_data_i,
+    input  logic        cpl_last_i
 );
 
   localparam int unsigned NumTenants = Cfg.NumTenants;
   localparam int unsigned TenantIdxW = clog2_min1(NumTenants);
   localparam int unsigned NumIrq = 4;
-  localparam int unsigned NumCounters = 4;
+  localparam int unsigned CounterW = clog2_min1(RegCntNum);
   localparam logic [31:0] IdValue = 32'h494D_4431;
+  localparam int unsigned RmLines = Cfg.NumBanks * 2 * 256;
 
   // RESET VALUES
   localparam int unsigned FairCtx = (Cfg.NumLanes * Cfg.NumCtx) / NumTenants;
@@ -76,13 +79,6 @@ module imd_regs
       ring_tail: 16'h0
   };
 
-  typedef enum int unsigned {
-    CntSegs,
-    CntReports,
-    CntDrops,
-    CntReads
-  } counter_e;
-
   // BYTE STROBES
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] wdata, logic [3:0] strb);
     logic [31:0] value;
@@ -109,7 +105,7 @@ module imd_regs
   logic busy_q;
   cmd_result_e last_result_q;
   logic [NumTenants-1:0] ring_err_q;
-  logic [31:0] counter_read[NumCounters];
+  logic [31:0] count_high_q;
 
   // ADDRESS DECODE
   // The address is decoded and read data is taken in the setup phase, so
@@ -122,6 +118,11 @@ module imd_regs
   logic sel_tenant;
   logic [TenantIdxW-1:0] tenant_idx;
   logic [6:0] offset;
+  logic [15:0] count_addr;
+  logic sel_count;
+  logic [TenantIdxW-1:0] count_tenant;
+  logic [CounterW-1:0] count_index;
+  logic count_high;
   logic mapped;
   logic read_only;
   logic write_bad;
@@ -144,9 +145,17 @@ module imd_regs
   assign access      = apb.psel && apb.penable && ready_q;
   assign tenant_addr = apb.paddr - RegTenantBase;
   assign sel_global  = (apb.paddr < RegTenantBase);
-  assign sel_tenant  = !sel_global && (32'(tenant_addr[15:7]) < NumTenants);
+  assign sel_tenant  = !sel_global && (apb.paddr < RegCntBase) &&
+                       (32'(tenant_addr[15:7]) < NumTenants);
   assign tenant_idx  = TenantIdxW'(tenant_addr[15:7]);
   assign offset      = tenant_addr[6:0];
+
+  assign count_addr   = apb.paddr - RegCntBase;
+  assign sel_count    = (apb.paddr >= RegCntBase) && (32'(count_addr[15:8]) < NumTenants) &&
+                        (32'(count_addr[7:3]) < RegCntNum);
+  assign count_tenant = TenantIdxW'(count_addr[15:8]);
+  assign count_index  = CounterW'(count_addr[7:3]);
+  assign count_high   = count_addr[2];
 
   // READ MUX
   tenant_cfg_t sel_cfg;
@@ -214,6 +223,18 @@ module imd_regs
           rdata     = 32'(64'(ring_err_i) >> 32);
           read_only = 1'b1;
         end
+        RegVersion: begin
+          rdata     = {16'b0, 8'(RegMapVersion), ImageVersion};
+          read_only = 1'b1;
+        end
+        RegCfg2: begin
+          rdata     = {16'(Cfg.NumPieces), 16'(Cfg.NumRecords)};
+          read_only = 1'b1;
+        end
+        RegCfg3: begin
+          rdata     = {16'(Cfg.MaxSegBytes), 16'(RmLines)};
+          read_only = 1'b1;
+        end
         default:        mapped = 1'b0;
       endcase
     end else if (sel_tenant) begin
@@ -265,12 +286,12 @@ module imd_regs
           };
           read_only = 1'b1;
         end
-        RegTCntSegs, RegTCntReports, RegTCntDrops, RegTCntReads: begin
-          rdata     = counter_read[offset[3:2]];
-          read_only = 1'b1;
-        end
         default:         mapped = 1'b0;
       endcase
+    end else if (sel_count) begin
+      // The low word comes from the counter RAM in the access phase
+      rdata     = count_high ? count_high_q : '0;
+      read_only = 1'b1;
     end else begin
       mapped = 1'b0;
     end
@@ -283,6 +304,9 @@ module imd_regs
   logic [7:0] dec_offset_q;
   logic [31:0] rdata_q;
   logic setup_seen_q;
+  logic dec_count_low_q;
+  logic count_rd_en;
+  logic [RegCntW-1:0] count_rd_data;
   logic access_err;
   logic wr_en;
   logic [31:0] wdata;
@@ -295,8 +319,10 @@ module imd_regs
       dec_offset_q <= '0;
       rdata_q      <= '0;
       setup_seen_q <= 1'b0;
+      dec_count_low_q <= 1'b0;
     end else begin
       setup_seen_q <= setup;
+      dec_count_low_q <= count_rd_en;
       if (setup) begin
         dec_err_q    <= !mapped || (apb.pwrite && (read_only || write_bad));
         dec_global_q <= sel_global;
@@ -315,7 +341,7 @@ module imd_regs
   assign wdata = apb.pwdata;
 
   assign s_apb_rsp_o.pready = ready_q;
-  assign s_apb_rsp_o.prdata = rdata_q;
+  assign s_apb_rsp_o.prdata = dec_count_low_q ? count_rd_data[31:0] : rdata_q;
   assign s_apb_rsp_o.pslverr = access && access_err;
 
   logic gwr;
@@ -410,7 +436,8 @@ module imd_regs
   // Reserved command bits and the protection type are ignored.
   logic unused_bits;
 
-  assign unused_bits = ^{cmd_word[31], cmd_word[23:17], cmd_word[15:14], cmd_word[7:3], apb.pprot};
+  assign unused_bits = ^{cmd_word[31], cmd_word[23:17], cmd_word[15:14], cmd_word[7:3], apb.pprot,
+                         count_addr[1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,54 +548,45 @@ module imd_regs
   end
 
   // COUNTERS
-  // Events are registered once, then added to the tenant's counter. Each
-  // source brings at most one event per cycle.
-  logic cnt_valid_q[NumCounters];
-  logic [TenantIdxW-1:0] cnt_tenant_q[NumCounters];
-  logic [15:0] cnt_amount_q[NumCounters];
-  logic cnt_valid[NumCounters];
-  tenant_t cnt_tenant[NumCounters];
-  logic [15:0] cnt_amount[NumCounters];
+  logic load_done;
 
-  assign cnt_valid[CntSegs]     = seg_count_valid_i;
-  assign cnt_tenant[CntSegs]    = seg_count_tenant_i;
-  assign cnt_amount[CntSegs]    = 16'd1;
-  assign cnt_valid[CntReports]  = rpt_count_valid_i;
-  assign cnt_tenant[CntReports] = rpt_count_tenant_i;
-  assign cnt_amount[CntReports] = 16'd1;
-  assign cnt_valid[CntDrops]    = drop_count_valid_i;
-  assign cnt_tenant[CntDrops]   = drop_count_tenant_i;
-  assign cnt_amount[CntDrops]   = drop_count_i;
-  assign cnt_valid[CntReads]    = read_count_valid_i;
-  assign cnt_tenant[CntReads]   = read_count_tenant_i;
-  assign cnt_amount[CntReads]   = 16'(read_count_i);
+  assign count_rd_en = setup && sel_count && !count_high && !apb.pwrite;
+  assign load_done   = cmd_done_i && (cmd_q.op == CmdLoad);
 
-  for (genvar c = 0; c < NumCounters; c++) begin : g_counter
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cnt_valid_q[c]  <= 1'b0;
-        cnt_tenant_q[c] <= '0;
-        cnt_amount_q[c] <= '0;
-      end else begin
-        cnt_valid_q[c]  <= cnt_valid[c] && (32'(cnt_tenant[c]) < NumTenants);
-        cnt_tenant_q[c] <= TenantIdxW'(cnt_tenant[c]);
-        cnt_amount_q[c] <= cnt_amount[c];
-      end
+  imd_counters #(
+      .Cfg(Cfg)
+  ) u_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .seg_valid_i   (seg_count_valid_i),
+      .seg_tenant_i  (seg_count_tenant_i),
+      .piece_valid_i (piece_count_valid_i),
+      .piece_tenant_i(piece_count_tenant_i),
+      .read_valid_i  (read_count_valid_i),
+      .read_tenant_i (read_count_tenant_i),
+      .read_count_i  (read_count_i),
+      .rpt_valid_i   (rpt_count_valid_i),
+      .rpt_tenant_i  (rpt_count_tenant_i),
+      .cpl_fire_i    (cpl_fire_i),
+      .cpl_data_i    (cpl_data_i),
+      .cpl_last_i    (cpl_last_i),
+      .tenant_stop_i (tenant_stop_i),
+      .load_valid_i  (load_done),
+      .load_tenant_i (cmd_q.tenant),
+      .load_ok_i     (cmd_result_i == CmdOk),
+      .rd_en_i       (count_rd_en),
+      .rd_tenant_i   (count_tenant),
+      .rd_counter_i  (count_index),
+      .rd_data_o     (count_rd_data)
+  );
+
+  // A low-word read captures the high word for the next high-word read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_high_q <= '0;
+    end else if (access && dec_count_low_q) begin
+      count_high_q <= count_rd_data[63:32];
     end
-
-    logic [31:0] count_q[NumTenants];
-
-    for (genvar t = 0; t < NumTenants; t++) begin : g_tenant_count
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          count_q[t] <= '0;
-        end else if (cnt_valid_q[c] && (32'(cnt_tenant_q[c]) == t)) begin
-          count_q[t] <= count_q[t] + 32'(cnt_amount_q[c]);
-        end
-      end
-    end
-
-    assign counter_read[c] = count_q[tenant_idx];
   end
 
   // ASSERTIONS

@@ -165,6 +165,18 @@ module imd_top
   logic        read_count_valid;
   tenant_t     read_count_tenant;
   logic [8:0]  read_count;
+  logic        piece_count_valid;
+  tenant_t     piece_count_tenant;
+  logic        cpl_fire;
+  logic        unused_drop_count;
+
+  // Pieces are counted as they leave ingress, records as they leave the
+  // block. Drops are taken from the records, so the completion unit's own
+  // drop count is not used.
+  assign piece_count_valid  = piece_valid && piece_ready;
+  assign piece_count_tenant = piece.tenant;
+  assign cpl_fire           = m_cpl_req_o.tvalid && m_cpl_rsp_i.tready;
+  assign unused_drop_count  = ^{drop_count_valid, drop_count_tenant, drop_count};
 
   // Ingress opens only when every sweep has ended
   assign init_done = segbuf_init_done && flowctx_init_done && sched_init_done && cpl_init_done;
@@ -529,16 +541,18 @@ module imd_top
     .bad_tenant_count_i  (bad_tenant_count),
     .irq_stopped_i       (irq_stopped),
     .irq_slot_free_i     (irq_slot_free),
-    .seg_count_valid_i   (seg_count_valid),
-    .seg_count_tenant_i  (seg_count_tenant),
-    .rpt_count_valid_i   (rpt_count_valid),
-    .rpt_count_tenant_i  (rpt_count_tenant),
-    .drop_count_valid_i  (drop_count_valid),
-    .drop_count_tenant_i (drop_count_tenant),
-    .drop_count_i        (drop_count),
-    .read_count_valid_i  (read_count_valid),
-    .read_count_tenant_i (read_count_tenant),
-    .read_count_i        (read_count)
+    .seg_count_valid_i    (seg_count_valid),
+    .seg_count_tenant_i   (seg_count_tenant),
+    .piece_count_valid_i  (piece_count_valid),
+    .piece_count_tenant_i (piece_count_tenant),
+    .read_count_valid_i   (read_count_valid),
+    .read_count_tenant_i  (read_count_tenant),
+    .read_count_i         (read_count),
+    .rpt_count_valid_i    (rpt_count_valid),
+    .rpt_count_tenant_i   (rpt_count_tenant),
+    .cpl_fire_i           (cpl_fire),
+    .cpl_data_i           (m_cpl_req_o.tdata),
+    .cpl_last_i           (m_cpl_req_o.tlast)
   );
 
   // ASSERTIONS

@@ -4,7 +4,11 @@ module tb_regs;
 
   localparam imd_cfg_t Cfg = ImdCfg;
   localparam int unsigned NumTenants = Cfg.NumTenants;
-  localparam int unsigned NumCycles = 40000;
+  localparam int unsigned NumCycles = 80000;
+  // Back-to-back records of maximum size for one tenant, long enough to carry
+  // the record counters into their high words
+  localparam int unsigned CarryCycles = 150000;
+  localparam int unsigned CarryTenant = (NumTenants > 1) ? 1 : 0;
 
   // HEADER ACCESS
   import "DPI-C" function int unsigned hdr_const(
@@ -40,10 +44,12 @@ module tb_regs;
   logic [31:0] bad_tenant_count;
   logic irq_stopped;
   logic irq_slot_free;
-  logic cnt_valid[4];
+  logic cnt_valid[4];  // segments, pieces, node reads, reports
   tenant_t cnt_tenant[4];
-  count_t drop_amount;
   logic [8:0] read_amount;
+  logic cpl_fire;
+  logic [63:0] cpl_data;
+  logic cpl_last;
 
   imd_regs #(
       .Cfg(Cfg)
@@ -70,19 +76,23 @@ module tb_regs;
       .bad_tenant_count_i (bad_tenant_count),
       .irq_stopped_i      (irq_stopped),
       .irq_slot_free_i    (irq_slot_free),
-      .seg_count_valid_i  (cnt_valid[0]),
-      .seg_count_tenant_i (cnt_tenant[0]),
-      .rpt_count_valid_i  (cnt_valid[1]),
-      .rpt_count_tenant_i (cnt_tenant[1]),
-      .drop_count_valid_i (cnt_valid[2]),
-      .drop_count_tenant_i(cnt_tenant[2]),
-      .drop_count_i       (drop_amount),
-      .read_count_valid_i (cnt_valid[3]),
-      .read_count_tenant_i(cnt_tenant[3]),
-      .read_count_i       (read_amount)
+      .seg_count_valid_i   (cnt_valid[0]),
+      .seg_count_tenant_i  (cnt_tenant[0]),
+      .piece_count_valid_i (cnt_valid[1]),
+      .piece_count_tenant_i(cnt_tenant[1]),
+      .read_count_valid_i  (cnt_valid[2]),
+      .read_count_tenant_i (cnt_tenant[2]),
+      .read_count_i        (read_amount),
+      .rpt_count_valid_i   (cnt_valid[3]),
+      .rpt_count_tenant_i  (cnt_tenant[3]),
+      .cpl_fire_i          (cpl_fire),
+      .cpl_data_i          (cpl_data),
+      .cpl_last_i          (cpl_last)
   );
 
   int errors = 0;
+  longint now;
+  longint stop_focus_until;  // reads favour the stop counters while stops queue
 
   function automatic void fail(string msg);
     errors++;
@@ -145,6 +155,7 @@ module tb_regs;
     access_e access;
     logic [31:0] rw_mask;
     logic [31:0] reset;
+    bit counter;
     function new(logic [15:0] offset, access_e access, logic [31:0] rw_mask, logic [31:0] reset);
       this.offset  = offset;
       this.access  = access;
@@ -153,9 +164,18 @@ module tb_regs;
     endfunction
   endclass
 
+  // A counter event and the first iteration whose setup phase must see it
+  typedef struct {
+    int tenant;
+    int index;
+    longint unsigned amount;
+    longint due;
+  } cnt_event_t;
+
   class regs_model_t;
     reg_def_t gdefs[logic [15:0]];
     reg_def_t tdefs[logic [15:0]];
+    reg_def_t cdefs[logic [15:0]];
     logic [31:0] gword[logic [15:0]];
     logic [31:0] tword[NumTenants][logic [15:0]];
     logic [3:0] irq_status;
@@ -164,8 +184,10 @@ module tb_regs;
     logic cmd_valid;
     cmd_t cmd_expect;
     logic [3:0] last_result;
-    logic [31:0] counters[4][NumTenants];
-    logic [31:0] cnt_delay[4][NumTenants];
+    logic [63:0] counters[NumTenants][RegCntNum];
+    cnt_event_t pending[$];
+    logic [31:0] count_high;
+    logic [NumTenants-1:0] stop_pending;
     logic [NumTenants-1:0] ring_err_prev;
 
     function void add_global(logic [15:0] a, access_e acc, logic [31:0] m, logic [31:0] r);
@@ -225,6 +247,12 @@ module tb_regs;
       add_global(RegStoppedHi, AccRO, 0, 0);
       add_global(RegRingErrLo, AccRO, 0, 0);
       add_global(RegRingErrHi, AccRO, 0, 0);
+      add_global(RegVersion, AccRO, 0, hdr.put("IMD_VERSION_IMAGE", hdr.addr("IMD_VERSION_IMAGE")
+                 ) | hdr.put("IMD_VERSION_MAP", hdr.addr("IMD_VERSION_MAP")));
+      add_global(RegCfg2, AccRO, 0, hdr.put("IMD_CFG2_RECORDS", Cfg.NumRecords) | hdr.put(
+                 "IMD_CFG2_PIECES", Cfg.NumPieces));
+      add_global(RegCfg3, AccRO, 0, hdr.put("IMD_CFG3_RM_LINES", Cfg.NumBanks * 512) | hdr.put(
+                 "IMD_CFG3_MAX_SEG", Cfg.MaxSegBytes));
 
       add_tenant(16'(RegTCtrl), AccRW, tctrl, 0);
       add_tenant(16'(RegTStatus), AccRO, 0, 0);
@@ -245,10 +273,13 @@ module tb_regs;
       add_tenant(16'(RegTSlot1), AccRO, 0, 0);
       add_tenant(16'(RegTSlotRegion0), AccRO, 0, 0);
       add_tenant(16'(RegTSlotRegion1), AccRO, 0, 0);
-      add_tenant(16'(RegTCntSegs), AccRO, 0, 0);
-      add_tenant(16'(RegTCntReports), AccRO, 0, 0);
-      add_tenant(16'(RegTCntDrops), AccRO, 0, 0);
-      add_tenant(16'(RegTCntReads), AccRO, 0, 0);
+      for (int k = 0; k < int'(hdr.addr("IMD_CNT_NUM")); k++) begin
+        for (int half = 0; half < 2; half++) begin
+          reg_def_t d = new(16'(8 * k + half * hdr.addr("IMD_CNT_HI")), AccRO, 0, 0);
+          d.counter = 1;
+          cdefs[d.offset] = d;
+        end
+      end
       reset();
     endfunction
 
@@ -264,12 +295,35 @@ module tb_regs;
       cmd_expect    = '0;
       last_result   = '0;
       ring_err_prev = '0;
-      for (int c = 0; c < 4; c++) begin
-        for (int t = 0; t < NumTenants; t++) begin
-          counters[c][t]  = '0;
-          cnt_delay[c][t] = '0;
+      stop_pending  = '0;
+      count_high    = '0;
+      pending.delete();
+      for (int t = 0; t < NumTenants; t++) begin
+        for (int k = 0; k < RegCntNum; k++) counters[t][k] = '0;
+      end
+    endfunction
+
+    function void count(int tenant, int index, longint unsigned amount, longint due);
+      cnt_event_t e;
+      if (tenant >= NumTenants || amount == 0) return;
+      e.tenant = tenant;
+      e.index  = index;
+      e.amount = amount;
+      e.due    = due;
+      pending.push_back(e);
+    endfunction
+
+    // Applies every event due by the given iteration
+    function void settle(longint now);
+      cnt_event_t keep[$];
+      foreach (pending[i]) begin
+        if (pending[i].due <= now) begin
+          counters[pending[i].tenant][pending[i].index] += pending[i].amount;
+        end else begin
+          keep.push_back(pending[i]);
         end
       end
+      pending = keep;
     endfunction
 
     // Address class: global register, tenant register or none.
@@ -279,6 +333,14 @@ module tb_regs;
       if (a[1:0] != 0) return null;
       if (a < RegTenantBase) begin
         return gdefs.exists(a) ? gdefs[a] : null;
+      end
+      if (a >= hdr.addr("IMD_CNT_BASE")) begin
+        if (int'((a - hdr.addr("IMD_CNT_BASE")) / hdr.addr("IMD_CNT_STRIDE")) >= NumTenants) begin
+          return null;
+        end
+        tenant = int'((a - hdr.addr("IMD_CNT_BASE")) / hdr.addr("IMD_CNT_STRIDE"));
+        offset = 16'((a - hdr.addr("IMD_CNT_BASE")) % hdr.addr("IMD_CNT_STRIDE"));
+        return cdefs.exists(offset) ? cdefs[offset] : null;
       end
       if (int'((a - RegTenantBase) / RegTenantStride) >= NumTenants) return null;
       tenant = int'((a - RegTenantBase) / RegTenantStride);
@@ -313,6 +375,14 @@ module tb_regs;
           RegRingErrHi: v = 32'(64'(ring_err) >> 32);
           default: v = gword[d.offset];
         endcase
+      end else if (d.counter) begin
+        // A low-word read captures the high word for later high-word reads
+        if (d.offset % 8 == hdr.addr("IMD_CNT_HI")) begin
+          v = count_high;
+        end else begin
+          v          = counters[tenant][d.offset/8][31:0];
+          count_high = counters[tenant][d.offset/8][63:32];
+        end
       end else begin
         s = (d.offset == 16'(RegTSlot1) || d.offset == 16'(RegTSlotRegion1)) ? 1 : 0;
         unique case (d.offset)
@@ -329,10 +399,6 @@ module tb_regs;
           16'(RegTSlotRegion0), 16'(RegTSlotRegion1):
           v = hdr.put("IMD_REGION_BASE", slot_info[tenant][s].base) |
               hdr.put("IMD_REGION_LIMIT", slot_info[tenant][s].limit);
-          16'(RegTCntSegs): v = counters[0][tenant];
-          16'(RegTCntReports): v = counters[1][tenant];
-          16'(RegTCntDrops): v = counters[2][tenant];
-          16'(RegTCntReads): v = counters[3][tenant];
           default: v = tword[tenant][d.offset];
         endcase
       end
@@ -399,8 +465,21 @@ module tb_regs;
     apb_xfer_t x = new();
     int pick;
     logic [15:0] keys[$];
-    pick = $urandom_range(0, 99);
-    if (pick < 30) begin
+    pick = $urandom_range(0, 109);
+    if (now < stop_focus_until && $urandom_range(0, 4) != 0) begin
+      x.addr = hdr.addr("IMD_CNT_BASE") + 16'($urandom_range(0, NumTenants - 1) * hdr.addr(
+                                              "IMD_CNT_STRIDE")) + 16'(hdr.addr("IMD_CNT_STOPS"));
+    end else if (pick >= 100) begin
+      // Counter page, mapped offsets mostly, low words twice as often
+      x.addr = hdr.addr("IMD_CNT_BASE") +
+          16'($urandom_range(0, NumTenants - 1) * hdr.addr("IMD_CNT_STRIDE"));
+      if (pick < 107) begin
+        x.addr += 16'(8 * $urandom_range(0, hdr.addr("IMD_CNT_NUM") - 1));
+        if ($urandom_range(0, 2) == 0) x.addr += 16'(hdr.addr("IMD_CNT_HI"));
+      end else begin
+        x.addr += 16'(4 * $urandom_range(0, 63));
+      end
+    end else if (pick < 30) begin
       foreach (m.gdefs[a]) keys.push_back(a);
       x.addr = keys[$urandom_range(0, keys.size()-1)];
       if ($urandom_range(0, 3) == 0) x.addr = RegCmd;
@@ -420,6 +499,7 @@ module tb_regs;
       x.addr[1:0] = 2'($urandom_range(1, 3));
     end
     x.write = $urandom_range(0, 1);
+    if (now < stop_focus_until && x.addr[7:0] == hdr.addr("IMD_CNT_STOPS")) x.write = 0;
     x.data  = $urandom();
     if ($urandom_range(0, 3) == 0) x.data[3:0] = 4'($urandom_range(0, 15));
     x.strb   = ($urandom_range(0, 4) == 0) ? 4'($urandom_range(0, 15)) : 4'hF;
@@ -443,6 +523,14 @@ module tb_regs;
   logic cnt_valid_prev[4];
   tenant_t cnt_tenant_prev[4];
   int unsigned cnt_amount_prev[4];
+  logic cpl_fire_prev;
+  logic cpl_last_prev;
+  logic [63:0] cpl_data_prev;
+  cpl_beat0_t cpl_beat0_prev;
+  bit cpl_phase;
+  logic [NumTenants-1:0] stop_before;
+  bit carry_mode;
+  int irq_collisions[4];
   logic cmd_done_prev;
   logic [3:0] cmd_result_prev;
   logic irq_stopped_prev;
@@ -465,8 +553,10 @@ module tb_regs;
     tenant_stop      = '0;
     ring_err         = '0;
     bad_tenant_count = '0;
-    drop_amount      = '0;
     read_amount      = '0;
+    cpl_fire         = 1'b0;
+    cpl_data         = '0;
+    cpl_last         = 1'b0;
     for (int c = 0; c < 4; c++) begin
       cnt_valid[c]  = 1'b0;
       cnt_tenant[c] = '0;
@@ -477,6 +567,11 @@ module tb_regs;
       slot_info[t][1] = '0;
     end
   endtask
+
+  // True when the next cycle is the access phase of a write to RegIrqStatus
+  function automatic bit irq_clear_next();
+    return phase == 1 && cur != null && cur.write && cur.addr == RegIrqStatus && !cur.expect_err;
+  endfunction
 
   // OUTPUT CHECKS
   function automatic void check_field(int t, string what, int unsigned got, int unsigned want);
@@ -541,17 +636,44 @@ module tb_regs;
   task automatic model_step(apb_xfer_t access_xfer, bit access_ok);
     logic [3:0] set;
     logic [31:0] w1c;
+    longint due;
+    logic [NumTenants-1:0] stop_take;
     model.irq_expect = |(model.irq_status & 4'(model.gword[RegIrqEnable]));
 
+    // Counter events of the previous iteration enter reads set up three
+    // iterations after it
+    model.settle(now);
+    due = now + 2;
     for (int c = 0; c < 4; c++) begin
-      for (int t = 0; t < NumTenants; t++) begin
-        model.counters[c][t] += model.cnt_delay[c][t];
-        model.cnt_delay[c][t] = 0;
-      end
-      if (cnt_valid_prev[c] && cnt_tenant_prev[c] < NumTenants) begin
-        model.cnt_delay[c][cnt_tenant_prev[c]] += cnt_amount_prev[c];
-      end
+      if (cnt_valid_prev[c]) model.count(cnt_tenant_prev[c], c, cnt_amount_prev[c], due);
     end
+    if (cpl_fire_prev && !cpl_last_prev) cpl_beat0_prev = cpl_beat0_t'(cpl_data_prev);
+    if (cpl_fire_prev && cpl_last_prev) begin
+      cpl_beat1_t b1;
+      int t;
+      b1 = cpl_beat1_t'(cpl_data_prev);
+      t  = int'(cpl_beat0_prev.tenant);
+      model.count(t, hdr.addr("IMD_CNT_NO_RECORD") / 8, cpl_beat0_prev.unrec, due);
+      if (cpl_beat0_prev.status == StOk) model.count(t, hdr.addr("IMD_CNT_BYTES") / 8, b1.len, due);
+      model.count(t, hdr.addr("IMD_CNT_WRITTEN") / 8, b1.n_reports, due);
+      model.count(t, hdr.addr("IMD_CNT_DROPPED") / 8, b1.n_drops, due);
+      model.count(t, hdr.addr("IMD_CNT_STATUS0") / 8 + int'(cpl_beat0_prev.status), 1, due);
+    end
+    if (cmd_done_prev && model.cmd_expect.op == CmdLoad) begin
+      model.count(int'(model.cmd_expect.tenant), (cmd_result_prev == CmdOk) ? hdr.addr(
+                  "IMD_CNT_LOADS") / 8 : hdr.addr("IMD_CNT_LOAD_ERRS") / 8, 1, due);
+    end
+
+    // Stops enter one per cycle from the pending set, lowest tenant first
+    stop_take = '0;
+    for (int t = NumTenants - 1; t >= 0; t--) begin
+      if (model.stop_pending[t]) stop_take = NumTenants'(1) << t;
+    end
+    for (int t = 0; t < NumTenants; t++) begin
+      if (stop_take[t]) model.count(t, hdr.addr("IMD_CNT_STOPS") / 8, 1, due);
+    end
+    model.stop_pending = (model.stop_pending & ~stop_take) | (tenant_stop & ~stop_before);
+    stop_before = tenant_stop;
 
     set                 = '0;
     set[IrqCmdDone]     = cmd_done_prev;
@@ -582,28 +704,25 @@ module tb_regs;
   endtask
 
   // READ-BACK SWEEP
+  function automatic void sweep_read(logic [15:0] addr);
+    apb_xfer_t x = new();
+    x.addr   = addr;
+    x.write  = 0;
+    x.data   = '0;
+    x.strb   = '0;
+    x.is_cmd = 0;
+    x.gap    = 0;
+    sweep_list.push_back(x);
+  endfunction
+
   task automatic build_sweep();
     sweep_list.delete();
-    foreach (model.gdefs[a]) begin
-      apb_xfer_t x = new();
-      x.addr   = a;
-      x.write  = 0;
-      x.data   = '0;
-      x.strb   = '0;
-      x.is_cmd = 0;
-      x.gap    = 0;
-      sweep_list.push_back(x);
-    end
+    foreach (model.gdefs[a]) sweep_read(a);
     for (int t = 0; t < NumTenants; t++) begin
-      foreach (model.tdefs[a]) begin
-        apb_xfer_t x = new();
-        x.addr   = RegTenantBase + 16'(t * RegTenantStride) + a;
-        x.write  = 0;
-        x.data   = '0;
-        x.strb   = '0;
-        x.is_cmd = 0;
-        x.gap    = 0;
-        sweep_list.push_back(x);
+      foreach (model.tdefs[a]) sweep_read(RegTenantBase + 16'(t * RegTenantStride) + a);
+      // Low word then high word of every counter
+      foreach (model.cdefs[a]) begin
+        sweep_read(hdr.addr("IMD_CNT_BASE") + 16'(t * hdr.addr("IMD_CNT_STRIDE")) + a);
       end
     end
     sweep_index = 0;
@@ -675,10 +794,27 @@ module tb_regs;
     check_const("IMD_T_SLOT1", RegTSlot1);
     check_const("IMD_T_SLOT_REGION0", RegTSlotRegion0);
     check_const("IMD_T_SLOT_REGION1", RegTSlotRegion1);
-    check_const("IMD_T_CNT_SEGS", RegTCntSegs);
-    check_const("IMD_T_CNT_REPORTS", RegTCntReports);
-    check_const("IMD_T_CNT_DROPS", RegTCntDrops);
-    check_const("IMD_T_CNT_READS", RegTCntReads);
+    check_const("IMD_REG_VERSION", RegVersion);
+    check_const("IMD_REG_CFG2", RegCfg2);
+    check_const("IMD_REG_CFG3", RegCfg3);
+    check_const("IMD_VERSION_IMAGE", ImageVersion);
+    check_const("IMD_VERSION_MAP", RegMapVersion);
+    check_const("IMD_CNT_BASE", RegCntBase);
+    check_const("IMD_CNT_STRIDE", RegCntStride);
+    check_const("IMD_CNT_NUM", RegCntNum);
+    check_const("IMD_CNT_SEGS", RegCntSegs);
+    check_const("IMD_CNT_PIECES", RegCntPieces);
+    check_const("IMD_CNT_READS", RegCntReads);
+    check_const("IMD_CNT_REPORTS", RegCntReports);
+    check_const("IMD_CNT_NO_RECORD", RegCntNoRecord);
+    check_const("IMD_CNT_BYTES", RegCntBytes);
+    check_const("IMD_CNT_WRITTEN", RegCntWritten);
+    check_const("IMD_CNT_DROPPED", RegCntDropped);
+    check_const("IMD_CNT_STATUS0", RegCntStatus0);
+    check_const("IMD_CNT_STOPS", RegCntStops);
+    check_const("IMD_CNT_LOADS", RegCntLoads);
+    check_const("IMD_CNT_LOAD_ERRS", RegCntLoadErrs);
+    check_const("CNT_REG_5_STATUS9_HI", RegCntBase + 5 * RegCntStride + RegCntStatus0 + 9 * 8 + 4);
     check_const("T_REG_3_RING_TAIL", RegTenantBase + 3 * RegTenantStride + RegTRingTail);
     check_const("FIELD_GET_TENANT", 'h16);
     check_const("FIELD_SET_LIMIT", 'h1ABC_0000);
@@ -726,13 +862,26 @@ module tb_regs;
     irq_slot_free_prev = 0;
     cmd_fire_prev      = 0;
     for (int c = 0; c < 4; c++) cnt_valid_prev[c] = 0;
+    cpl_fire_prev    = 0;
+    cpl_phase        = 0;
+    stop_before      = '0;
+    carry_mode       = 0;
+    stop_focus_until = 0;
+    for (int b = 0; b < 4; b++) irq_collisions[b] = 0;
     first_access_after_reset = 0;
     sweep_mode               = 1;
     build_sweep();
 
-    for (int cycle = 0; cycle < NumCycles; cycle++) begin
+    for (int cycle = 0; cycle < NumCycles + CarryCycles; cycle++) begin
       @(negedge clk);
       touched_tenant = -1;
+      now            = cycle;
+      carry_mode     = (cycle >= NumCycles);
+      // Read everything back once more after the counters have carried
+      if (cycle == NumCycles + CarryCycles - 30000) begin
+        sweep_mode = 1;
+        build_sweep();
+      end
 
       // Reset in mid-traffic, asserted between edges and released on a
       // falling edge, so the next transfer's setup phase is the first cycle.
@@ -759,6 +908,9 @@ module tb_regs;
         irq_slot_free_prev = 0;
         cmd_fire_prev      = 0;
         for (int c = 0; c < 4; c++) cnt_valid_prev[c] = 0;
+        cpl_fire_prev = 0;
+        cpl_phase     = 0;
+        stop_before   = '0;
         first_access_after_reset++;
         sweep_mode = 1;
         build_sweep();
@@ -783,6 +935,9 @@ module tb_regs;
       end
 
       // Other ports: command agent, events, status inputs
+      // A command that ends in the access cycle of a write to RegIrqStatus
+      // meets the clear of its own cause
+      if (irq_clear_next() && done_pending && $urandom_range(0, 1) == 0) done_delay = 0;
       cmd_done = 1'b0;
       if (done_pending) begin
         if (done_delay == 0) begin
@@ -804,14 +959,41 @@ module tb_regs;
 
       irq_stopped        = ($urandom_range(0, 199) == 0);
       irq_slot_free      = ($urandom_range(0, 199) == 0);
-      irq_stopped_prev   = irq_stopped;
-      irq_slot_free_prev = irq_slot_free;
       if ($urandom_range(0, 299) == 0) ring_err[$urandom_range(0, NumTenants-1)] = 1'b1;
       if ($urandom_range(0, 499) == 0) ring_err = '0;
+      if (irq_clear_next() && $urandom_range(0, 1) == 0) begin
+        irq_stopped = 1'b1;
+        irq_slot_free = 1'b1;
+        ring_err[$urandom_range(0, NumTenants-1)] = 1'b1;
+      end
+      irq_stopped_prev   = irq_stopped;
+      irq_slot_free_prev = irq_slot_free;
+      if (phase == 1 && cur.write && cur.addr == RegIrqStatus && !cur.expect_err) begin
+        logic [31:0] w1c;
+        logic [ 3:0] set;
+        w1c              = model.merge('0, cur.data, cur.strb);
+        set[IrqCmdDone]  = cmd_done;
+        set[IrqStopped]  = irq_stopped;
+        set[IrqRingErr]  = |(ring_err & ~model.ring_err_prev);
+        set[IrqSlotFree] = irq_slot_free;
+        for (int b = 0; b < 4; b++) begin
+          if (w1c[b] && set[b]) irq_collisions[b]++;
+        end
+      end
+
+      // Several stops may rise at once. A stop rises only when its earlier
+      // rise is no longer pending, as a stop needs a tenant reset command in
+      // between.
+      if ($urandom_range(0, 999) == 0) begin
+        stop_focus_until = now + 2 * NumTenants + 8;
+        for (int t = 0; t < NumTenants; t++) begin
+          if (!model.stop_pending[t]) tenant_stop[t] = $urandom_range(0, 1);
+        end
+      end
       if ($urandom_range(0, 99) == 0) begin
         int t;
         t                                  = $urandom_range(0, NumTenants - 1);
-        tenant_stop[t]                     = $urandom_range(0, 1);
+        if (!model.stop_pending[t]) tenant_stop[t] = $urandom_range(0, 1);
         cur_valid[t]                       = $urandom_range(0, 1);
         cur_slot[t]                        = $urandom_range(0, 1);
         ring_head[t]                       = 16'($urandom());
@@ -819,11 +1001,12 @@ module tb_regs;
         bad_tenant_count                   = bad_tenant_count + 1;
         init_done                          = 1'b1;
       end
+      // Counter events, one per source and cycle, tenants out of range too
       for (int c = 0; c < 4; c++) begin
-        cnt_valid[c]  = ($urandom_range(0, 2) == 0);
+        cnt_valid[c]  = ($urandom_range(0, 2) != 0);
         cnt_tenant[c] = tenant_t'($urandom_range(0, (NumTenants < 64) ? NumTenants + 1 : 63));
+        if ($urandom_range(0, 3) == 0) cnt_tenant[c] = cnt_tenant[0];
       end
-      drop_amount = count_t'($urandom());
       read_amount = 9'($urandom());
       for (int c = 0; c < 4; c++) begin
         cnt_valid_prev[c]  = cnt_valid[c];
@@ -831,8 +1014,33 @@ module tb_regs;
       end
       cnt_amount_prev[0] = 1;
       cnt_amount_prev[1] = 1;
-      cnt_amount_prev[2] = drop_amount;
-      cnt_amount_prev[3] = read_amount;
+      cnt_amount_prev[2] = read_amount;
+      cnt_amount_prev[3] = 1;
+
+      // Completion records, beat 0 then beat 1
+      cpl_fire = carry_mode || ($urandom_range(0, 2) != 0);
+      cpl_last = cpl_phase;
+      if (!cpl_phase) begin
+        cpl_beat0_t b0;
+        b0        = cpl_beat0_t'({$urandom(), $urandom()});
+        b0.tenant = tenant_t'($urandom_range(0, (NumTenants < 64) ? NumTenants + 1 : 63));
+        if ($urandom_range(0, 1) == 0) b0.tenant = cnt_tenant[0];
+        b0.status = status_e'($urandom_range(0, 9));
+        if (carry_mode) begin
+          b0.tenant = tenant_t'(CarryTenant);
+          b0.status = StOk;
+          b0.unrec  = '1;
+        end
+        cpl_data = b0;
+      end else begin
+        cpl_data = {$urandom(), $urandom()};
+        if (carry_mode) cpl_data = '1;
+      end
+      if (!cpl_fire) cpl_data = {$urandom(), $urandom()};
+      if (cpl_fire) cpl_phase = !cpl_phase;
+      cpl_fire_prev = cpl_fire;
+      cpl_last_prev = cpl_last;
+      cpl_data_prev = cpl_data;
 
       // APB master
       if (phase == 1) begin
@@ -896,9 +1104,18 @@ module tb_regs;
     $display(
         "regs: %0d transfers, %0d error responses, %0d commands, %0d refused while busy, %0d sweeps",
         transfers, errors_seen, cmds_started, cmds_refused, sweeps_done);
+    $display("regs: W1C collisions with a raised cause %0d %0d %0d %0d, carry tenant bytes 0x%0h",
+             irq_collisions[0], irq_collisions[1], irq_collisions[2], irq_collisions[3],
+             model.counters[CarryTenant][hdr.addr("IMD_CNT_BYTES")/8]);
     if (first_access_after_reset != 3) fail("not every reset was applied");
-    if (cmds_started < 50 || cmds_refused < 10 || errors_seen < 100 || sweeps_done != 4) begin
+    if (cmds_started < 50 || cmds_refused < 10 || errors_seen < 100 || sweeps_done != 5) begin
       fail("traffic too thin to cover the register map");
+    end
+    for (int b = 0; b < 4; b++) begin
+      if (irq_collisions[b] < 3) fail($sformatf("cause %0d never met its own clear", b));
+    end
+    if (model.counters[CarryTenant][hdr.addr("IMD_CNT_BYTES")/8][63:32] == 0) begin
+      fail("the byte counter never carried into its high word");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
