@@ -28,19 +28,19 @@ module imd_regs
   input  logic [31:0] bad_tenant_count_i,
   input  logic        irq_stopped_i,
   input  logic        irq_slot_free_i,
-    // counter events
+  // counter events
   input  logic        seg_count_valid_i,
   input  tenant_t     seg_count_tenant_i,
-    input  logic        piece_count_valid_i,
-    input  tenant_t     piece_count_tenant_i,
+  input  logic        piece_count_valid_i,
+  input  tenant_t     piece_count_tenant_i,
   input  logic        read_count_valid_i,
   input  tenant_t     read_count_tenant_i,
-    input  logic [8:0]  read_count_i,
-    input  logic        rpt_count_valid_i,
-    input  tenant_t     rpt_count_tenant_i,
-    input  logic        cpl_fire_i,
-    input  logic [63:0] cpl_data_i,
-    input  logic        cpl_last_i
+  input  logic [8:0]  read_count_i,
+  input  logic        rpt_count_valid_i,
+  input  tenant_t     rpt_count_tenant_i,
+  input  logic        cpl_fire_i,
+  input  logic [63:0] cpl_data_i,
+  input  logic        cpl_last_i
 );
 
   localparam int unsigned NumTenants = Cfg.NumTenants;
@@ -48,7 +48,7 @@ module imd_regs
   localparam int unsigned NumIrq = 4;
   localparam int unsigned CounterW = clog2_min1(RegCntNum);
   localparam logic [31:0] IdValue = 32'h494D_4431;
-  localparam int unsigned RmLines = Cfg.NumBanks * 2 * 256;
+  localparam int unsigned RmLines = Cfg.NumBanks * 2 * 256;  // two halves of 256 lines a bank
 
   // RESET VALUES
   localparam int unsigned FairCtx = (Cfg.NumLanes * Cfg.NumCtx) / NumTenants;
@@ -318,10 +318,10 @@ module imd_regs
       dec_tenant_q <= '0;
       dec_offset_q <= '0;
       rdata_q      <= '0;
-      setup_seen_q <= 1'b0;
+      setup_seen_q    <= 1'b0;
       dec_count_low_q <= 1'b0;
     end else begin
-      setup_seen_q <= setup;
+      setup_seen_q    <= setup;
       dec_count_low_q <= count_rd_en;
       if (setup) begin
         dec_err_q    <= !mapped || (apb.pwrite && (read_only || write_bad));
