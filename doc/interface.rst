@@ -1038,7 +1038,7 @@ cycles.
      - segments taken from the stream with an in-range tenant, recorded or not
    * - 0x08
      - ``RegCntPieces``
-     - pieces cut from the tenant's segments
+     - scan and state pieces cut from the tenant's segments at ingress
    * - 0x10
      - ``RegCntReads``
      - node reads charged to the tenant by the lanes
