@@ -38,7 +38,7 @@ Units
    * - ``imd_flowctx``
      - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning
    * - ``imd_sched``
-     - per-tenant piece queues, parked dependent pieces, context minimum and maximum, least-loaded dispatch, read charges
+     - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch
    * - ``imd_lane``
      - twelve contexts, byte windows, the node-read loop, cached root, image checks, ownership, piece end
    * - ``imd_outwalk``
@@ -195,6 +195,44 @@ Front end
   forwarding between the two, so frames never overlap. The sweep closes and
   unpins contexts of retired generations, and a tenant reset waits while the
   next generation number could still be held by a context.
+
+Scheduler
+---------
+
+The scheduler keeps the pieces of each tenant as a linked list in the piece
+store, with head, tail and count registers per tenant. A dependent piece is
+written to the store on arrival and parked by record index. Its state
+hand-off reads the parked entry in one cycle and links it to the tail in the
+next, which has priority over a new piece.
+
+A dispatch takes three cycles and a new one starts at most every second
+cycle.
+
+- In the first cycle the tenant is chosen from a registered eligibility
+  vector and the head entry is read. Because of the spacing, the vector
+  already counts the previous dispatch, so no limit can be overrun by a
+  stale view.
+- In the second cycle the piece, its start state and its next pointer come
+  back, the head moves on and the slot base and limit are merged in. The
+  lane is chosen in the same cycle from the lanes' busy counts and
+  registered.
+- In the third cycle the piece is offered to that lane. Only a dispatch can
+  fill a lane, so the lane is still ready.
+
+The tenant choice and the lane choice are balanced trees of compare and
+select nodes, six levels for 64 tenants with a two-bit key (below the
+minimum, after the round-robin pointer) and four levels for 16 lanes with the
+busy count as key. The eligibility of each tenant compares its held contexts
+with its limits and the registered reservation, and reads the sign of its
+deficit.
+
+Deficits are 24-bit registers per tenant. A charge is arbitrated round robin
+over the lanes, counted and released in the cycle it is taken, and subtracted
+from the deficit one cycle later. A round is detected from the eligibility
+inputs and applied in the next cycle to all tenants at once, each with its
+own adder and clip. The reservation is summed in eight interleaved partial
+sums and one final sum, so it is two cycles old when it is used, and lending
+keeps two contexts in hand for that delay.
 
 Back end
 --------

@@ -2,50 +2,53 @@
 module imd_sched
   import imd_pkg::*;
 #(
-  parameter imd_cfg_t Cfg = ImdCfgFull
+    parameter imd_cfg_t Cfg = ImdCfgFull
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  output logic                      init_done_o,
-  input  tenant_cfg_t               tenant_cfg_i       [Cfg.NumTenants],
-  input  logic [Cfg.NumTenants-1:0] tenant_stop_i,
-  input  slot_info_t                slot_info_i        [Cfg.NumTenants][2],
-  // from the flow store
-  input  logic                      sp_valid_i,
-  input  sched_piece_t              sp_i,
-  output logic                      sp_ready_o,
-  input  logic                      sgo_valid_i,
-  input  state_go_t                 sgo_i,
-  output logic                      sgo_ready_o,
-  // to the lanes
-  output logic                      disp_valid_o       [Cfg.NumLanes],
-  output dispatch_t                 disp_o             [Cfg.NumLanes],
-  input  logic                      disp_ready_i       [Cfg.NumLanes],
-  input  logic [CtxW:0]             lane_busy_i        [Cfg.NumLanes],
-  input  logic                      charge_valid_i     [Cfg.NumLanes],
-  input  charge_t                   charge_i           [Cfg.NumLanes],
-  output logic                      charge_ready_o     [Cfg.NumLanes],
-  // piece records back to ingress
-  output logic                      piece_free_valid_o,
-  output tenant_t                   piece_free_tenant_o,
-  // counters
-  output logic                      read_count_valid_o,
-  output tenant_t                   read_count_tenant_o,
-  output logic [8:0]                read_count_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    output logic                              init_done_o,
+    input  tenant_cfg_t                       tenant_cfg_i       [Cfg.NumTenants],
+    input  logic         [Cfg.NumTenants-1:0] tenant_stop_i,
+    input  slot_info_t                        slot_info_i        [Cfg.NumTenants][2],
+    // from the flow store
+    input  logic                              sp_valid_i,
+    input  sched_piece_t                      sp_i,
+    output logic                              sp_ready_o,
+    input  logic                              sgo_valid_i,
+    input  state_go_t                         sgo_i,
+    output logic                              sgo_ready_o,
+    // to the lanes
+    output logic                              disp_valid_o       [  Cfg.NumLanes],
+    output dispatch_t                         disp_o             [  Cfg.NumLanes],
+    input  logic                              disp_ready_i       [  Cfg.NumLanes],
+    input  logic         [            CtxW:0] lane_busy_i        [  Cfg.NumLanes],
+    input  logic                              charge_valid_i     [  Cfg.NumLanes],
+    input  charge_t                           charge_i           [  Cfg.NumLanes],
+    output logic                              charge_ready_o     [  Cfg.NumLanes],
+    // piece records back to ingress
+    output logic                              piece_free_valid_o,
+    output tenant_t                           piece_free_tenant_o,
+    // counters
+    output logic                              read_count_valid_o,
+    output tenant_t                           read_count_tenant_o,
+    output logic         [               8:0] read_count_o
 );
 
-  localparam int unsigned NumLanes   = Cfg.NumLanes;
+  localparam int unsigned NumLanes = Cfg.NumLanes;
   localparam int unsigned NumTenants = Cfg.NumTenants;
-  localparam int unsigned NumPieces  = Cfg.NumPieces;
+  localparam int unsigned NumPieces = Cfg.NumPieces;
   localparam int unsigned NumRecords = Cfg.NumRecords;
-  localparam int unsigned TotalCtx   = Cfg.NumLanes * Cfg.NumCtx;
-  localparam int unsigned EntryW     = $clog2(NumPieces);
-  localparam int unsigned TenIdxW    = clog2_min1(NumTenants);
-  localparam int unsigned LaneIdxW   = clog2_min1(NumLanes);
-  localparam int unsigned RecIdxW    = $clog2(NumRecords);
-  localparam int unsigned QCountW     = EntryW + 1;
-  localparam int unsigned HeldW      = $clog2(TotalCtx + 1);
-  localparam int unsigned SumW       = HeldW + 1;
+  localparam int unsigned TotalCtx = Cfg.NumLanes * Cfg.NumCtx;
+  localparam int unsigned EntryW = $clog2(NumPieces);
+  localparam int unsigned TenIdxW = clog2_min1(NumTenants);
+  localparam int unsigned LaneIdxW = clog2_min1(NumLanes);
+  localparam int unsigned RecIdxW = $clog2(NumRecords);
+  localparam int unsigned QCountW = EntryW + 1;
+  localparam int unsigned HeldW = $clog2(TotalCtx + 1);
+  localparam int unsigned LimitW = (HeldW > 8) ? HeldW + 1 : 9;
+  localparam int unsigned ResW = $clog2(NumTenants * TotalCtx + 1);
+  localparam int unsigned ResParts = 8;
+  localparam int unsigned DefW = 24;  // read credit, signed
   // The reservation sum is two cycles old when it is used. One dispatch
   // and two releases can happen in that time, so lending keeps two contexts
   // in hand to stay inside every minimum.
@@ -61,20 +64,20 @@ module imd_sched
   // ENTRY ALLOCATION
   // Entries are handed out from a counter after reset and from the free
   // list once every entry has been used, so no sweep is needed.
-  logic [QCountW-1:0] fresh_q;
-  entry_t            fl_rd_ptr_q;
-  entry_t            fl_wr_ptr_q;
-  logic [QCountW-1:0] fl_count_q;
-  logic              fl_read_q;
-  logic              pf_valid_q;
-  entry_t            pf_entry_q;
-  entry_t            fl_rdata;
-  logic              fl_push;
-  entry_t            fl_push_entry;
-  logic              alloc_valid;
-  entry_t            alloc_entry;
-  logic              alloc_take;
-  logic              fl_read;
+  logic   [QCountW-1:0] fresh_q;
+  entry_t               fl_rd_ptr_q;
+  entry_t               fl_wr_ptr_q;
+  logic   [QCountW-1:0] fl_count_q;
+  logic                 fl_read_q;
+  logic                 pf_valid_q;
+  entry_t               pf_entry_q;
+  entry_t               fl_rdata;
+  logic                 fl_push;
+  entry_t               fl_push_entry;
+  logic                 alloc_valid;
+  entry_t               alloc_entry;
+  logic                 alloc_take;
+  logic                 fl_read;
 
   assign alloc_valid = (fresh_q != QCountW'(NumPieces)) || pf_valid_q;
   assign alloc_entry = (fresh_q != QCountW'(NumPieces)) ? entry_t'(fresh_q) : pf_entry_q;
@@ -113,16 +116,16 @@ module imd_sched
   end
 
   imd_ram_1r1w #(
-    .Depth (NumPieces),
-    .Width (EntryW)
+      .Depth(NumPieces),
+      .Width(EntryW)
   ) u_free_list (
-    .clk_i   (clk_i),
-    .we_i    (fl_push),
-    .waddr_i (fl_wr_ptr_q),
-    .wdata_i (fl_push_entry),
-    .re_i    (fl_read),
-    .raddr_i (fl_rd_ptr_q),
-    .rdata_o (fl_rdata)
+      .clk_i  (clk_i),
+      .we_i   (fl_push),
+      .waddr_i(fl_wr_ptr_q),
+      .wdata_i(fl_push_entry),
+      .re_i   (fl_read),
+      .raddr_i(fl_rd_ptr_q),
+      .rdata_o(fl_rdata)
   );
 
   // PIECE STORE
@@ -142,75 +145,75 @@ module imd_sched
   entry_t next_wdata;
 
   imd_ram_1r1w #(
-    .Depth (NumPieces),
-    .Width ($bits(piece_t))
+      .Depth(NumPieces),
+      .Width($bits(piece_t))
   ) u_piece_ram (
-    .clk_i   (clk_i),
-    .we_i    (piece_we),
-    .waddr_i (piece_waddr),
-    .wdata_i (piece_wdata),
-    .re_i    (piece_re),
-    .raddr_i (piece_raddr),
-    .rdata_o (piece_rdata)
+      .clk_i  (clk_i),
+      .we_i   (piece_we),
+      .waddr_i(piece_waddr),
+      .wdata_i(piece_wdata),
+      .re_i   (piece_re),
+      .raddr_i(piece_raddr),
+      .rdata_o(piece_rdata)
   );
 
   imd_ram_1r1w #(
-    .Depth (NumPieces),
-    .Width ($bits(start_t))
+      .Depth(NumPieces),
+      .Width($bits(start_t))
   ) u_start_ram (
-    .clk_i   (clk_i),
-    .we_i    (start_we),
-    .waddr_i (start_waddr),
-    .wdata_i (start_wdata),
-    .re_i    (piece_re),
-    .raddr_i (piece_raddr),
-    .rdata_o (start_rdata)
+      .clk_i  (clk_i),
+      .we_i   (start_we),
+      .waddr_i(start_waddr),
+      .wdata_i(start_wdata),
+      .re_i   (piece_re),
+      .raddr_i(piece_raddr),
+      .rdata_o(start_rdata)
   );
 
   imd_ram_1r1w #(
-    .Depth (NumPieces),
-    .Width (EntryW)
+      .Depth(NumPieces),
+      .Width(EntryW)
   ) u_next_ram (
-    .clk_i   (clk_i),
-    .we_i    (next_we),
-    .waddr_i (next_waddr),
-    .wdata_i (next_wdata),
-    .re_i    (piece_re),
-    .raddr_i (piece_raddr),
-    .rdata_o (next_rdata)
+      .clk_i  (clk_i),
+      .we_i   (next_we),
+      .waddr_i(next_waddr),
+      .wdata_i(next_wdata),
+      .re_i   (piece_re),
+      .raddr_i(piece_raddr),
+      .rdata_o(next_rdata)
   );
 
   // PARKED PIECES
-  logic [NumRecords-1:0] parked_q;
-  logic                  park_we;
-  logic [RecIdxW-1:0]    park_waddr;
-  logic                  park_re;
-  entry_t                park_rdata;
+  logic   [NumRecords-1:0] parked_q;
+  logic                    park_we;
+  logic   [   RecIdxW-1:0] park_waddr;
+  logic                    park_re;
+  entry_t                  park_rdata;
 
   imd_ram_1r1w #(
-    .Depth (NumRecords),
-    .Width (EntryW)
+      .Depth(NumRecords),
+      .Width(EntryW)
   ) u_park_ram (
-    .clk_i   (clk_i),
-    .we_i    (park_we),
-    .waddr_i (park_waddr),
-    .wdata_i (alloc_entry),
-    .re_i    (park_re),
-    .raddr_i (RecIdxW'(sgo_i.rec)),
-    .rdata_o (park_rdata)
+      .clk_i  (clk_i),
+      .we_i   (park_we),
+      .waddr_i(park_waddr),
+      .wdata_i(alloc_entry),
+      .re_i   (park_re),
+      .raddr_i(RecIdxW'(sgo_i.rec)),
+      .rdata_o(park_rdata)
   );
 
   // ENQUEUE
   // A state hand-off reads the parked entry in its first cycle and
   // enqueues it in the second, which has priority over a new piece.
-  logic      sgo_stage_q;
-  logic [TenIdxW-1:0] sgo_tenant_q;
-  start_t    sgo_start_q;
-  logic      sp_take;
-  logic      sgo_take;
-  logic      enq_valid;
-  logic [TenIdxW-1:0] enq_tenant;
-  entry_t    enq_entry;
+  logic                 sgo_stage_q;
+  logic   [TenIdxW-1:0] sgo_tenant_q;
+  start_t               sgo_start_q;
+  logic                 sp_take;
+  logic                 sgo_take;
+  logic                 enq_valid;
+  logic   [TenIdxW-1:0] enq_tenant;
+  entry_t               enq_entry;
 
   assign sgo_take    = sgo_valid_i && !sgo_stage_q && parked_q[RecIdxW'(sgo_i.rec)];
   assign sgo_ready_o = sgo_take;
@@ -255,7 +258,7 @@ module imd_sched
       sgo_stage_q <= sgo_take;
       if (sgo_take) begin
         sgo_tenant_q <= TenIdxW'(sgo_i.tenant);
-        sgo_start_q  <= '{state: sgo_i.state, gap: sgo_i.gap};
+        sgo_start_q <= '{state: sgo_i.state, gap: sgo_i.gap};
         parked_q[RecIdxW'(sgo_i.rec)] <= 1'b0;
       end
       if (park_we) begin
@@ -265,20 +268,20 @@ module imd_sched
   end
 
   // QUEUES
-  entry_t            head_q  [NumTenants];
-  entry_t            tail_q  [NumTenants];
-  logic [QCountW-1:0] count_q [NumTenants];
-  logic [HeldW-1:0]  held_q  [NumTenants];
-  logic [HeldW-1:0]  total_held_q;
+  entry_t               head_q                                        [NumTenants];
+  entry_t               tail_q                                        [NumTenants];
+  logic   [QCountW-1:0] count_q                                       [NumTenants];
+  logic   [  HeldW-1:0] held_q                                        [NumTenants];
+  logic   [  HeldW-1:0] total_held_q;
 
   // dispatch stages
-  logic              deq_valid;         // A: tenant chosen, entry read
-  logic [TenIdxW-1:0] deq_tenant;
-  logic              stage_b_q;         // B: data back, merged
-  logic [TenIdxW-1:0] stage_b_tenant_q;
-  entry_t            stage_b_entry_q;
-  logic              fwd_valid_q;       // next pointer written during A
-  entry_t            fwd_entry_q;
+  logic                 deq_valid;  // A: tenant chosen, entry read
+  logic   [TenIdxW-1:0] deq_tenant;
+  logic                 stage_b_q;  // B: data back, merged
+  logic   [TenIdxW-1:0] stage_b_tenant_q;
+  entry_t               stage_b_entry_q;
+  logic                 fwd_valid_q;  // next pointer written during A
+  entry_t               fwd_entry_q;
 
   assign piece_re    = deq_valid;
   assign piece_raddr = head_q[deq_tenant];
@@ -324,13 +327,21 @@ module imd_sched
   end
 
   // CONTEXT LIMITS
-  logic [NumTenants-1:0]  eligible;
-  logic [HeldW-1:0]       total_free;
-  logic [SumW-1:0]        reserved_q;
-  logic [SumW-1:0]        reserved_part_q [8];
-  logic                   lane_free_any;
+  // Minimums are clamped to the context total before they are summed, so
+  // the reservation never wraps whatever the registers hold. A tenant in
+  // debt reserves nothing, since it could not take the contexts held for it.
+  logic [NumTenants-1:0] below_min;
+  logic [NumTenants-1:0] below_max;
+  logic [NumTenants-1:0] credit;  // deficit zero or more
+  logic [     HeldW-1:0] min_clamped                     [NumTenants];
+  logic [     HeldW-1:0] total_free;
+  logic [      ResW-1:0] reserved_q;
+  logic [      ResW-1:0] reserved_part_q                 [  ResParts];
+  logic                  lend_ok;
+  logic                  lane_free_any;
 
   assign total_free = HeldW'(TotalCtx) - total_held_q;
+  assign lend_ok    = ResW'(total_free) > reserved_q + ResW'(LendMargin);
 
   always_comb begin
     lane_free_any = 1'b0;
@@ -341,14 +352,11 @@ module imd_sched
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      logic below_min;
-      logic below_max;
-      logic lend_ok;
-      below_min   = held_q[t] < HeldW'(tenant_cfg_i[t].ctx_min);
-      below_max   = held_q[t] < HeldW'(tenant_cfg_i[t].ctx_max);
-      lend_ok     = SumW'(total_free) > reserved_q + SumW'(LendMargin);
-      eligible[t] = (count_q[t] != '0) && (total_free != '0) && lane_free_any
-                 && (tenant_stop_i[t] || below_min || (below_max && lend_ok));
+      logic [LimitW-1:0] min_wide;
+      min_wide       = LimitW'(tenant_cfg_i[t].ctx_min);
+      min_clamped[t] = (min_wide > LimitW'(TotalCtx)) ? HeldW'(TotalCtx) : HeldW'(min_wide);
+      below_min[t]   = LimitW'(held_q[t]) < min_wide;
+      below_max[t]   = LimitW'(held_q[t]) < LimitW'(tenant_cfg_i[t].ctx_max);
     end
   end
 
@@ -356,18 +364,18 @@ module imd_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
-      for (int unsigned p = 0; p < 8; p++) begin
+      for (int unsigned p = 0; p < ResParts; p++) begin
         reserved_part_q[p] <= '0;
       end
     end else begin
-      logic [SumW-1:0] total;
+      logic [ResW-1:0] total;
       total = '0;
-      for (int unsigned p = 0; p < 8; p++) begin
-        logic [SumW-1:0] part;
+      for (int unsigned p = 0; p < ResParts; p++) begin
+        logic [ResW-1:0] part;
         part = '0;
-        for (int unsigned t = p; t < NumTenants; t += 8) begin
-          if (held_q[t] < HeldW'(tenant_cfg_i[t].ctx_min)) begin
-            part += SumW'(HeldW'(tenant_cfg_i[t].ctx_min) - held_q[t]);
+        for (int unsigned t = p; t < NumTenants; t += ResParts) begin
+          if (below_min[t] && credit[t]) begin
+            part += ResW'(min_clamped[t] - held_q[t]);
           end
         end
         reserved_part_q[p] <= part;
@@ -377,50 +385,174 @@ module imd_sched
     end
   end
 
-  // TENANT CHOICE
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NumTenants-1:0] rr_gnt;  // the index is used instead
-  // verilator lint_on UNUSEDSIGNAL
-  logic [TenIdxW-1:0]    rr_idx;
-  logic                  rr_valid;
+  // DEFICITS
+  // Signed per-tenant read credit. A charge takes its reads off, and a refill
+  // adds one quantum and clips the credit to two quanta for a tenant with
+  // queued pieces or held contexts, to one quantum for an idle tenant. The
+  // wider clip keeps a backlogged tenant whose queue ran empty for a moment
+  // from losing its turn.
+  typedef logic signed [DefW-1:0] deficit_t;
+  typedef logic signed [DefW+1:0] deficit_sum_t;
 
-  imd_rr_arb #(
-    .N (NumTenants)
-  ) u_tenant_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (eligible),
-    .accept_i (deq_valid),
-    .gnt_o    (rr_gnt),
-    .idx_o    (rr_idx),
-    .valid_o  (rr_valid)
-  );
+  localparam deficit_sum_t DebtLimit = -deficit_sum_t'(1 << (DefW - 1));
 
-  // One dispatch every two cycles, so each lane choice sees the lane
-  // counts after the previous dispatch has been taken.
-  assign deq_valid  = rr_valid && !stage_b_q;
-  assign deq_tenant = rr_idx;
-
-  // LANE CHOICE
-  logic [LaneIdxW-1:0] lane_pick;
-  logic                lane_pick_valid;
+  deficit_t                  deficit_q       [NumTenants];
+  logic                      refill_q;
+  logic                      charge_q;
+  logic     [   TenIdxW-1:0] charge_tenant_q;
+  logic     [           8:0] charge_reads_q;
+  logic     [NumTenants-1:0] busy;
 
   always_comb begin
-    logic [CtxW:0] best;
-    lane_pick       = '0;
-    lane_pick_valid = 1'b0;
-    best            = '1;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (disp_ready_i[l] && (!lane_pick_valid || (lane_busy_i[l] < best))) begin
-        lane_pick       = LaneIdxW'(l);
-        lane_pick_valid = 1'b1;
-        best            = lane_busy_i[l];
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      credit[t] = !deficit_q[t][DefW-1];
+      busy[t]   = (count_q[t] != '0) || (held_q[t] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        deficit_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        deficit_sum_t quantum;
+        deficit_sum_t clip;
+        deficit_sum_t sum;
+        logic         charged;
+        quantum = (tenant_cfg_i[t].read_quantum == '0) ? deficit_sum_t'(1)
+                : deficit_sum_t'({1'b0, tenant_cfg_i[t].read_quantum});
+        clip = busy[t] ? (quantum <<< 1) : quantum;
+        charged = charge_q && (charge_tenant_q == TenIdxW'(t));
+        sum     = deficit_sum_t'(deficit_q[t])
+                - (charged ? deficit_sum_t'({1'b0, charge_reads_q}) : '0)
+                + (refill_q ? quantum : '0);
+        if (refill_q && (sum > clip)) begin
+          sum = clip;
+        end
+        if (sum < DebtLimit) begin
+          sum = DebtLimit;
+        end
+        deficit_q[t] <= deficit_t'(sum);
       end
     end
   end
 
+  // ELIGIBILITY
+  // Registered, because dispatches are two cycles apart: the vector used by
+  // a dispatch already counts the one before it.
+  logic [NumTenants-1:0] fit;
+  logic [NumTenants-1:0] want;
+  logic [NumTenants-1:0] eligible;
+  logic [NumTenants-1:0] eligible_q;
+  logic [NumTenants-1:0] first_q;  // stopped or below the minimum
+  logic                  refill;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      fit[t]      = (count_q[t] != '0) && (total_free != '0) && lane_free_any
+                 && (tenant_stop_i[t] || below_min[t] || (below_max[t] && lend_ok));
+      want[t]     = (count_q[t] != '0) && (total_free != '0) && lane_free_any
+                 && !tenant_stop_i[t] && (below_min[t] || below_max[t]);
+      eligible[t] = fit[t] && (credit[t] || tenant_stop_i[t]);
+    end
+  end
+
+  // A round ends when every tenant with work below its maximum is in debt.
+  // A tenant held back only by the reservation still counts, because a round
+  // would clip its credit while it waits for a context it is owed.
+  assign refill = (want != '0) && ((want & credit) == '0) && !refill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= '0;
+      first_q    <= '0;
+      refill_q   <= 1'b0;
+    end else begin
+      eligible_q <= eligible;
+      first_q    <= tenant_stop_i | below_min;
+      refill_q   <= refill;
+    end
+  end
+
+  // TENANT CHOICE
+  // Tenants below their minimum go first, then round robin from the last
+  // winner. The key is two bits wide, so the tree stays six compares deep.
+  logic [NumTenants-1:0] rr_after_q;  // above the last winner
+  logic [           1:0] tenant_key                           [NumTenants];
+  logic                  pick_valid;
+  logic [   TenIdxW-1:0] pick_idx;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      tenant_key[t] = {!first_q[t], !rr_after_q[t]};
+    end
+  end
+
+  imd_sched_pick #(
+      .N   (NumTenants),
+      .KeyW(2)
+  ) u_tenant_pick (
+      .valid_i(eligible_q),
+      .key_i  (tenant_key),
+      .valid_o(pick_valid),
+      .idx_o  (pick_idx)
+  );
+
+  // One dispatch every two cycles, so each choice sees the state after
+  // the previous dispatch.
+  assign deq_valid  = pick_valid && !stage_b_q;
+  assign deq_tenant = pick_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_after_q <= '0;
+    end else if (deq_valid) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        rr_after_q[t] <= TenIdxW'(t) > deq_tenant;
+      end
+    end
+  end
+
+  // LANE CHOICE
+  // The lane with the fewest busy contexts is chosen in the cycle ahead of
+  // the output. Only a dispatch can fill a lane, and none happens in between.
+  logic [NumLanes-1:0] lane_ready;
+  logic [      CtxW:0] lane_key          [NumLanes];
+  logic                lane_pick_valid;
+  logic [LaneIdxW-1:0] lane_pick;
+  logic                lane_pick_valid_q;
+  logic [LaneIdxW-1:0] lane_pick_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_ready[l] = disp_ready_i[l];
+      lane_key[l]   = lane_busy_i[l];
+    end
+  end
+
+  imd_sched_pick #(
+      .N   (NumLanes),
+      .KeyW(CtxW + 1)
+  ) u_lane_pick (
+      .valid_i(lane_ready),
+      .key_i  (lane_key),
+      .valid_o(lane_pick_valid),
+      .idx_o  (lane_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_pick_valid_q <= 1'b0;
+      lane_pick_q       <= '0;
+    end else begin
+      lane_pick_valid_q <= lane_pick_valid;
+      lane_pick_q       <= lane_pick;
+    end
+  end
+
   // DISPATCH OUTPUT
-  // The lane is picked in the output cycle from that cycle's busy counts.
   logic      out_valid_q;
   dispatch_t out_q;
   dispatch_t merged;
@@ -459,7 +591,7 @@ module imd_sched
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      disp_valid_o[l] = out_valid_q && (lane_pick == LaneIdxW'(l));
+      disp_valid_o[l] = out_valid_q && (lane_pick_q == LaneIdxW'(l));
       disp_o[l]       = out_q;
     end
   end
@@ -470,11 +602,11 @@ module imd_sched
   assign piece_free_tenant_o = piece_rdata.tenant;
 
   // CHARGES
-  logic [NumLanes-1:0] charge_req;
-  logic [NumLanes-1:0] charge_gnt;
-  logic [LaneIdxW-1:0] charge_idx;
-  logic                charge_any;
-  charge_t             charge_sel;
+  logic    [NumLanes-1:0] charge_req;
+  logic    [NumLanes-1:0] charge_gnt;
+  logic    [LaneIdxW-1:0] charge_idx;
+  logic                   charge_any;
+  charge_t                charge_sel;
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -485,20 +617,33 @@ module imd_sched
   end
 
   imd_rr_arb #(
-    .N (NumLanes)
+      .N(NumLanes)
   ) u_charge_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (charge_req),
-    .accept_i (charge_any),
-    .gnt_o    (charge_gnt),
-    .idx_o    (charge_idx),
-    .valid_o  (charge_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (charge_req),
+      .accept_i(charge_any),
+      .gnt_o   (charge_gnt),
+      .idx_o   (charge_idx),
+      .valid_o (charge_any)
   );
 
   assign read_count_valid_o  = charge_any && (charge_sel.reads != '0);
   assign read_count_tenant_o = charge_sel.tenant;
   assign read_count_o        = charge_sel.reads;
+
+  // The deficit takes the charge one cycle later, off the arbiter path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_q        <= 1'b0;
+      charge_tenant_q <= '0;
+      charge_reads_q  <= '0;
+    end else begin
+      charge_q        <= charge_any && (charge_sel.reads != '0);
+      charge_tenant_q <= TenIdxW'(charge_sel.tenant);
+      charge_reads_q  <= charge_sel.reads;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -508,7 +653,7 @@ module imd_sched
       end
     end else begin
       logic release_ctx;
-      release_ctx  = charge_any && charge_sel.ctx_free;
+      release_ctx = charge_any && charge_sel.ctx_free;
       total_held_q <= total_held_q + HeldW'(deq_valid) - HeldW'(release_ctx);
       for (int unsigned t = 0; t < NumTenants; t++) begin
         held_q[t] <= held_q[t]
@@ -520,23 +665,39 @@ module imd_sched
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  lane_chosen: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_q |-> lane_pick_valid)
-    else $error("imd_sched: no lane with a free context for a dispatch");
-  held_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  lane_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_q |-> lane_pick_valid_q && disp_ready_i[lane_pick_q])
+  else $error("imd_sched: no lane with a free context for a dispatch");
+  tenant_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deq_valid |-> eligible_q[deq_tenant] && (count_q[deq_tenant] != '0));
+  dispatch_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deq_valid |=> !deq_valid);
+  no_double_refill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refill_q |=> !refill_q);
+  held_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (charge_any && charge_sel.ctx_free) |-> (held_q[TenIdxW'(charge_sel.tenant)] != '0))
-    else $error("imd_sched: context released by a tenant that holds none");
-  held_within_total: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    total_held_q <= HeldW'(TotalCtx));
-  sgo_parked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("imd_sched: context released by a tenant that holds none");
+  held_within_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total_held_q <= HeldW'(TotalCtx));
+  sgo_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     sgo_take |-> parked_q[RecIdxW'(sgo_i.rec)]);
-  no_double_park: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    park_we |-> !parked_q[park_waddr])
-    else $error("imd_sched: record parked twice");
-  sp_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sp_valid_i && !sp_ready_o |=> sp_valid_i && $stable(sp_i));
-  sgo_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sgo_valid_i && !sgo_ready_o |=> sgo_valid_i && $stable(sgo_i));
+  no_double_park :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_we |-> !parked_q[park_waddr])
+  else $error("imd_sched: record parked twice");
+  sp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sp_valid_i && !sp_ready_o |=> sp_valid_i && $stable(
+      sp_i
+  ));
+  sgo_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sgo_valid_i && !sgo_ready_o |=> sgo_valid_i && $stable(
+      sgo_i
+  ));
 `endif
 
 endmodule
