@@ -75,7 +75,7 @@ First review
      - A tenant at 70% load keeps about six contexts busy. With its maximum at the fair share, the wait for a context puts the 99th percentile near 16,000 cycles.
      - latency target miss
      - Minimum at part of the fair share, maximum about twice it, least-loaded placement
-     - ``sched_reserve``. The latency test does not exist yet.
+     - ``sched_reserve`` (idle tenants get their minimum behind held maximums), ``sched_random`` and ``sched_limits`` (every dispatch and lane choice compared with a cycle model of the scheduler). The top-level latency test is not part of these unit runs.
 
 Second reading
 --------------
@@ -102,8 +102,8 @@ Second reading
    * - S3
      - Context minimums at the full fair share add up to all 192 contexts, so no tenant can exceed its share and the latency target is out of reach. Lending reserved contexts instead breaks the guarantee.
      - latency target miss, isolation breach
-     - Minimums are set at part of the share, only unreserved contexts are lent, up to the maximum
-     - ``sched_reserve``. The latency and isolation models were not rerun.
+     - Minimums are set at part of the share, only unreserved contexts are lent, up to the maximum. Tenants are then served by deficit-weighted round robin in node reads, those below their minimum first.
+     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). The top-level isolation and latency runs are not part of these unit runs.
    * - S4
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption

@@ -369,6 +369,85 @@ on block 0. The reference is taken for every segment of at least 64 bytes at
 cutting and dropped by the flow store when the segment does not migrate, so
 block 0 cannot be freed and reused while a bridge piece still has to read it.
 
+Scheduling
+----------
+
+Pieces wait in one queue per tenant in the order they are cut. A dependent
+piece (scan piece 0 of a chain member or a bridge piece) is parked until the
+flow store hands it its start state and then joins the back of its tenant's
+queue, so later pieces of the same tenant may pass it. The scheduler sends
+the head piece of one tenant to a lane context at most every second cycle.
+A tenant holds a context from that dispatch until the scheduler takes the
+lane's charge that releases it.
+
+Context limits
+~~~~~~~~~~~~~~
+
+The contexts of all lanes form one pool of ``NumLanes`` x 12. The reservation
+is the sum over tenants of the contexts each is short of its minimum, with a
+minimum above the pool counted as the pool. A tenant with a negative deficit
+reserves nothing, because it could not take the contexts held for it, so its
+minimum is met only after its debt is repaid and contexts come free.
+
+- A tenant below its minimum may take any free context, even above its
+  maximum.
+- A tenant at or above its minimum and below its maximum may take a context
+  only while the free contexts exceed the reservation by more than two. The
+  reservation is summed over two pipeline cycles, and the two spare contexts
+  cover the dispatch and releases made in that time.
+- A tenant at its maximum takes no context.
+- A stopped tenant ignores its limits and its deficit, so its queue drains
+  and the lanes discard its pieces.
+
+Software keeps the sum of the minimums well below the pool. When it is not,
+a tenant at or above its minimum gets a context only while the tenants short
+of theirs are in debt.
+
+Deficits
+~~~~~~~~
+
+Each tenant has a signed deficit in node reads. It is zero after ``rst_ni``
+and is kept across a tenant reset.
+
+- Every charge that a lane sends subtracts its reads from the tenant's
+  deficit one cycle after the scheduler takes it. The scheduler takes one
+  charge per cycle.
+- A tenant whose deficit is negative gets no new context. The contexts it
+  already holds keep running and keep charging, so a tenant can overdraw by
+  the reads of its pieces in flight, and the debt is repaid before it is
+  served again.
+- A tenant competes in the round while it is not stopped, has a queued piece
+  and is below its maximum or below its minimum, and a context is free on a
+  ready lane. A tenant held back only by the reservation still competes.
+- A round ends in any cycle in which at least one tenant competes and every
+  competing tenant has a negative deficit. In the next cycle every tenant's
+  deficit gains its quantum (``RegTReadQuantum``, where 0 acts as 1) and is
+  then clipped. Two rounds never end in adjacent cycles.
+- The clip is two quanta for a tenant with a queued piece or a held context,
+  and one quantum for an idle tenant. An idle tenant therefore keeps at most
+  one quantum of credit, and it keeps its debt, which it repays in later
+  rounds. A tenant that waits at its maximum loses the credit above the clip.
+  A debt stops growing at 2^23 reads.
+
+Over many rounds a tenant that always has work gets node reads in proportion
+to its quantum among the tenants that have work. A tenant with credit can
+take contexts up to its maximum before its first charge comes back, so its
+share swings over many rounds, and its maximum bounds the swing. A quantum
+smaller than the
+reads of one piece (about 600 for a 512-byte piece) is legal, but when only
+tenants in debt have work the pool then idles for the rounds they need to
+repay.
+
+Dispatch order
+~~~~~~~~~~~~~~
+
+Among the tenants that may take a context and are stopped or have a deficit
+of zero or more, stopped tenants and tenants below their minimum go first.
+Within each of the two groups the tenants are served round robin, starting
+after the tenant served last. The piece goes to the ready lane with the
+fewest busy contexts one cycle before the dispatch, the lowest lane index on
+a tie.
+
 Image format
 ------------
 
@@ -908,7 +987,7 @@ means the configured total divided by ``NumTenants``.
      - ``RegTReadQuantum``
      - RW
      - 256
-     - [15:0] node-read quantum (weight)
+     - [15:0] node-read quantum (weight), 0 acts as 1
    * - 0x0C
      - ``RegTRptQuantum``
      - RW

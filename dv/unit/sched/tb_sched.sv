@@ -38,6 +38,9 @@ package tb_sched_pkg;
   localparam int unsigned NumLanes   = Cfg.NumLanes;
   localparam int unsigned TotalCtx   = Cfg.NumLanes * Cfg.NumCtx;
   localparam int unsigned Never      = 32'hFFFF_FFFF;
+  localparam int unsigned RateInterval = 128;
+  localparam int unsigned LendMargin = 2;
+  localparam longint     DebtLimit  = -(64'sd1 <<< 23);
 
   typedef int unsigned hold_vec_t [NumTenants];
 
@@ -69,6 +72,7 @@ package tb_sched_pkg;
     int unsigned tenant;
     int unsigned end_at;
     int unsigned charge_at;
+    int unsigned charged_to;    // cycle up to which reads were charged
   } lane_ctx_t;
 
   // LANE MODEL
@@ -80,6 +84,8 @@ package tb_sched_pkg;
     charge_t     charges [$];
     bit          offering;
     int unsigned head_wait;
+    bit          rate_mode;     // one read per cycle per context
+    bit          no_reads;      // charges carry no reads
 
     function new(int unsigned index);
       this.index = index;
@@ -100,7 +106,14 @@ package tb_sched_pkg;
 
     // Spaced so that all lanes together stay well below one intermediate charge per cycle
     function int unsigned charge_interval();
+      if (rate_mode) return RateInterval;
       return $urandom_range(2 * TotalCtx, 8 * TotalCtx);
+    endfunction
+
+    function logic [8:0] reads_for(lane_ctx_t c, int unsigned now, int unsigned lo, int unsigned hi);
+      if (no_reads) return '0;
+      if (rate_mode) return 9'(now - c.charged_to);
+      return 9'($urandom_range(lo, hi));
     endfunction
 
     function void start(int unsigned tenant, int unsigned now, int unsigned duration);
@@ -108,6 +121,7 @@ package tb_sched_pkg;
       c.tenant = tenant;
       c.end_at = (duration == Never) ? Never : now + duration;
       c.charge_at = now + charge_interval();
+      c.charged_to = now;
       ctxs.push_back(c);
       busy++;
     endfunction
@@ -120,16 +134,17 @@ package tb_sched_pkg;
         charge_t c;
         c.tenant = tenant_t'(ctxs[i].tenant);
         if (now >= ctxs[i].end_at) begin
-          c.reads = 9'($urandom_range(0, 255));
+          c.reads = reads_for(ctxs[i], now, 0, 255);
           c.ctx_free = 1'b1;
           charges.push_back(c);
           ctxs.delete(i);
           i--;
         end else if (now >= ctxs[i].charge_at) begin
-          c.reads = 9'($urandom_range(1, 300));
+          c.reads = reads_for(ctxs[i], now, 1, 300);
           c.ctx_free = 1'b0;
           charges.push_back(c);
           ctxs[i].charge_at = now + charge_interval();
+          ctxs[i].charged_to = now;
         end
       end
     endfunction
@@ -138,6 +153,176 @@ package tb_sched_pkg;
       foreach (ctxs[i]) begin
         if (ctxs[i].tenant == tenant && ctxs[i].end_at == Never) ctxs[i].end_at = now + $urandom_range(1, 60);
       end
+    endfunction
+  endclass
+
+  // REFERENCE SCHEDULER
+  // Cycle model of the tenant choice from the specification: context limits
+  // with the two-cycle-old reservation, deficits, rounds and the round-robin
+  // order. A dispatch is seen two cycles after its dequeue, so each cycle is
+  // checked once its dequeue is known.
+  class cycle_rec;
+    int unsigned cycle;
+    bit          stop [NumTenants];
+    bit          lane_any;
+    int          enq;         // tenant whose queue grows, or -1
+    int          deq;         // tenant dequeued, or -1
+    int          chg_tenant;  // charge taken, or -1
+    int unsigned chg_reads;
+    bit          chg_free;
+    tenant_cfg_t cfg [NumTenants];
+  endclass
+
+  class sched_ref;
+    int unsigned held [NumTenants];
+    int unsigned count [NumTenants];
+    longint      deficit [NumTenants];
+    bit          refill_q;
+    bit          charge_q;
+    int unsigned charge_tenant_q;
+    int unsigned charge_reads_q;
+    int unsigned reserved_part_q;
+    int unsigned reserved_q;
+    bit          eligible_q [NumTenants];
+    bit          first_q [NumTenants];
+    bit          after_q [NumTenants];
+    bit          stage_b_q;
+    int unsigned n_refills;
+    int unsigned n_debt_waits;   // cycles a queued tenant waited in debt
+    int unsigned n_first;        // dispatches decided by the minimum
+    int unsigned n_saturated;    // deficits held at the debt limit
+    int unsigned n_lend_blocked; // tenant-cycles held back only by the reservation
+    longint      clipped [NumTenants];   // credit lost at the clip
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (held[t]) begin
+        held[t] = 0;
+        count[t] = 0;
+        deficit[t] = 0;
+        eligible_q[t] = 0;
+        first_q[t] = 0;
+        after_q[t] = 0;
+        clipped[t] = 0;
+      end
+      refill_q = 0;
+      charge_q = 0;
+      charge_tenant_q = 0;
+      charge_reads_q = 0;
+      reserved_part_q = 0;
+      reserved_q = 0;
+      stage_b_q = 0;
+    endfunction
+
+    static function longint quantum_of(tenant_cfg_t c);
+      return (c.read_quantum == 0) ? 1 : longint'(c.read_quantum);
+    endfunction
+
+    function int unsigned reserved_now(cycle_rec r);
+      int unsigned sum = 0;
+      foreach (held[t]) begin
+        int unsigned m = (r.cfg[t].ctx_min > TotalCtx) ? TotalCtx : r.cfg[t].ctx_min;
+        if (held[t] < r.cfg[t].ctx_min && deficit[t] >= 0) sum += m - held[t];
+      end
+      return sum;
+    endfunction
+
+    // Expected dequeue of this cycle, -1 for none
+    function int expected_pick();
+      int best = -1;
+      int best_key = 4;
+      if (stage_b_q) return -1;
+      foreach (eligible_q[t]) begin
+        int key = 2 * int'(!first_q[t]) + int'(!after_q[t]);
+        if (eligible_q[t] && key < best_key) begin
+          best = t;
+          best_key = key;
+        end
+      end
+      return best;
+    endfunction
+
+    // Returns an error text, empty when the cycle matches
+    function string step(cycle_rec r);
+      string       err = "";
+      int unsigned used = 0;
+      int unsigned free_ctx;
+      bit          lend_ok;
+      bit          fit [NumTenants];
+      bit          want [NumTenants];
+      bit          elig [NumTenants];
+      bit          below_min [NumTenants];
+      bit          any_want = 0;
+      bit          any_want_credit = 0;
+      bit          refill;
+      int          pick;
+
+      foreach (held[t]) used += held[t];
+      free_ctx = (used >= TotalCtx) ? 0 : TotalCtx - used;
+      lend_ok = free_ctx > reserved_q + LendMargin;
+      foreach (held[t]) begin
+        bit below_max = held[t] < r.cfg[t].ctx_max;
+        below_min[t] = held[t] < r.cfg[t].ctx_min;
+        fit[t] = count[t] != 0 && free_ctx != 0 && r.lane_any
+                 && (r.stop[t] || below_min[t] || (below_max && lend_ok));
+        want[t] = count[t] != 0 && free_ctx != 0 && r.lane_any && !r.stop[t] && (below_min[t] || below_max);
+        elig[t] = fit[t] && (deficit[t] >= 0 || r.stop[t]);
+        if (want[t]) any_want = 1;
+        if (want[t] && deficit[t] >= 0) any_want_credit = 1;
+        if (want[t] && deficit[t] < 0) n_debt_waits++;
+        if (want[t] && !fit[t]) n_lend_blocked++;
+      end
+      refill = any_want && !any_want_credit && !refill_q;
+
+      pick = expected_pick();
+      if (pick != r.deq) begin
+        string el = "";
+        foreach (eligible_q[t]) if (eligible_q[t]) el = {el, $sformatf(" %0d%s", t, first_q[t] ? "(first)" : "")};
+        err = $sformatf("dequeue of tenant %0d, the reference expects %0d (eligible:%s)", r.deq, pick, el);
+      end else if (pick >= 0 && first_q[pick]) n_first++;
+
+      // state after the cycle, following the design's actual dequeue
+      reserved_q = reserved_part_q;
+      reserved_part_q = reserved_now(r);
+      foreach (deficit[t]) begin
+        longint q = quantum_of(r.cfg[t]);
+        longint clip = (count[t] != 0 || held[t] != 0) ? 2 * q : q;
+        longint sum = deficit[t];
+        if (charge_q && charge_tenant_q == t) sum -= charge_reads_q;
+        if (refill_q) begin
+          sum += q;
+          if (sum > clip) begin
+            clipped[t] += sum - clip;
+            sum = clip;
+          end
+        end
+        if (sum < DebtLimit) begin
+          sum = DebtLimit;
+          n_saturated++;
+        end
+        deficit[t] = sum;
+      end
+      if (refill_q) n_refills++;
+      charge_q = r.chg_tenant >= 0 && r.chg_reads != 0;
+      charge_tenant_q = (r.chg_tenant >= 0) ? r.chg_tenant : 0;
+      charge_reads_q = r.chg_reads;
+      foreach (held[t]) begin
+        if (r.deq == t) held[t]++;
+        if (r.chg_tenant == t && r.chg_free && held[t] != 0) held[t]--;
+        if (r.enq == t) count[t]++;
+        if (r.deq == t && count[t] != 0) count[t]--;
+      end
+      foreach (eligible_q[t]) begin
+        eligible_q[t] = elig[t];
+        first_q[t] = r.stop[t] || below_min[t];
+        if (r.deq >= 0) after_q[t] = t > r.deq;
+      end
+      refill_q = refill;
+      stage_b_q = r.deq >= 0;
+      return err;
     endfunction
   endclass
 
@@ -169,6 +354,17 @@ package tb_sched_pkg;
     int unsigned free_lead;       // cycles a piece_free pulse may lead its dispatch
     bit          trace;
     bit          hold [NumTenants];
+    bit          no_traffic [NumTenants];
+    // Charges carry no reads, so only the context limits hold a tenant back
+    // and the stall and starvation checks apply.
+    bit          limit_only;
+    int unsigned dur_scale [NumTenants];
+
+    // reference scheduler and its two-cycle history
+    sched_ref     ref_model;
+    cycle_rec     hist [$];
+    int           sgo_enq;        // tenant of a hand-off taken last cycle
+    int unsigned  n_ref_cycles;
 
     // stimulus
     tracked_piece sp_q [$];
@@ -205,6 +401,7 @@ package tb_sched_pkg;
     int unsigned  n_disp;
     int unsigned  n_lend;
     int unsigned  n_parked;
+    int unsigned  n_bridge;
     int unsigned  n_early_go;
     int unsigned  n_go_ahead;
     int unsigned  n_discard;
@@ -215,6 +412,8 @@ package tb_sched_pkg;
     function new(virtual sched_if vif);
       this.vif = vif;
       foreach (lanes[l]) lanes[l] = new(l);
+      ref_model = new();
+      limit_only = 1;
       sp_gap_pct = 20;
       sgo_gap_pct = 20;
       charge_gap_pct = 10;
@@ -231,11 +430,20 @@ package tb_sched_pkg;
         stop[t] = 0;
         stop_changed[t] = 0;
         hold[t] = 0;
+        no_traffic[t] = 0;
         sinfo[t][0] = '0;
         sinfo[t][1] = '0;
         max_held[t] = 0;
+        dur_scale[t] = 1;
       end
       clear();
+    endfunction
+
+    function void set_reads(bit rate_mode, bit no_reads);
+      foreach (lanes[l]) begin
+        lanes[l].rate_mode = rate_mode;
+        lanes[l].no_reads = no_reads;
+      end
     endfunction
 
     function void clear();
@@ -266,6 +474,9 @@ package tb_sched_pkg;
       charge_idle = 0;
       early_free.delete();
       init_seen = 0;
+      ref_model.reset();
+      hist.delete();
+      sgo_enq = -1;
     endfunction
 
     // Each kind of failure prints a few times and is counted after that
@@ -293,16 +504,21 @@ package tb_sched_pkg;
       return (used >= TotalCtx) ? 0 : TotalCtx - used;
     endfunction
 
+    // Tenants in debt reserve nothing. The deficits are the reference model's,
+    // two cycles old, so this view is approximate while charges flow.
     function int unsigned reserved_of(hold_vec_t h);
       int unsigned r = 0;
-      foreach (h[t]) if (h[t] < tcfg[t].ctx_min) r += tcfg[t].ctx_min - h[t];
+      foreach (h[t]) begin
+        int unsigned m = (tcfg[t].ctx_min > TotalCtx) ? TotalCtx : tcfg[t].ctx_min;
+        if (h[t] < tcfg[t].ctx_min && ref_model.deficit[t] >= 0) r += m - h[t];
+      end
       return r;
     endfunction
 
     function bit allowed(int unsigned t, hold_vec_t h, int unsigned keep);
       int unsigned f = free_of(h);
-      if (h[t] >= tcfg[t].ctx_max) return 0;
       if (h[t] < tcfg[t].ctx_min) return f > 0;
+      if (h[t] >= tcfg[t].ctx_max) return 0;
       return f > reserved_of(h) + keep;
     endfunction
 
@@ -383,15 +599,29 @@ package tb_sched_pkg;
     endfunction
 
     // One segment's pieces, the first parked when asked. Returns 0 without a record.
+    // A bridge segment parks an extra bridge piece behind its scan pieces,
+    // none of which is parked, as a migrating segment does.
     function bit add_segment(int unsigned tenant, int unsigned n_pieces, bit park,
-                             int unsigned go_delay = Never);
+                             int unsigned go_delay = Never, bit bridge = 0);
       int rec = alloc_rec();
-      if (rec < 0 || credits() < n_pieces) return 0;
+      int unsigned total = n_pieces + int'(bridge && park);
+      if (rec < 0 || credits() < total) return 0;
       rec_busy[rec] = 1;
-      rec_pieces[rec] = n_pieces;
+      rec_pieces[rec] = total;
       for (int unsigned k = 0; k < n_pieces; k++) begin
-        tracked_piece tp = new_piece(tenant, rec, k, n_pieces, park && k == 0);
+        tracked_piece tp = new_piece(tenant, rec, k, n_pieces, park && !bridge && k == 0);
         sp_q.push_back(tp);
+      end
+      if (bridge && park) begin
+        tracked_piece tp = new_piece(tenant, rec, 0, n_pieces, 1);
+        tp.sp.piece.kind = PieceBridge;
+        tp.sp.piece.first = '0;
+        tp.sp.piece.last = len_t'(63);
+        tp.sp.piece.own = '0;
+        tp.sp.piece.final_st = 1'b0;
+        tp.wanted = tp.sp.piece;
+        sp_q.push_back(tp);
+        n_bridge++;
       end
       if (park) begin
         pending_go_t pg;
@@ -536,7 +766,7 @@ package tb_sched_pkg;
       if (disp_lane >= 0) disp_tenant = check_dispatch(disp_lane, vif.disp[disp_lane], post, charge_now);
 
       // liveness
-      if (disp_lane < 0 && elig.or() != 0) begin
+      if (limit_only && disp_lane < 0 && elig.or() != 0) begin
         stall++;
         if (stall % window == 0) begin
           string who = "";
@@ -552,9 +782,11 @@ package tb_sched_pkg;
         stall = 0;
       end
       foreach (elig[t]) begin
-        if (disp_lane >= 0 && t == disp_tenant) starve[t] = 0;
+        if (!limit_only) starve[t] = 0;
+        else if (disp_lane >= 0 && t == disp_tenant) starve[t] = 0;
         else if (!elig[t]) starve[t] = 0;
-        else if (disp_lane >= 0) begin
+        else if (disp_lane >= 0 && ((held[disp_tenant] >= tcfg[disp_tenant].ctx_min && !stop_exempt(disp_tenant))
+                                    || held[t] < tcfg[t].ctx_min)) begin
           starve[t]++;
           if (starve[t] == 2 * NumTenants + 2)
             fail($sformatf("tenant %0d passed over for %0d dispatches", t, starve[t]), "starve");
@@ -629,12 +861,51 @@ package tb_sched_pkg;
         last_busy[l] = vif.lane_busy[l];
       end
 
+      ref_cycle(disp_lane, disp_tenant);
+
       // dispatch applied
       if (disp_lane >= 0) begin
         held[disp_tenant]++;
         if (held[disp_tenant] > max_held[disp_tenant]) max_held[disp_tenant] = held[disp_tenant];
         lanes[disp_lane].start(disp_tenant, cycle, hold[disp_tenant] ? Never
-                                                   : $urandom_range(dur_min, dur_max));
+                                                   : dur_scale[disp_tenant] * $urandom_range(dur_min, dur_max));
+      end
+    endfunction
+
+    function void ref_cycle(int disp_lane, int unsigned disp_tenant);
+      cycle_rec r = new();
+      r.cycle = cycle;
+      r.lane_any = 0;
+      foreach (lanes[l]) if (vif.disp_ready[l]) r.lane_any = 1;
+      foreach (tcfg[t]) begin
+        r.stop[t] = vif.tenant_stop[t];
+        r.cfg[t] = vif.tenant_cfg[t];
+      end
+      r.enq = sgo_enq;
+      if (vif.sp_valid && vif.sp_ready === 1'b1 && !vif.sp.park) r.enq = vif.sp.piece.tenant;
+      sgo_enq = (vif.sgo_valid && vif.sgo_ready === 1'b1) ? int'(vif.sgo.tenant) : -1;
+      r.deq = -1;
+      r.chg_tenant = -1;
+      r.chg_reads = 0;
+      r.chg_free = 0;
+      foreach (lanes[l]) begin
+        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
+          r.chg_tenant = vif.charge[l].tenant;
+          r.chg_reads = vif.charge[l].reads;
+          r.chg_free = vif.charge[l].ctx_free;
+        end
+      end
+      hist.push_back(r);
+      if (disp_lane >= 0) begin
+        if (hist.size() < 3) fail("dispatch within two cycles of reset", "reference");
+        else hist[hist.size() - 3].deq = disp_tenant;
+      end
+      while (hist.size() >= 3) begin
+        cycle_rec x = hist.pop_front();
+        string    err = ref_model.step(x);
+        checks++;
+        n_ref_cycles++;
+        if (err != "") fail($sformatf("cycle %0d: %s", x.cycle, err), "reference");
       end
     endfunction
 
@@ -704,9 +975,9 @@ package tb_sched_pkg;
       checks++;
       if (pos >= 0) queue[t].delete(pos);
 
-      // lane choice
-      foreach (lanes[l]) if (vif.disp_ready[l] && vif.lane_busy[l] < least) least = vif.lane_busy[l];
-      if (vif.lane_busy[lane] != least) begin
+      // lane choice, the fewest busy contexts one cycle earlier, the lowest index on a tie
+      foreach (lanes[l]) if (last_ready[l] && last_busy[l] < least) least = last_busy[l];
+      if (!last_ready[lane] || last_busy[lane] != least || !lowest_least(lane, least)) begin
         int unsigned least_before = Never;
         string       before_view = "not the fewest";
         string       busy_now = "";
@@ -717,8 +988,8 @@ package tb_sched_pkg;
           busy_before = {busy_before, $sformatf(" %0d", last_busy[l])};
         end
         if (last_ready[lane] && last_busy[lane] == least_before) before_view = "the fewest";
-        fail($sformatf("piece %0d to lane %0d with %0d busy, a ready lane has %0d (%s in the previous cycle, busy per lane%s, one cycle earlier%s)",
-                       key, lane, vif.lane_busy[lane], least, before_view, busy_now, busy_before), "lane");
+        fail($sformatf("piece %0d to lane %0d with %0d busy one cycle earlier, a ready lane had %0d (%s, busy per lane now%s, one cycle earlier%s)",
+                       key, lane, last_busy[lane], least, before_view, busy_now, busy_before), "lane");
       end else checks++;
 
       // context limits
@@ -727,9 +998,9 @@ package tb_sched_pkg;
         bit ok = allowed(t, held, 0) || (charge_now && allowed(t, post, 0));
         checks++;
         if (!ok) begin
-          if (held[t] >= tcfg[t].ctx_max)
+          if (held[t] >= tcfg[t].ctx_max && held[t] >= tcfg[t].ctx_min)
             fail($sformatf("tenant %0d dispatched at its maximum (held %0d, max %0d)", t, held[t], tcfg[t].ctx_max), "max");
-          else
+          else if (limit_only)
             fail($sformatf("tenant %0d took a reserved context (held %0d, min %0d, free %0d, reserved %0d)",
                            t, held[t], tcfg[t].ctx_min, free_of(held), reserved_of(held)), "reserved");
         end
@@ -742,6 +1013,11 @@ package tb_sched_pkg;
       n_disp++;
       if (rec_pieces[tp.sp.piece.rec] != 0 && --rec_pieces[tp.sp.piece.rec] == 0) rec_busy[tp.sp.piece.rec] = 0;
       return t;
+    endfunction
+
+    function bit lowest_least(int unsigned lane, int unsigned least);
+      for (int unsigned l = 0; l < lane; l++) if (last_ready[l] && last_busy[l] == least) return 0;
+      return 1;
     endfunction
 
     function void release_piece(tracked_piece tp, state_go_t go);
@@ -885,9 +1161,10 @@ module tb_sched;
   endtask
 
   // Segment with a wait for a record and piece credits
-  task automatic send(int unsigned tenant, int unsigned n_pieces, bit park, int unsigned go_delay = Never);
+  task automatic send(int unsigned tenant, int unsigned n_pieces, bit park, int unsigned go_delay = Never,
+                      bit bridge = 0);
     int unsigned n = 0;
-    while (!e.add_segment(tenant, n_pieces, park, go_delay)) begin
+    while (!e.add_segment(tenant, n_pieces, park, go_delay, bridge)) begin
       cycles(1);
       if (++n == 3000) end_holds_and_stops();
       if (n > 100000) begin
@@ -921,6 +1198,7 @@ module tb_sched;
       e.tcfg[t].trunc = 1'($urandom);
       e.tcfg[t].ctx_min = 8'(lo);
       e.tcfg[t].ctx_max = 8'($urandom_range((lo > 1) ? lo : 1, 2 * share + 2));
+      e.tcfg[t].read_quantum = 16'($urandom_range(32, 1024));
       for (int s = 0; s < 2; s++) begin
         e.sinfo[t][s] = '0;
         e.sinfo[t][s].state = SlotActive;
@@ -934,8 +1212,8 @@ module tb_sched;
 
   task automatic show_config();
     for (int unsigned t = 0; t < NumTenants; t++)
-      $display("tenant %0d: ctx_min %0d ctx_max %0d trunc %0d", t, e.tcfg[t].ctx_min, e.tcfg[t].ctx_max,
-               e.tcfg[t].trunc);
+      $display("tenant %0d: ctx_min %0d ctx_max %0d read_quantum %0d trunc %0d", t, e.tcfg[t].ctx_min,
+               e.tcfg[t].ctx_max, e.tcfg[t].read_quantum, e.tcfg[t].trunc);
   endtask
 
   // RANDOM TRAFFIC
@@ -945,6 +1223,7 @@ module tb_sched;
       int unsigned n_pieces = ($urandom_range(0, 99) < 70) ? 1 : $urandom_range(2, 4);
       if ($urandom_range(0, 99) < 35) t = 0;
       else t = $urandom_range(0, NumTenants - 1);
+      if (e.no_traffic[t]) t = 0;
 
       // stop a tenant for a while
       if ($urandom_range(0, 999) < 4) begin
@@ -959,7 +1238,8 @@ module tb_sched;
         if (!e.hold[h]) foreach (e.lanes[l]) e.lanes[l].release_tenant(h, e.cycle);
       end
 
-      if ($urandom_range(0, 99) < 30) send(t, n_pieces, 1, ($urandom_range(0, 99) < 30) ? 0 : Never);
+      if ($urandom_range(0, 99) < 30)
+        send(t, n_pieces, 1, ($urandom_range(0, 99) < 30) ? 0 : Never, $urandom_range(0, 99) < 25);
       else send(t, n_pieces, 0);
       if ($urandom_range(0, 99) < 40) cycles($urandom_range(0, 6));
     end
@@ -1012,6 +1292,7 @@ module tb_sched;
       e.tcfg[t].trunc = 1'(t);
       e.tcfg[t].ctx_min = 8'(lo);
       e.tcfg[t].ctx_max = 8'(2 * share);
+      e.tcfg[t].read_quantum = 16'd256;
       for (int s = 0; s < 2; s++) begin
         e.sinfo[t][s] = '0;
         e.sinfo[t][s].state = SlotActive;
@@ -1127,6 +1408,243 @@ module tb_sched;
     e.check_totals();
   endtask
 
+  // WEIGHTED SHARES
+  // Every active tenant is kept backlogged and each context reads one node
+  // per cycle, so a tenant's reads follow the contexts it holds and its
+  // pieces' length only sets how long it holds them. The backlog is deep
+  // because a tenant with credit takes every context that frees up until its
+  // first charge arrives, and a queue that runs dry in that time forfeits
+  // credit at the clip.
+  localparam int unsigned Backlog = 24;
+
+  function automatic int unsigned offered_of(int unsigned t);
+    int unsigned n = e.queue[t].size();
+    foreach (e.sp_q[i]) if (e.sp_q[i].sp.piece.tenant == tenant_t'(t)) n++;
+    return n;
+  endfunction
+
+  task automatic backlog_cycles(bit active [NumTenants], int unsigned n);
+    repeat (n) begin
+      for (int unsigned t = 0; t < NumTenants; t++)
+        if (active[t] && offered_of(t) < Backlog) void'(e.add_segment(t, 1, 0));
+      cycles(1);
+    end
+  endtask
+
+  task automatic share_phase(string name, int unsigned quanta [NumTenants], int unsigned scale [NumTenants],
+                             bit active [NumTenants], int unsigned warm, int unsigned window);
+    longint      base [NumTenants];
+    longint      got [NumTenants];
+    longint      clip_base [NumTenants];
+    longint      def_base [NumTenants];
+    int unsigned round_base;
+    longint      total = 0;
+    longint      qsum = 0;
+    real         worst_over = 0.0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      e.tcfg[t].read_quantum = 16'(quanta[t]);
+      e.dur_scale[t] = scale[t];
+    end
+    backlog_cycles(active, warm);
+    foreach (base[t]) begin
+      base[t] = e.charged_reads[t];
+      clip_base[t] = e.ref_model.clipped[t];
+      def_base[t] = e.ref_model.deficit[t];
+    end
+    round_base = e.ref_model.n_refills;
+    backlog_cycles(active, window);
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      got[t] = e.charged_reads[t] - base[t];
+      if (active[t]) begin
+        total += got[t];
+        qsum += quanta[t];
+      end
+    end
+    $display("%s: %0d reads in %0d cycles (%.1f%% of one read per context and cycle), %0d rounds", name, total,
+             window, 100.0 * real'(total) / real'(TotalCtx) / real'(window), e.ref_model.n_refills - round_base);
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      real share;
+      real want;
+      if (!active[t]) begin
+        e.check(got[t] == 0, $sformatf("%s: idle tenant %0d charged %0d reads", name, t, got[t]));
+        continue;
+      end
+      share = real'(got[t]) / real'(total);
+      want = real'(quanta[t]) / real'(qsum);
+      $display("  tenant %0d: quantum %0d, piece length x%0d, %0d reads, share %.4f of %.4f (%.1f%%), deficit %0d to %0d, %0d clipped, most contexts %0d",
+               t, quanta[t], scale[t], got[t], share, want, 100.0 * share / want, def_base[t], e.ref_model.deficit[t],
+               e.ref_model.clipped[t] - clip_base[t], e.max_held[t]);
+      e.check(share >= 0.9 * want,
+              $sformatf("%s: tenant %0d got %.4f of the reads against a weighted share of %.4f", name, t, share,
+                        want));
+      if (share / want > worst_over) worst_over = share / want;
+    end
+    $display("%s: the most served tenant got %.1f%% of its weighted share", name, 100.0 * worst_over);
+  endtask
+
+  // The maximum is three fair shares, the register default being two, so that
+  // the heaviest weight below is not held back by its maximum. A tenant with
+  // credit takes contexts until its first charge comes back, and the maximum
+  // is what bounds that overdraw.
+  task automatic share_test();
+    int unsigned share = TotalCtx / NumTenants;
+    int unsigned quanta [NumTenants];
+    int unsigned scale [NumTenants];
+    bit          active [NumTenants];
+    int unsigned window;
+    if (!$value$plusargs("window=%d", window)) window = 60000;
+    e.set_reads(1, 0);
+    e.limit_only = 0;
+    e.sp_gap_pct = 0;
+    e.sgo_gap_pct = 0;
+    e.charge_gap_pct = 0;
+    e.dur_min = 150;
+    e.dur_max = 450;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      e.tcfg[t] = '0;
+      e.tcfg[t].enable = 1'b1;
+      e.tcfg[t].ctx_min = 8'(share / 2);
+      e.tcfg[t].ctx_max = 8'(3 * share);
+      e.tcfg[t].read_quantum = 16'd256;
+      for (int s = 0; s < 2; s++) begin
+        e.sinfo[t][s] = '0;
+        e.sinfo[t][s].state = SlotActive;
+      end
+    end
+    apply_reset(4, 0);
+
+    // equal weights, tenant 0 with pieces ten times as long
+    foreach (quanta[t]) begin
+      quanta[t] = 256;
+      scale[t] = (t == 0) ? 10 : 1;
+      active[t] = 1;
+    end
+    share_phase("equal weights, long pieces on tenant 0", quanta, scale, active, window / 4, window);
+
+    // unequal weights, the heaviest tenant and a light one with long pieces
+    foreach (quanta[t]) begin
+      quanta[t] = 128 + 64 * (t / 2);
+      scale[t] = (t == NumTenants - 1 || t == 1) ? 10 : 1;
+    end
+    share_phase("unequal weights", quanta, scale, active, window / 4, window);
+
+    // half the tenants leave, then come back
+    foreach (active[t]) active[t] = t < NumTenants / 2;
+    share_phase("half the tenants idle", quanta, scale, active, window / 4, window);
+    foreach (active[t]) active[t] = 1;
+    share_phase("idle tenants back", quanta, scale, active, window / 20, window);
+
+    foreach (active[t]) active[t] = 0;
+    wait_idle(200000);
+    e.check_totals();
+  endtask
+
+  // LIMITS
+  // Charges of one tenant pushed straight into a lane, as a lane would send them
+  task automatic push_charges(int unsigned tenant, int unsigned n, int unsigned reads);
+    for (int unsigned i = 0; i < n; i++) begin
+      charge_t c;
+      c.tenant = tenant_t'(tenant);
+      c.reads = 9'(reads);
+      c.ctx_free = 1'b0;
+      e.lanes[i % NumLanes].charges.push_back(c);
+    end
+  endtask
+
+  task automatic wait_charges();
+    int unsigned n = 0;
+    bit          busy = 1;
+    while (busy && n < 200000) begin
+      busy = 0;
+      foreach (e.lanes[l]) if (e.lanes[l].charges.size() != 0) busy = 1;
+      cycles(1);
+      n++;
+    end
+    e.check(!busy, "pushed charges not taken");
+  endtask
+
+  task automatic limits_test(int unsigned n_segs);
+    int unsigned share = TotalCtx / NumTenants;
+    int unsigned n_max0 = 2;
+    int unsigned n_big = 4;
+    int unsigned lend_before;
+    longint      base;
+    e.limit_only = 0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      e.tcfg[t] = '0;
+      e.tcfg[t].enable = 1'b1;
+      e.tcfg[t].ctx_min = 8'(share);
+      e.tcfg[t].ctx_max = 8'(2 * share);
+      e.tcfg[t].read_quantum = 16'd256;
+      for (int s = 0; s < 2; s++) begin
+        e.sinfo[t][s] = '0;
+        e.sinfo[t][s].state = SlotActive;
+      end
+    end
+    e.tcfg[0].ctx_min = 8'd255;   // minimum above the context total
+    e.tcfg[0].ctx_max = 8'd255;
+    e.tcfg[1].ctx_min = 8'(2 * share + 2);   // minimum above the maximum
+    e.tcfg[1].ctx_max = 8'(share);
+    e.tcfg[n_max0].ctx_min = 8'd0;    // never without a stop
+    e.tcfg[n_max0].ctx_max = 8'd0;
+    e.no_traffic[n_max0] = 1;
+    e.tcfg[3].read_quantum = 16'd0;
+    e.tcfg[n_big].read_quantum = 16'hFFFF;
+    e.tcfg[5].ctx_min = 8'd0;
+    e.tcfg[5].ctx_max = 8'd255;
+    e.no_traffic[5] = 1;
+    show_config();
+    apply_reset(4, 3);
+    lend_before = e.n_lend;
+
+    // Minimums that add up to more than every context: a tenant at its
+    // minimum gets more only while the big minimums are in debt, so pieces
+    // pile up until the minimums are lowered.
+    e.dur_min = 40;
+    e.dur_max = 400;
+    random_traffic(n_segs);
+    end_holds_and_stops();
+    unstop_all();
+    for (int unsigned i = 0; i < 8; i++) send(5, 1, 0);
+    cycles(2000);
+    $display("minimums above the pool: %0d tenant-cycles held back by the reservation, %0d dispatches above the minimum",
+             e.ref_model.n_lend_blocked, e.n_lend - lend_before);
+    e.check(e.ref_model.n_lend_blocked != 0, "no tenant was ever held back by the reservation");
+    e.tcfg[0].ctx_min = 8'(share);
+    e.tcfg[1].ctx_min = 8'(share / 2);
+    for (int unsigned t = 2; t < NumTenants; t++) e.tcfg[t].ctx_min = 8'(0);
+    wait_idle(400000);
+    e.check_totals();
+    e.check(e.n_lend > lend_before, "no dispatch above the minimum once the minimums were lowered");
+
+    // the debt saturates, so the tenant repays at most the limit
+    push_charges(n_big, 17000, 511);
+    wait_charges();
+    base = e.dispatched[n_big];
+    for (int unsigned i = 0; i < 4; i++) send(n_big, 1, 0);
+    for (int unsigned i = 0; i < 8; i++) send(5, 1, 0);
+    wait_idle(400000);
+    $display("debt limit: %0d cycles in which a queued tenant waited in debt, %0d deficit updates at the limit",
+             e.ref_model.n_debt_waits, e.ref_model.n_saturated);
+    e.check(e.ref_model.n_saturated != 0, "the debt never reached its limit");
+    e.check(e.dispatched[n_big] == base + 4, "tenant with a saturated debt not served after its repayment");
+
+    // a stopped tenant's queue drains whatever its debt and maximum
+    push_charges(n_max0, 40, 500);
+    wait_charges();
+    base = e.dispatched[n_max0];
+    for (int unsigned i = 0; i < 6; i++) send(n_max0, 1, 0);
+    cycles(200);
+    e.check(e.dispatched[n_max0] == base, "tenant with maximum 0 dispatched without a stop");
+    e.set_stop(n_max0, 1);
+    cycles(60);
+    e.check(e.dispatched[n_max0] == base + 6,
+            $sformatf("stopped tenant %0d: %0d of 6 queued pieces dispatched", n_max0, e.dispatched[n_max0] - base));
+    e.set_stop(n_max0, 0);
+    wait_idle(100000);
+    e.check_totals();
+  endtask
+
   initial begin
     string mode;
     int unsigned n_segs;
@@ -1135,15 +1653,22 @@ module tb_sched;
     if (!$value$plusargs("segs=%d", n_segs)) n_segs = 3000;
     if (!$value$plusargs("margin=%d", e.margin)) e.margin = 2;
     e.trace = $test$plusargs("trace");
+    if ($test$plusargs("noreads")) e.set_reads(0, 1);
+    else e.limit_only = 0;
     vif.rst_n = 1'b0;
     e.drive();
     e.drive_reset();
 
     case (mode)
       "reserve": reserve_test();
+      "share": share_test();
+      "limits": limits_test(n_segs);
       default: random_test(n_segs);
     endcase
 
+    $display("reference: %0d cycles compared, %0d rounds, %0d dispatches by the minimum, %0d tenant-cycles waiting in debt",
+             e.n_ref_cycles, e.ref_model.n_refills, e.ref_model.n_first, e.ref_model.n_debt_waits);
+    $display("bridge pieces parked behind unparked scan pieces: %0d", e.n_bridge);
     $display("checks %0d, dispatches %0d (%0d above the minimum, %0d of stopped tenants), parked %0d, hand-offs offered ahead of their piece %0d (%0d taken early), discarded %0d, charges %0d",
              e.checks, e.n_disp, e.n_lend, e.n_stopped_disp, e.n_parked, e.n_go_ahead, e.n_early_go, e.n_discard,
              e.n_charges);
