@@ -232,11 +232,16 @@ floor and a cap for each, and the global registers size the shared pools.
   its next record and then restarts.
 - Buffer blocks are taken as beats arrive, by the same rule. A segment whose
   next block cannot be granted is refused with ``StNoBuffer`` and the rest of
-  its beats are dropped. Its blocks are released one per cycle behind the
-  refusal, and each returns to the tenant's allotment a few cycles after its
-  release (at most ``NumLanes`` + 4 cycles), so a segment that follows
-  closely can still find the allotment full. The same holds for blocks
-  released by the lanes.
+  its beats are dropped. The blocks it already holds stay charged to the
+  tenant until they are back in the free list, because the floors and the
+  pool promise blocks that must really be free. They are released when the
+  refused segment is cut, after every segment ahead of it, one per update of
+  the block counts. When no other segment is waiting to be cut, every one of
+  the b blocks of a refused segment is back in the tenant's allotment at most
+  24 + b x (``NumLanes`` + 1) cycles after the segment's last beat is taken.
+  A segment that follows more closely can still find the allotment full. A
+  block released by a lane is back at most ``NumLanes`` + 6 cycles after the
+  lane raises the release.
 - Piece records are taken at the end of the segment, one per piece, by the
   same rule. A segment whose pieces cannot be granted is refused with
   ``StNoBuffer``.

@@ -7,3 +7,6 @@ INGRESS_SRC := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_ram_1r1w.sv rtl/imd_fifo
 $(eval $(call vtest,ingress_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,1,))
 $(eval $(call vtest,ingress_small_seed2,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,2,))
 $(eval $(call vtest,ingress_full,tb_ingress,$(INGRESS_SRC),,3,))
+$(eval $(call vtest,ingress_return_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,4,+mode=return))
+$(eval $(call vtest,ingress_return_full,tb_ingress,$(INGRESS_SRC),,5,+mode=return))
+$(eval $(call vtest,ingress_overload_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,6,+mode=overload))

@@ -191,6 +191,8 @@ package tb_ingress_pkg;
     int unsigned               seg_count_expected;
     int unsigned               ambiguous;
     int unsigned               status_hist            [        16];
+    int unsigned               status_by_tenant       [NumTenants][16];
+    int unsigned               norec_by_tenant        [NumTenants];
 
     // flow store sink and returns
     int unsigned               hdr_pct;
@@ -635,6 +637,7 @@ package tb_ingress_pkg;
       end else begin
         e.unrec = '0;
         if (unrec[t] < 4095) unrec[t]++;
+        norec_by_tenant[t]++;
       end
 
       // status, first refusal wins
@@ -688,6 +691,7 @@ package tb_ingress_pkg;
       end
       e.status = st;
       status_hist[st]++;
+      status_by_tenant[t][st]++;
 
       if (h !== e) begin
         fail($sformatf("header mismatch\n  got      %s\n  expected %s", hdr_text(h), hdr_text(e)));
@@ -1028,7 +1032,112 @@ module tb_ingress;
     foreach (env.rec_delay_max[t]) env.rec_delay_max[t] = 200;
   endtask
 
+  // REFUSED BLOCKS BACK IN THE ALLOTMENT
+  // Tenant 5 holds exactly b blocks. Segment A needs b + 1 and is refused
+  // holding all b. Segment C needs b and asks for its first block one cycle
+  // after the bound from A's last beat, so it is refused if any block of A
+  // is late by more than the spacing of C's block requests.
+  localparam int unsigned ReturnBase = 24;
+
+  task automatic refusal_return_test();
+    int unsigned blocks [] = '{1, 3, 8, 20};
+    int unsigned tried = 0;
+    int unsigned base;
+    if (!$value$plusargs("return_base=%d", base)) base = ReturnBase;
+    env.valid_pct = 100;
+    foreach (blocks[i]) begin
+      int unsigned b = blocks[i];
+      int unsigned bound = base + b * (NumLanes + 1);
+      int unsigned nobuf;
+      int unsigned ok;
+
+      // on odd rounds the lanes release blocks of other tenants meanwhile
+      env.run_until_idle(20000);
+      if (i % 2 == 1) begin
+        for (int unsigned k = 0; k < 2 * NumLanes; k++) env.to_send.push_back(env.make_seg(1 + k % 3, 1500));
+        while (env.to_send.size() != 0 || env.cur_on || env.observed.size() != 0) env.tick();
+      end
+      squeeze(5, int'(b), int'(b), 2, 4);
+      nobuf = env.status_by_tenant[5][StNoBuffer];
+      ok = env.status_by_tenant[5][StOk];
+      env.to_send.push_back(env.make_seg(5, 64 * b + 1));
+      while (env.to_send.size() != 0 || env.cur_on) env.tick();
+      env.run(bound - 1);
+      env.to_send.push_back(env.make_seg(5, 64 * b));
+      env.run_until_idle(20000);
+      tried++;
+      $display("refusal holding %0d blocks, next segment %0d cycles after its last beat: %0d refused, %0d accepted",
+               b, bound, env.status_by_tenant[5][StNoBuffer] - nobuf, env.status_by_tenant[5][StOk] - ok);
+      if (env.status_by_tenant[5][StNoBuffer] != nobuf + 1 || env.status_by_tenant[5][StOk] != ok + 1)
+        env.fail($sformatf("%0d blocks of a refused segment not back within %0d cycles", b, bound));
+    end
+    configure();
+    if (tried != blocks.size()) env.fail("refusal rounds missing");
+  endtask
+
+  // ONE TENANT OVERLOADED
+  // Tenant 0 sends the longest segments back to back and keeps its records,
+  // so it runs into its block, record and piece limits. The other tenants
+  // send one short segment each per round, well inside their floors, and are
+  // never refused. With pool set, tenant 0's cap lies above the shared pool.
+  task automatic overload_round(bit pool_bound, int unsigned rounds);
+    int unsigned others_refused = 0;
+    int unsigned others_sent = 0;
+    int unsigned seen0 [16];
+    int unsigned norec0 = env.norec_by_tenant[0];
+    foreach (seen0[st]) seen0[st] = env.status_by_tenant[0][st];
+    vif.tenant_cfg[0].blk_floor = 11'(4);
+    vif.tenant_cfg[0].blk_cap = 11'(pool_bound ? Cfg.NumBlocks - 8 : Cfg.NumBlocks / 4);
+    vif.tenant_cfg[0].rec_floor = 11'(1);
+    vif.tenant_cfg[0].rec_cap = 11'(pool_bound ? Cfg.NumRecords - 8 : 6);
+    vif.tenant_cfg[0].piece_floor = 11'(1);
+    vif.tenant_cfg[0].piece_cap = 11'(pool_bound ? Cfg.NumPieces - 8 : 3);
+    if (pool_bound) begin
+      vif.global_cfg.rec_shared = 11'(12);
+      env.rec.shared = 12;
+    end
+    env.blk.floor_[0] = 4;
+    env.blk.cap[0] = vif.tenant_cfg[0].blk_cap;
+    env.rec.floor_[0] = 1;
+    env.rec.cap[0] = vif.tenant_cfg[0].rec_cap;
+    env.pce.floor_[0] = 1;
+    env.pce.cap[0] = vif.tenant_cfg[0].piece_cap;
+    for (int t = 1; t < NumTenants; t++) begin
+      vif.tenant_cfg[t].piece_floor = 11'(4);
+      env.pce.floor_[t] = 4;
+    end
+    env.rec_delay_max[0] = 4000;
+    env.valid_pct = 100;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      env.to_send.push_back(env.make_seg(0, SegLimit));
+      env.to_send.push_back(env.make_seg(0, 1500));
+      env.to_send.push_back(env.make_seg(0, 1000));
+      env.to_send.push_back(env.make_seg(0, 1500));
+      for (int unsigned t = 1; t < NumTenants && t < 9; t++) begin
+        env.to_send.push_back(env.make_seg(t, 64));
+        others_sent++;
+      end
+      while (env.to_send.size() != 0) env.tick();
+    end
+    env.rec_delay_max[0] = 200;
+    env.run_until_idle(200000);
+    for (int t = 1; t < NumTenants; t++) begin
+      others_refused += env.norec_by_tenant[t];
+      for (int st = 1; st < 16; st++) others_refused += env.status_by_tenant[t][st];
+    end
+    $display("overload with the %s binding: tenant 0 refused %0d midway or at its pieces, %0d without a record, accepted %0d; others sent %0d, refused %0d",
+             pool_bound ? "pool" : "caps", env.status_by_tenant[0][StNoBuffer] - seen0[StNoBuffer],
+             env.norec_by_tenant[0] - norec0, env.status_by_tenant[0][StOk] - seen0[StOk], others_sent,
+             others_refused);
+    if (others_refused != 0) env.fail($sformatf("%0d segments of tenants inside their floors refused", others_refused));
+    if (env.status_by_tenant[0][StNoBuffer] == seen0[StNoBuffer])
+      env.fail("the overloaded tenant never ran out of blocks or pieces");
+    if (env.norec_by_tenant[0] == norec0) env.fail("the overloaded tenant never ran out of records");
+    if (env.status_by_tenant[0][StOk] == seen0[StOk]) env.fail("the overloaded tenant got nothing through");
+  endtask
+
   initial begin
+    string mode;
     env = new(vif);
     env.idle_inputs();
     vif.others_done = 1;
@@ -1041,6 +1150,24 @@ module tb_ingress;
     // DIRECTED: first segment offered in the first cycle after reset
     reset_in_traffic(2);
     env.run_until_idle(5000);
+
+    if ($value$plusargs("mode=%s", mode)) begin
+      case (mode)
+        "return": refusal_return_test();
+        "overload": begin
+          overload_round(0, 12);
+          configure();
+          overload_round(1, 12);
+        end
+        default: env.fail($sformatf("unknown mode %s", mode));
+      endcase
+      env.run_until_idle(100000);
+      if (env.observed.size() != 0) env.fail("segment without a header");
+      $display("headers %0d, pieces %0d, ambiguous decisions %0d", env.n_hdrs, env.n_pieces, env.ambiguous);
+      if (env.errors == 0 && env.n_pieces > 20) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", env.errors);
+      $finish;
+    end
 
     // DIRECTED: every refusal once
     begin
