@@ -1,4 +1,4 @@
-// Tenant scheduler: per-tenant piece queues, context limits and lane dispatch.
+// Tenant scheduler: per-tenant piece queues, context limits, read deficits and lane dispatch.
 module imd_sched
   import imd_pkg::*;
 #(
@@ -477,8 +477,8 @@ module imd_sched
   end
 
   // TENANT CHOICE
-  // Tenants below their minimum go first, then round robin from the last
-  // winner. The key is two bits wide, so the tree stays six compares deep.
+  // Stopped tenants and those below their minimum go first, then round
+  // robin from the last winner. The key is two bits wide, so the tree stays six compares deep.
   logic [NumTenants-1:0] rr_after_q;  // above the last winner
   logic [           1:0] tenant_key                           [NumTenants];
   logic                  pick_valid;
