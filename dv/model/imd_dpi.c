@@ -95,6 +95,18 @@ int imd_dpi_image_build(int handle)
   return image ? imd_image_build(image) : IMD_ERR_ARG;
 }
 
+int imd_dpi_image_set_paths(int handle, int on)
+{
+  imd_image_t *image = image_of(handle);
+  return image ? imd_image_set_paths(image, on) : IMD_ERR_ARG;
+}
+
+int imd_dpi_image_count(int handle, int what)
+{
+  imd_image_t *image = image_of(handle);
+  return image ? (int)imd_image_count(image, what) : -1;
+}
+
 int imd_dpi_image_lines(int handle)
 {
   imd_image_t *image = image_of(handle);
@@ -115,13 +127,15 @@ int imd_dpi_image_line(int handle, int line, svBitVecVal *data)
   return bytes ? 0 : -1;
 }
 
-int imd_dpi_image_state(int handle, int start_line, int *line, int *depth)
+int imd_dpi_image_state(int handle, int start_line, int start_pos, int *line, int *pos,
+                        int *depth)
 {
   imd_image_t *image = image_of(handle);
-  imd_state_t state = {0, 0};
-  int result = image ? imd_image_state(image, (uint32_t)start_line, staged, staged_len, &state)
-                     : IMD_ERR_ARG;
+  imd_state_t start = {(uint32_t)start_line, (uint32_t)start_pos, 0};
+  imd_state_t state = {0, 0, 0};
+  int result = image ? imd_image_state(image, start, staged, staged_len, &state) : IMD_ERR_ARG;
   *line = (int)state.line;
+  *pos = (int)state.pos;
   *depth = (int)state.depth;
   return result;
 }
@@ -141,14 +155,14 @@ int imd_dpi_image_corrupt(int handle, int kind, int seed)
   return result;
 }
 
-int imd_dpi_image_walk(int handle, int limit, int start_line, int start_depth,
+int imd_dpi_image_walk(int handle, int limit, int start_line, int start_pos, int start_depth,
                        int own_lo, int own_hi, int *malformed, int *reads,
-                       int *final_line, int *final_depth)
+                       int *final_line, int *final_pos, int *final_depth)
 {
   imd_image_t *image = image_of(handle);
   imd_walk_t walk;
   memset(&walk, 0, sizeof(walk));
-  imd_state_t start = {(uint32_t)start_line, (uint32_t)start_depth};
+  imd_state_t start = {(uint32_t)start_line, (uint32_t)start_pos, (uint32_t)start_depth};
 
   uint32_t room = 4096;
   imd_match_t *matches = (imd_match_t *)malloc(room * sizeof(imd_match_t));
@@ -174,6 +188,7 @@ int imd_dpi_image_walk(int handle, int limit, int start_line, int start_depth,
   *malformed = walk.malformed;
   *reads = (int)walk.reads;
   *final_line = (int)walk.final_state.line;
+  *final_pos = (int)walk.final_state.pos;
   *final_depth = (int)walk.final_state.depth;
   return result == IMD_OK ? (int)result_count : -1;
 }
@@ -184,6 +199,7 @@ int imd_dpi_walk_stat(int which)
   case 0:  return (int)last_walk.deepest;
   case 1:  return (int)last_walk.deep_misses;
   case 2:  return (int)last_walk.failure_reads;
+  case 3:  return (int)last_walk.path_bytes;
   default: return -1;
   }
 }

@@ -19,14 +19,19 @@ int  imd_dpi_image_new(void);
 void imd_dpi_image_free(int handle);
 int  imd_dpi_image_add(int handle, int rule);
 int  imd_dpi_image_build(int handle);
+int  imd_dpi_image_set_paths(int handle, int on);
+// Lines of the built image: 0 bitmap nodes, 1 path nodes, 2 match lists
+int  imd_dpi_image_count(int handle, int what);
 int  imd_dpi_image_lines(int handle);
 int  imd_dpi_image_line(int handle, int line, svBitVecVal *data);
-int  imd_dpi_image_state(int handle, int start_line, int *line, int *depth);
+int  imd_dpi_image_state(int handle, int start_line, int start_pos, int *line, int *pos,
+                         int *depth);
 int  imd_dpi_image_corrupt(int handle, int kind, int seed);
-int  imd_dpi_image_walk(int handle, int limit, int start_line, int start_depth,
+int  imd_dpi_image_walk(int handle, int limit, int start_line, int start_pos, int start_depth,
                         int own_lo, int own_hi, int *malformed, int *reads,
-                        int *final_line, int *final_depth);
-// Of the last walk: 0 deepest state, 1 misses at depth 63 or 64, 2 failure reads
+                        int *final_line, int *final_pos, int *final_depth);
+// Of the last walk: 0 deepest state, 1 misses at depth 63 or 64, 2 failure
+// reads, 3 bytes consumed inside path nodes
 int  imd_dpi_walk_stat(int which);
 
 int  imd_dpi_naive_new(void);

@@ -7,6 +7,7 @@ package imd_dpi_pkg;
   localparam int BadCont       = 4;
   localparam int BadKind       = 5;
   localparam int BadRange      = 6;
+  localparam int BadPathLoop   = 7;
 
   // STAGED BYTES
   import "DPI-C" function void imd_dpi_bytes_clear();
@@ -19,20 +20,27 @@ package imd_dpi_pkg;
   import "DPI-C" function void imd_dpi_image_free(input int handle);
   import "DPI-C" function int  imd_dpi_image_add(input int handle, input int rule);
   import "DPI-C" function int  imd_dpi_image_build(input int handle);
+  import "DPI-C" function int  imd_dpi_image_set_paths(input int handle, input int on);
+  // Lines of the built image: 0 bitmap nodes, 1 path nodes, 2 match lists
+  import "DPI-C" function int  imd_dpi_image_count(input int handle, input int what);
   import "DPI-C" function int  imd_dpi_image_lines(input int handle);
   import "DPI-C" function int  imd_dpi_image_line(input int handle, input int line,
                                                   output bit [511:0] data);
   import "DPI-C" function int  imd_dpi_image_state(input int handle, input int start_line,
-                                                   output int line, output int depth);
+                                                   input int start_pos, output int line,
+                                                   output int pos, output int depth);
   import "DPI-C" function int  imd_dpi_image_corrupt(input int handle, input int kind,
                                                      input int seed);
   import "DPI-C" function int  imd_dpi_image_walk(input int handle, input int limit,
-                                                  input int start_line, input int start_depth,
+                                                  input int start_line, input int start_pos,
+                                                  input int start_depth,
                                                   input int own_lo, input int own_hi,
                                                   output int malformed, output int reads,
-                                                  output int final_line, output int final_depth);
+                                                  output int final_line, output int final_pos,
+                                                  output int final_depth);
 
-  // Of the last walk: 0 deepest state, 1 misses at depth 63 or 64, 2 failure reads
+  // Of the last walk: 0 deepest state, 1 misses at depth 63 or 64, 2 failure
+  // reads, 3 bytes consumed inside path nodes
   import "DPI-C" function int  imd_dpi_walk_stat(input int which);
 
   // NAIVE MATCHER

@@ -10,6 +10,9 @@ typedef struct {
   uint32_t  cap_kids;
   uint32_t  depth;
   uint32_t  line;
+  uint32_t  pos;         // position in its path node
+  int32_t   head;        // state at the start of its line
+  int       path;        // held in a path node
   int32_t   parent;
   int32_t   fail;
   int32_t   dict;        // nearest pattern node on the failure chain, or -1
@@ -37,53 +40,38 @@ struct imd_image {
   uint32_t   cap_patterns;
   uint32_t   n_rules;
   int        built;
+  int        paths;      // build path nodes
   uint32_t   n_lines;
+  uint32_t   bitmap_lines;
+  uint32_t   path_lines;
+  uint32_t   list_lines;
   uint8_t   *lines;
   int32_t   *node_of_line;
   int32_t   *order;      // breadth-first node order
 };
 
-// BIT FIELDS
-static void put_field(uint8_t *line, unsigned lsb, unsigned width, uint64_t value)
-{
-  for (unsigned i = 0; i < width; i++) {
-    unsigned bit = lsb + i;
-    if ((value >> i) & 1u)
-      line[bit >> 3] |= (uint8_t)(1u << (bit & 7));
-    else
-      line[bit >> 3] &= (uint8_t)~(1u << (bit & 7));
-  }
-}
-
-static uint64_t get_field(const uint8_t *line, unsigned lsb, unsigned width)
-{
-  uint64_t value = 0;
-  for (unsigned i = 0; i < width; i++) {
-    unsigned bit = lsb + i;
-    value |= (uint64_t)((line[bit >> 3] >> (bit & 7)) & 1u) << i;
-  }
-  return value;
-}
+#define put_field imd_put_field
+#define get_field imd_get_field
 
 // Field positions of bitmap_node_t, list_line_t and header_line_t
-#define F_KIND      0, 4
-#define F_DEPTH     4, 7
-#define N_OUT       11, 1
-#define N_NINLINE   12, 4
-#define N_CHILD     16, 13
-#define N_FAIL      32, 13
-#define N_LIST      48, 13
-#define N_LISTVLD   63, 1
-#define F_IDS_LSB   64
-#define N_BITMAP    256
-#define L_NIDS      12, 4
-#define L_NEXT      16, 13
-#define L_NEXTVLD   31, 1
-#define L_CONT      32, 6
-#define H_MAGIC     8, 32
-#define H_VERSION   40, 8
-#define H_NLINES    56, 16
-#define H_NPATTERNS 88, 32
+#define F_KIND      IMD_F_KIND
+#define F_DEPTH     IMD_F_DEPTH
+#define N_OUT       IMD_N_OUT
+#define N_NINLINE   IMD_N_NINLINE
+#define N_CHILD     IMD_N_CHILD
+#define N_FAIL      IMD_N_FAIL
+#define N_LIST      IMD_N_LIST
+#define N_LISTVLD   IMD_N_LISTVLD
+#define F_IDS_LSB   IMD_F_IDS_LSB
+#define N_BITMAP    IMD_N_BITMAP_LSB
+#define L_NIDS      IMD_L_NIDS
+#define L_NEXT      IMD_L_NEXT
+#define L_NEXTVLD   IMD_L_NEXTVLD
+#define L_CONT      IMD_L_CONT
+#define H_MAGIC     IMD_H_MAGIC
+#define H_VERSION   IMD_H_VERSION
+#define H_NLINES    IMD_H_NLINES
+#define H_NPATTERNS IMD_H_NPATTERNS
 
 // TRIE
 static int has_child(const node_t *node, unsigned byte)
@@ -146,6 +134,7 @@ static int32_t add_child(imd_image_t *image, int32_t parent, uint8_t byte)
 imd_image_t *imd_image_new(void)
 {
   imd_image_t *image = (imd_image_t *)calloc(1, sizeof(*image));
+  image->paths = IMD_PATHS_DEFAULT;
   new_node(image, -1, 0);
   return image;
 }
@@ -200,37 +189,67 @@ int imd_image_add(imd_image_t *image, const uint8_t *bytes, int len, uint32_t ru
 }
 
 // LAYOUT
+static int is_out(const node_t *n)
+{
+  return n->pattern >= 0 || n->dict >= 0;
+}
+
+// Failure code of a state at position pos of a path node. Code 1 is kept
+// off s_0, because a piece that starts on s_0 has not seen the byte that
+// reached it.
+static unsigned fail_code(const imd_image_t *image, const node_t *n, uint32_t pos)
+{
+  if (n->fail == 0)
+    return IMD_FCODE_ROOT;
+  if (pos > 0 && image->nodes[n->fail].depth == 1)
+    return IMD_FCODE_DEPTH1;
+  return IMD_FCODE_PTR;
+}
+
+static uint32_t pointers_of(const imd_image_t *image, const node_t *n, uint32_t pos)
+{
+  return (fail_code(image, n, pos) == IMD_FCODE_PTR) + (uint32_t)is_out(n);
+}
+
+// Own IDs inline in a bitmap node
+static uint32_t inline_ids(const imd_image_t *image, const node_t *n)
+{
+  if (n->pattern < 0 || n->path)
+    return 0;
+  uint32_t count = image->patterns[n->pattern].n_ids;
+  return count < IMD_INLINE_IDS ? count : IMD_INLINE_IDS;
+}
+
+// First list line after the IDs a state reports inline
 static uint32_t list_start_for_node(const imd_image_t *image, int32_t node)
 {
   const node_t *n = &image->nodes[node];
   if (n->pattern >= 0) {
     const pattern_t *p = &image->patterns[n->pattern];
-    if (p->n_ids > IMD_INLINE_IDS)
-      return p->list_first + (IMD_INLINE_IDS - p->first_id) / IMD_IDS_PER_LINE;
+    uint32_t shown = inline_ids(image, n);
+    if (p->n_ids > shown)
+      return p->list_first + (shown - p->first_id) / IMD_IDS_PER_LINE;
   }
   if (n->dict >= 0)
     return image->patterns[image->nodes[n->dict].pattern].list_first;
   return 0;
 }
 
-static void encode_node(imd_image_t *image, int32_t node)
+static void encode_bitmap(imd_image_t *image, int32_t node)
 {
   const node_t *n = &image->nodes[node];
   uint8_t *line = &image->lines[(size_t)n->line * IMD_LINE_BYTES];
 
   put_field(line, F_KIND, IMD_KIND_BITMAP);
   put_field(line, F_DEPTH, n->depth);
-  put_field(line, N_OUT, (n->pattern >= 0 || n->dict >= 0) ? 1 : 0);
+  put_field(line, N_OUT, is_out(n) ? 1 : 0);
   put_field(line, N_CHILD, n->n_kids ? image->nodes[n->kids[0]].line : 0);
   put_field(line, N_FAIL, node == 0 ? IMD_ROOT_LINE : image->nodes[n->fail].line);
 
-  if (n->pattern >= 0) {
-    const pattern_t *p = &image->patterns[n->pattern];
-    uint32_t n_inline = p->n_ids < IMD_INLINE_IDS ? p->n_ids : IMD_INLINE_IDS;
-    put_field(line, N_NINLINE, n_inline);
-    for (uint32_t i = 0; i < n_inline; i++)
-      put_field(line, F_IDS_LSB + 20 * i, 20, p->ids[i]);
-  }
+  uint32_t n_inline = inline_ids(image, n);
+  put_field(line, N_NINLINE, n_inline);
+  for (uint32_t i = 0; i < n_inline; i++)
+    put_field(line, F_IDS_LSB + 20 * i, 20, image->patterns[n->pattern].ids[i]);
 
   uint32_t list = list_start_for_node(image, node);
   if (list) {
@@ -241,6 +260,42 @@ static void encode_node(imd_image_t *image, int32_t node)
   for (unsigned byte = 0; byte < 256; byte++)
     if (has_child(n, byte))
       put_field(line, N_BITMAP + byte, 1, 1);
+}
+
+// The chain starts at head and runs down the only child of each state
+static void encode_path(imd_image_t *image, int32_t head)
+{
+  const node_t *h = &image->nodes[head];
+  uint8_t *line = &image->lines[(size_t)h->line * IMD_LINE_BYTES];
+  uint32_t fail_ptrs[IMD_PATH_STATES];
+  uint32_t list_ptrs[IMD_PATH_STATES];
+  uint32_t n_fail = 0;
+  uint32_t n_list = 0;
+  uint32_t n = 0;
+
+  put_field(line, F_KIND, IMD_KIND_PATH);
+  put_field(line, F_DEPTH, h->depth);
+  for (int32_t v = head;; n++) {
+    const node_t *s = &image->nodes[v];
+    int32_t child = s->kids[0];
+    unsigned code = fail_code(image, s, n);
+    put_field(line, IMD_P_FCODE_LSB + 2 * n, 2, code);
+    put_field(line, IMD_P_BYTES_LSB + 8 * n, 8, image->nodes[child].byte);
+    if (code == IMD_FCODE_PTR)
+      fail_ptrs[n_fail++] = image->nodes[s->fail].line;
+    if (is_out(s)) {
+      put_field(line, IMD_P_OUT_LSB + n, 1, 1);
+      list_ptrs[n_list++] = list_start_for_node(image, v);
+    }
+    if (image->nodes[child].head == child) {
+      put_field(line, IMD_P_NEXT, image->nodes[child].line);
+      break;
+    }
+    v = child;
+  }
+  put_field(line, IMD_P_N, n + 1);
+  for (uint32_t j = 0; j < n_fail + n_list; j++)
+    put_field(line, IMD_P_PTR_LSB + 13 * j, 13, j < n_fail ? fail_ptrs[j] : list_ptrs[j - n_fail]);
 }
 
 static void encode_list(imd_image_t *image, const pattern_t *p)
@@ -271,20 +326,15 @@ static void encode_list(imd_image_t *image, const pattern_t *p)
   }
 }
 
-int imd_image_build(imd_image_t *image)
+// Failure and dictionary-suffix links over the breadth-first order
+static void link_states(imd_image_t *image)
 {
-  if (image->built)
-    return IMD_ERR_ARG;
-  image->built = 1;
-
-  // breadth-first order, failure and dictionary-suffix links
   image->order = (int32_t *)malloc(image->n_nodes * sizeof(int32_t));
   uint32_t head = 0, tail = 0;
   image->order[tail++] = 0;
   while (head < tail) {
     int32_t u = image->order[head++];
     node_t *un = &image->nodes[u];
-    un->line = head;
     for (uint32_t k = 0; k < un->n_kids; k++) {
       int32_t v = un->kids[k];
       node_t *vn = &image->nodes[v];
@@ -302,24 +352,103 @@ int imd_image_build(imd_image_t *image)
       vn->dict = vn->fail == 0 ? -1 : (fn->pattern >= 0 ? vn->fail : fn->dict);
     }
   }
+}
+
+// Gather a chain from head: single-child states, no failure target after
+// s_0, at most 36 states and four pointers. Every state takes the line of
+// head and its position. Returns the state after the chain.
+static int32_t gather_chain(imd_image_t *image, int32_t head, const uint8_t *fail_target)
+{
+  uint32_t pointers = 0;
+  int32_t v = head;
+  for (uint32_t pos = 0;; pos++) {
+    node_t *s = &image->nodes[v];
+    s->head = head;
+    s->pos = pos;
+    s->path = 1;
+    pointers += pointers_of(image, s, pos);
+    int32_t child = s->kids[0];
+    const node_t *c = &image->nodes[child];
+    if (pos + 1 == IMD_PATH_STATES || c->n_kids != 1 || fail_target[child] ||
+        pointers + pointers_of(image, c, pos + 1) > IMD_PATH_PTRS)
+      return child;
+    v = child;
+  }
+}
+
+// Line starts in order of depth. The children of a bitmap node sit on
+// consecutive lines, and the root children and depth-2 line starts come
+// first, so the hot lines spread evenly over the banks.
+static uint32_t place_nodes(imd_image_t *image)
+{
+  uint8_t *fail_target = (uint8_t *)calloc(image->n_nodes, 1);
+  for (uint32_t i = 1; i < image->n_nodes; i++)
+    fail_target[image->nodes[i].fail] = 1;
+
+  uint32_t *count = (uint32_t *)calloc(IMD_MAX_DEPTH + 2, sizeof(uint32_t));
+  int32_t **bucket = (int32_t **)calloc(IMD_MAX_DEPTH + 2, sizeof(int32_t *));
+  for (uint32_t d = 0; d <= IMD_MAX_DEPTH; d++)
+    bucket[d] = (int32_t *)malloc(image->n_nodes * sizeof(int32_t));
+  bucket[0][count[0]++] = 0;
+
+  uint32_t line = IMD_ROOT_LINE;
+  for (uint32_t d = 0; d <= IMD_MAX_DEPTH; d++)
+    for (uint32_t k = 0; k < count[d]; k++) {
+      int32_t v = bucket[d][k];
+      node_t *n = &image->nodes[v];
+      n->line = line++;
+      n->head = v;
+      n->pos = 0;
+      if (v != 0 && n->n_kids == 1 && image->paths) {
+        int32_t next = gather_chain(image, v, fail_target);
+        for (int32_t s = v; s != next; s = image->nodes[s].kids[0])
+          image->nodes[s].line = n->line;
+        bucket[image->nodes[next].depth][count[image->nodes[next].depth]++] = next;
+        image->nodes[next].head = next;
+        image->path_lines++;
+      } else {
+        for (uint32_t j = 0; j < n->n_kids; j++) {
+          int32_t c = n->kids[j];
+          image->nodes[c].head = c;
+          bucket[d + 1][count[d + 1]++] = c;
+        }
+        image->bitmap_lines++;
+      }
+    }
+
+  for (uint32_t d = 0; d <= IMD_MAX_DEPTH; d++)
+    free(bucket[d]);
+  free(bucket);
+  free(count);
+  free(fail_target);
+  return line;
+}
+
+int imd_image_build(imd_image_t *image)
+{
+  if (image->built)
+    return IMD_ERR_ARG;
+  image->built = 1;
+  link_states(image);
+  uint32_t next_line = place_nodes(image);
 
   // Every dictionary-suffix target holds all of its IDs in list lines,
   // inline copies included, because a suffix link enters the list and
-  // never reads the target's node. Other patterns list only the IDs
-  // past the inline ones.
+  // never reads the target's node. A pattern on a path node has no inline
+  // slots either. Other patterns list only the IDs past the inline ones.
   for (uint32_t i = 0; i < image->n_nodes; i++)
     if (image->nodes[i].dict >= 0)
       image->patterns[image->nodes[image->nodes[i].dict].pattern].target = 1;
 
-  uint32_t next_line = image->n_nodes + 1;
   int result = IMD_OK;
   for (uint32_t i = 0; i < image->n_patterns; i++) {
     pattern_t *p = &image->patterns[i];
-    p->first_id = p->target ? 0 : IMD_INLINE_IDS;
+    p->first_id = p->target || image->nodes[p->node].path ? 0 : IMD_INLINE_IDS;
     if (p->n_ids > p->first_id) {
       p->list_lines = (p->n_ids - p->first_id + IMD_IDS_PER_LINE - 1) / IMD_IDS_PER_LINE;
       p->list_first = next_line;
       next_line += p->list_lines;
+      image->list_lines += p->list_lines;
       if (p->list_lines > 64)
         result = IMD_ERR_LIST;
     }
@@ -336,8 +465,8 @@ int imd_image_build(imd_image_t *image)
     if (n->pattern >= 0) {
       const pattern_t *p = &image->patterns[n->pattern];
       chain[v] = p->list_lines + below;
-      if (p->n_ids > IMD_INLINE_IDS)
-        own = p->list_lines - (IMD_INLINE_IDS - p->first_id) / IMD_IDS_PER_LINE;
+      uint32_t listed = p->n_ids - inline_ids(image, n);
+      own = (listed + IMD_IDS_PER_LINE - 1) / IMD_IDS_PER_LINE;
     }
     if (own + below > IMD_MAX_LIST)
       result = IMD_ERR_LIST;
@@ -362,12 +491,36 @@ int imd_image_build(imd_image_t *image)
   put_field(image->lines, H_NPATTERNS, image->n_rules);
 
   for (uint32_t i = 0; i < image->n_nodes; i++) {
-    image->node_of_line[image->nodes[i].line] = (int32_t)i;
-    encode_node(image, (int32_t)i);
+    const node_t *n = &image->nodes[i];
+    if (n->head != (int32_t)i)
+      continue;
+    image->node_of_line[n->line] = (int32_t)i;
+    if (n->path)
+      encode_path(image, (int32_t)i);
+    else
+      encode_bitmap(image, (int32_t)i);
   }
   for (uint32_t i = 0; i < image->n_patterns; i++)
     encode_list(image, &image->patterns[i]);
   return IMD_OK;
+}
+
+int imd_image_set_paths(imd_image_t *image, int on)
+{
+  if (image->built)
+    return IMD_ERR_ARG;
+  image->paths = on;
+  return IMD_OK;
+}
+
+uint32_t imd_image_count(const imd_image_t *image, int what)
+{
+  switch (what) {
+  case IMD_COUNT_BITMAP: return image->bitmap_lines;
+  case IMD_COUNT_PATH:   return image->path_lines;
+  case IMD_COUNT_LIST:   return image->list_lines;
+  default:               return 0;
+  }
 }
 
 uint32_t imd_image_lines(const imd_image_t *image)
@@ -393,13 +546,20 @@ const uint8_t *imd_image_line(const imd_image_t *image, uint32_t line)
 }
 
 // AC STATE
-int imd_image_state(const imd_image_t *image, uint32_t start_line,
-                    const uint8_t *bytes, int len, imd_state_t *state)
+int imd_image_state(const imd_image_t *image, imd_state_t start, const uint8_t *bytes, int len,
+                    imd_state_t *state)
 {
-  if (!image->lines || start_line >= image->n_lines || image->node_of_line[start_line] < 0)
+  if (!image->lines || start.line >= image->n_lines || image->node_of_line[start.line] < 0)
     return IMD_ERR_ARG;
 
-  int32_t s = image->node_of_line[start_line];
+  int32_t s = image->node_of_line[start.line];
+  for (uint32_t pos = 0; pos < start.pos; pos++) {
+    if (!image->nodes[s].path || image->nodes[s].n_kids != 1)
+      return IMD_ERR_ARG;
+    s = image->nodes[s].kids[0];
+    if (image->nodes[s].head == s)
+      return IMD_ERR_ARG;
+  }
   for (int i = 0; i < len; i++) {
     while (s != 0 && !has_child(&image->nodes[s], bytes[i]))
       s = image->nodes[s].fail;
@@ -408,6 +568,7 @@ int imd_image_state(const imd_image_t *image, uint32_t start_line,
       s = next;
   }
   state->line = image->nodes[s].line;
+  state->pos = image->nodes[s].pos;
   state->depth = image->nodes[s].depth;
   return IMD_OK;
 }
@@ -460,14 +621,42 @@ static int32_t pick_node(imd_image_t *image, uint32_t min_depth, uint32_t *seed,
   return -1;
 }
 
+// Line starts, and bitmap nodes among them
+static int keep_head(const imd_image_t *image, int32_t node)
+{
+  return image->nodes[node].head == node;
+}
+
+static int keep_bitmap(const imd_image_t *image, int32_t node)
+{
+  return keep_head(image, node) && !image->nodes[node].path;
+}
+
 static int keep_missing(const imd_image_t *image, int32_t node)
 {
-  return image->nodes[node].n_kids < 256;
+  return keep_bitmap(image, node) && image->nodes[node].n_kids < 256;
 }
 
 static int keep_parent(const imd_image_t *image, int32_t node)
 {
-  return image->nodes[node].n_kids > 0;
+  return keep_bitmap(image, node) && image->nodes[node].n_kids > 0;
+}
+
+// A path node whose s_0 takes the first explicit pointer as its failure
+static int keep_path_fail(const imd_image_t *image, int32_t node)
+{
+  return keep_head(image, node) && image->nodes[node].path &&
+         fail_code(image, &image->nodes[node], 0) == IMD_FCODE_PTR;
+}
+
+static int node_bytes(const imd_image_t *image, int32_t node, uint8_t *bytes)
+{
+  int len = (int)image->nodes[node].depth;
+  for (int i = len - 1; i >= 0; i--) {
+    bytes[i] = image->nodes[node].byte;
+    node = image->nodes[node].parent;
+  }
+  return len;
 }
 
 static int missing_byte(const node_t *a, const node_t *b, uint32_t *seed)
@@ -497,7 +686,7 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     a = pick_node(image, 2, &seed, keep_missing);
     if (a < 0)
       return IMD_ERR_NO_SITE;
-    b = pick_node(image, image->nodes[a].depth, &seed, NULL);
+    b = pick_node(image, image->nodes[a].depth, &seed, keep_head);
     if (b == a)
       b = image->nodes[a].n_kids ? image->nodes[a].kids[0] : -1;
     if (b < 0)
@@ -515,7 +704,7 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
       return IMD_ERR_NO_SITE;
     for (uint32_t tries = 0; tries < 64 && extra < 0; tries++) {
       uint32_t depth = image->nodes[a].depth;
-      b = pick_node(image, depth > 2 ? 2 + next_random(&seed) % (depth - 2) : 1, &seed, NULL);
+      b = pick_node(image, depth > 2 ? 2 + next_random(&seed) % (depth - 2) : 1, &seed, keep_bitmap);
       if (b >= 0 && image->nodes[b].depth < image->nodes[a].depth)
         extra = missing_byte(&image->nodes[a], &image->nodes[b], &seed);
     }
@@ -566,11 +755,36 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
   }
 
   case IMD_BAD_KIND:
-    a = pick_node(image, 2 + next_random(&seed) % 2, &seed, NULL);
+    a = pick_node(image, 2 + next_random(&seed) % 2, &seed, keep_head);
     if (a < 0)
       return IMD_ERR_NO_SITE;
     put_field(line_of_node(image, a), F_KIND, 7);
     break;
+
+  case IMD_BAD_PATH_LOOP: {
+    // s_0 of a fails to s_0 of b, and s_0 of b back to the deeper a
+    for (uint32_t tries = 0; tries < 64 && extra < 0; tries++) {
+      a = pick_node(image, 3 + next_random(&seed) % 4, &seed, keep_path_fail);
+      if (a < 0)
+        return IMD_ERR_NO_SITE;
+      b = pick_node(image, 2, &seed, keep_path_fail);
+      if (b < 0 || image->nodes[b].depth >= image->nodes[a].depth)
+        continue;
+      uint8_t byte_a = image->nodes[image->nodes[a].kids[0]].byte;
+      uint8_t byte_b = image->nodes[image->nodes[b].kids[0]].byte;
+      uint32_t start = next_random(&seed) & 255u;
+      for (uint32_t i = 0; i < 256 && extra < 0; i++) {
+        unsigned byte = (start + i) & 255u;
+        if (byte != byte_a && byte != byte_b)
+          extra = (int)byte;
+      }
+    }
+    if (extra < 0)
+      return IMD_ERR_NO_SITE;
+    put_field(line_of_node(image, a), IMD_P_PTR_LSB, 13, image->nodes[b].line);
+    put_field(line_of_node(image, b), IMD_P_PTR_LSB, 13, image->nodes[a].line);
+    break;
+  }
 
   case IMD_BAD_RANGE:
     a = pick_node(image, 2, &seed, keep_parent);
@@ -584,7 +798,7 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     return IMD_ERR_ARG;
   }
 
-  int len = imd_image_path(image, image->nodes[a].line, trigger);
+  int len = node_bytes(image, a, trigger);
   if (extra >= 0)
     trigger[len++] = (uint8_t)extra;
   *trigger_len = len;
@@ -593,87 +807,19 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
 
 // REFERENCE WALK
 typedef struct {
-  const imd_image_t *image;
-  uint32_t           limit;
-  imd_walk_t        *result;
-  imd_match_t       *matches;
-  uint32_t           max_matches;
-} walker_t;
+  imd_match_t *matches;
+  uint32_t     max;
+  uint32_t     count;
+} match_sink_t;
 
-static const uint8_t zero_line[IMD_LINE_BYTES] = {0};
-
-static const uint8_t *walk_read(walker_t *w, uint32_t line)
+static void collect(void *arg, uint32_t rule, uint32_t end)
 {
-  if (line >= w->limit || line >= IMD_MAX_LINES) {
-    w->result->malformed = 1;
-    return NULL;
+  match_sink_t *sink = (match_sink_t *)arg;
+  if (sink->count < sink->max) {
+    sink->matches[sink->count].rule = rule;
+    sink->matches[sink->count].end = end;
   }
-  w->result->reads++;
-  const uint8_t *data = imd_image_line(w->image, line);
-  return data ? data : zero_line;
-}
-
-static const uint8_t *walk_node(walker_t *w, uint32_t line)
-{
-  const uint8_t *data = walk_read(w, line);
-  if (data && get_field(data, F_KIND) != IMD_KIND_BITMAP) {
-    w->result->malformed = 1;
-    return NULL;
-  }
-  return data;
-}
-
-static void emit(walker_t *w, uint32_t rule, uint32_t end)
-{
-  if (w->result->n_matches < w->max_matches) {
-    w->matches[w->result->n_matches].rule = rule;
-    w->matches[w->result->n_matches].end = end;
-  }
-  w->result->n_matches++;
-}
-
-static void walk_output(walker_t *w, const uint8_t *node, uint32_t end)
-{
-  uint32_t n_inline = (uint32_t)get_field(node, N_NINLINE);
-  for (uint32_t i = 0; i < n_inline && i < IMD_INLINE_IDS; i++)
-    emit(w, (uint32_t)get_field(node, F_IDS_LSB + 20 * i, 20), end);
-  if (!get_field(node, N_LISTVLD))
-    return;
-
-  uint32_t line = (uint32_t)get_field(node, N_LIST);
-  uint64_t depth_limit = get_field(node, F_DEPTH);
-  const uint8_t *previous = NULL;
-  for (uint32_t count = 0;; count++) {
-    if (count == IMD_MAX_LIST) {
-      w->result->malformed = 1;
-      return;
-    }
-    const uint8_t *data = walk_read(w, line);
-    if (!data)
-      return;
-    uint64_t depth = get_field(data, F_DEPTH);
-    int bad = get_field(data, F_KIND) != IMD_KIND_LIST;
-    if (!previous)
-      bad |= depth > depth_limit;
-    else if (get_field(previous, L_CONT) > 0)
-      bad |= depth != get_field(previous, F_DEPTH) ||
-             get_field(data, L_CONT) + 1 != get_field(previous, L_CONT);
-    else
-      bad |= depth >= get_field(previous, F_DEPTH);
-    if (bad) {
-      w->result->malformed = 1;
-      return;
-    }
-
-    uint32_t n_ids = (uint32_t)get_field(data, L_NIDS);
-    for (uint32_t i = 0; i < n_ids && i < IMD_IDS_PER_LINE; i++)
-      emit(w, (uint32_t)get_field(data, F_IDS_LSB + 20 * i, 20), end);
-
-    if (!get_field(data, L_NEXTVLD))
-      return;
-    line = (uint32_t)get_field(data, L_NEXT);
-    previous = data;
-  }
+  sink->count++;
 }
 
 int imd_image_walk(const imd_image_t *image, uint32_t limit, imd_state_t start,
@@ -682,78 +828,9 @@ int imd_image_walk(const imd_image_t *image, uint32_t limit, imd_state_t start,
 {
   if (!image->lines)
     return IMD_ERR_ARG;
-  memset(result, 0, sizeof(*result));
-  walker_t w = {image, limit, result, matches, max_matches};
-
-  // piece start
-  const uint8_t *root = walk_node(&w, IMD_ROOT_LINE);
-  if (!root || get_field(root, F_DEPTH) != 0) {
-    result->malformed = 1;
-    return IMD_OK;
-  }
-  uint32_t line = IMD_ROOT_LINE;
-  const uint8_t *node = root;
-  if (start.line != IMD_ROOT_LINE) {
-    node = walk_node(&w, start.line);
-    if (!node)
-      return IMD_OK;
-    line = start.line;
-  }
-
-  // bytes
-  for (int j = 0; j < len; j++) {
-    unsigned byte = bytes[j];
-    for (;;) {
-      if (get_field(node, N_BITMAP + byte, 1)) {
-        uint64_t bitmap[4];
-        for (unsigned word = 0; word < 4; word++)
-          bitmap[word] = get_field(node, N_BITMAP + 64 * word, 64);
-        uint32_t next = (uint32_t)get_field(node, N_CHILD) + rank_of(bitmap, byte);
-        uint64_t expected = get_field(node, F_DEPTH) + 1;
-        const uint8_t *child = walk_node(&w, next);
-        if (!child)
-          return IMD_OK;
-        if (get_field(child, F_DEPTH) != expected) {
-          result->malformed = 1;
-          return IMD_OK;
-        }
-        node = child;
-        line = next;
-        if (expected > result->deepest)
-          result->deepest = (uint32_t)expected;
-        if (get_field(node, N_OUT) && j >= own_lo && j < own_hi) {
-          walk_output(&w, node, (uint32_t)j);
-          if (result->malformed)
-            return IMD_OK;
-        }
-        break;
-      }
-      if (line == IMD_ROOT_LINE)
-        break;
-      if (get_field(node, F_DEPTH) >= IMD_MAX_DEPTH - 1)
-        result->deep_misses++;
-      uint32_t fail = (uint32_t)get_field(node, N_FAIL);
-      if (fail == IMD_ROOT_LINE) {
-        node = root;
-        line = IMD_ROOT_LINE;
-        continue;
-      }
-      uint64_t failed_depth = get_field(node, F_DEPTH);
-      result->failure_reads++;
-      const uint8_t *target = walk_node(&w, fail);
-      if (!target)
-        return IMD_OK;
-      if (get_field(target, F_DEPTH) >= failed_depth) {
-        result->malformed = 1;
-        return IMD_OK;
-      }
-      node = target;
-      line = fail;
-    }
-  }
-
-  result->final_state.line = line;
-  result->final_state.depth = (uint32_t)get_field(node, F_DEPTH);
+  imd_region_t region = {image->lines, image->n_lines, 0, limit};
+  match_sink_t sink = {matches, max_matches, 0};
+  imd_walk(&region, start, bytes, len, own_lo, own_hi, collect, &sink, result);
   return IMD_OK;
 }
 

@@ -1,23 +1,13 @@
 #include "imd_model.h"
 
+#include "imd_walk.h"
+
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 // LINE LAYOUT, bit offsets in the 512-bit line
 #define KIND_LSB 0
-#define DEPTH_LSB 4
-#define OUT_LSB 11
-#define NINLINE_LSB 12
-#define CHILD_LSB 16
-#define FAIL_LSB 32
-#define LIST_LSB 48
-#define LISTVLD_LSB 63
-#define IDS_LSB 64
-#define BITMAP_LSB 256
-#define LIST_NEXT_LSB 16
-#define LIST_NEXTVLD_LSB 31
-#define LIST_CONT_LSB 32
 #define HDR_MAGIC_LSB 8
 #define HDR_VERSION_LSB 40
 #define HDR_NLINES_LSB 56
@@ -26,12 +16,9 @@
 #define PIECE_BYTES 512
 #define OVERLAP_BYTES 63
 #define STATE_THRESHOLD 1024
-#define MAX_LIST_LINES 256
 #define ROOT_LINE 1
 #define UNREC_MAX 4095
 
-#define KIND_BITMAP 1
-#define KIND_LIST 3
 #define KIND_HEADER 4
 #define IMAGE_MAGIC 0x494D4431u
 #define IMAGE_VERSION 1
@@ -68,8 +55,7 @@ typedef struct {
   int owner;
   int gen;
   int slot;
-  int line;
-  int depth;
+  imd_state_t state;
   int gap;
   int instance;
   uint32_t next_off;
@@ -107,8 +93,6 @@ static uint32_t field(const uint8_t *line, int lsb, int width) {
   }
   return v;
 }
-
-static int bit(const uint8_t *line, int pos) { return (line[pos >> 3] >> (pos & 7)) & 1; }
 
 // HOST MEMORY
 static uint8_t *host_page(uint64_t page, int create) {
@@ -251,154 +235,27 @@ int imd_model_slot_state(int tenant, int slot) { return m.tenant[tenant].slot[sl
 int imd_model_stopped(int tenant) { return m.tenant[tenant].stopped; }
 
 // AUTOMATON WALK
-typedef struct {
-  const tenant_t *tenant;
-  const slot_t *slot;
-  int malformed;
-  const uint8_t *root;
-  uint32_t seg_off;
-  int own;
-  int last;
-  int collect;
-} walk_t;
-
-static const uint8_t *read_line(walk_t *w, int rel) {
-  int abs = w->slot->base + rel;
-  if (rel >= w->slot->limit || abs >= m.rm_lines) {
-    w->malformed = 1;
-    return NULL;
-  }
-  return m.rm + (size_t)abs * LINE_BYTES;
-}
-
-static int rank_below(const uint8_t *line, int byte) {
-  int n = 0;
-  for (int i = 0; i < byte; i++) n += bit(line, BITMAP_LSB + i);
-  return n;
-}
-
-static void add_report(uint32_t rule, uint32_t offset) {
+static void add_report(void *arg, uint32_t rule, uint32_t index) {
+  uint32_t seg_off = *(const uint32_t *)arg;
   if (m.out.n_reports == m.cap_reports) {
     m.cap_reports = m.cap_reports ? 2 * m.cap_reports : 256;
     m.reports = (imd_report_t *)realloc(m.reports, sizeof(imd_report_t) * m.cap_reports);
   }
   m.reports[m.out.n_reports].rule = rule;
-  m.reports[m.out.n_reports].offset = offset;
+  m.reports[m.out.n_reports].offset = seg_off + index;
   m.out.n_reports++;
 }
 
-// Unroll one output of node at segment end offset e
-static void outputs(walk_t *w, const uint8_t *node, int e) {
-  uint32_t offset = w->seg_off + (uint32_t)e;
-  int n_inline = field(node, NINLINE_LSB, 4);
-  for (int i = 0; i < n_inline && i < 8; i++) add_report(field(node, IDS_LSB + 20 * i, 20), offset);
-  if (!bit(node, LISTVLD_LSB)) return;
-
-  int line = field(node, LIST_LSB, 13);
-  int prev_depth = field(node, DEPTH_LSB, 7);
-  int prev_cont = -1;
-  for (int n = 0;; n++) {
-    if (n >= MAX_LIST_LINES) {
-      w->malformed = 1;
-      return;
-    }
-    const uint8_t *l = read_line(w, line);
-    if (!l) return;
-    int depth = field(l, DEPTH_LSB, 7);
-    int ok = field(l, KIND_LSB, 4) == KIND_LIST;
-    if (n == 0)
-      ok = ok && depth <= prev_depth;
-    else if (prev_cont > 0)
-      ok = ok && depth == prev_depth && (int)field(l, LIST_CONT_LSB, 6) == prev_cont - 1;
-    else
-      ok = ok && depth < prev_depth;
-    if (!ok) {
-      w->malformed = 1;
-      return;
-    }
-    int n_ids = field(l, NINLINE_LSB, 4);
-    for (int i = 0; i < n_ids && i < 8; i++) add_report(field(l, IDS_LSB + 20 * i, 20), offset);
-    if (!bit(l, LIST_NEXTVLD_LSB)) return;
-    prev_depth = depth;
-    prev_cont = field(l, LIST_CONT_LSB, 6);
-    line = field(l, LIST_NEXT_LSB, 13);
-  }
-}
-
-// Consume one byte from (line, node). Returns the new node or NULL on a
-// malformed image; *line and *depth follow. A NULL node with line
-// ROOT_LINE means the root.
-static const uint8_t *step(walk_t *w, int *line, const uint8_t *node, uint8_t b, int e) {
-  int depth = *line == ROOT_LINE ? 0 : field(node, DEPTH_LSB, 7);
-  for (;;) {
-    if (*line == ROOT_LINE) {
-      if (!bit(w->root, BITMAP_LSB + b)) return w->root;
-      int child = field(w->root, CHILD_LSB, 13) + rank_below(w->root, b);
-      const uint8_t *c = read_line(w, child);
-      if (!c) return NULL;
-      if (field(c, KIND_LSB, 4) != KIND_BITMAP || field(c, DEPTH_LSB, 7) != 1) {
-        w->malformed = 1;
-        return NULL;
-      }
-      *line = child;
-      if (bit(c, OUT_LSB) && e >= w->own && e < w->last) outputs(w, c, e);
-      return w->malformed ? NULL : c;
-    }
-    if (bit(node, BITMAP_LSB + b)) {
-      int child = field(node, CHILD_LSB, 13) + rank_below(node, b);
-      const uint8_t *c = read_line(w, child);
-      if (!c) return NULL;
-      if (field(c, KIND_LSB, 4) != KIND_BITMAP || (int)field(c, DEPTH_LSB, 7) != depth + 1) {
-        w->malformed = 1;
-        return NULL;
-      }
-      *line = child;
-      if (bit(c, OUT_LSB) && e >= w->own && e < w->last) outputs(w, c, e);
-      return w->malformed ? NULL : c;
-    }
-    int fail = field(node, FAIL_LSB, 13);
-    if (fail == ROOT_LINE) {
-      *line = ROOT_LINE;
-      node = w->root;
-      depth = 0;
-      continue;
-    }
-    const uint8_t *f = read_line(w, fail);
-    if (!f) return NULL;
-    int fdepth = field(f, DEPTH_LSB, 7);
-    if (field(f, KIND_LSB, 4) != KIND_BITMAP || fdepth >= depth) {
-      w->malformed = 1;
-      return NULL;
-    }
-    *line = fail;
-    node = f;
-    depth = fdepth;
-  }
-}
-
-// Walk data[first, last) from (line, depth). Returns 0 on a malformed image.
-static int walk(walk_t *w, const uint8_t *data, int first, int last, int own, int *line, int *depth) {
-  w->own = own;
-  w->last = last;
-  w->root = read_line(w, ROOT_LINE);
-  if (!w->root || field(w->root, KIND_LSB, 4) != KIND_BITMAP || field(w->root, DEPTH_LSB, 7) != 0) {
-    w->malformed = 1;
-    return 0;
-  }
-  const uint8_t *node = w->root;
-  if (*line != ROOT_LINE) {
-    node = read_line(w, *line);
-    if (!node || field(node, KIND_LSB, 4) != KIND_BITMAP) {
-      w->malformed = 1;
-      return 0;
-    }
-  }
-  for (int j = first; j < last; j++) {
-    node = step(w, line, node, data[j], j);
-    if (!node) return 0;
-  }
-  *depth = *line == ROOT_LINE ? 0 : field(node, DEPTH_LSB, 7);
-  return 1;
+// Walk data[first, last) from *state. Returns 0 on a malformed image.
+static int walk(const slot_t *slot, uint32_t seg_off, const uint8_t *data, int first, int last,
+                int own, imd_state_t *state) {
+  imd_region_t region = {m.rm, (uint32_t)m.rm_lines, (uint32_t)slot->base, (uint32_t)slot->limit};
+  uint32_t origin = seg_off + (uint32_t)first;
+  imd_walk_t result;
+  imd_walk(&region, *state, data + first, last - first, own - first, last - first, add_report,
+           &origin, &result);
+  *state = result.final_state;
+  return !result.malformed;
 }
 
 // ADMISSION
@@ -435,8 +292,9 @@ static int flow_open_current(const flow_t *f) { return f->open && f->gen == m.te
 static void make_gap(flow_t *f, int len) {
   m.out.gap_made = 1;
   f->next_off += (uint32_t)len;
-  f->line = ROOT_LINE;
-  f->depth = 0;
+  f->state.line = ROOT_LINE;
+  f->state.pos = 0;
+  f->state.depth = 0;
   f->gap = 1;
 }
 
@@ -449,42 +307,28 @@ static void close_flow(flow_t *f) {
 
 // Scan an accepted segment piece by piece. Returns 0 on a malformed image.
 static int scan(tenant_t *t, flow_t *f, const uint8_t *data, int len) {
-  walk_t w;
-  memset(&w, 0, sizeof(w));
-  w.tenant = t;
-  w.slot = &t->slot[f->slot];
-  w.seg_off = m.out.seg_off;
+  const slot_t *slot = &t->slot[f->slot];
+  imd_state_t root = {ROOT_LINE, 0, 0};
+  imd_state_t final_state = root;
   int pieces = (len + PIECE_BYTES - 1) / PIECE_BYTES;
-  int final_line = ROOT_LINE;
-  int final_depth = 0;
   int ok = 1;
 
   for (int k = 0; k < pieces && ok; k++) {
     int first = k == 0 ? 0 : PIECE_BYTES * k - OVERLAP_BYTES;
     int last = PIECE_BYTES * (k + 1) < len ? PIECE_BYTES * (k + 1) : len;
-    int line = k == 0 ? f->line : ROOT_LINE;
-    int depth = k == 0 ? f->depth : 0;
-    ok = walk(&w, data, first, last, PIECE_BYTES * k, &line, &depth);
-    if (k == pieces - 1) {
-      final_line = line;
-      final_depth = depth;
-    }
+    imd_state_t state = k == 0 ? f->state : root;
+    ok = walk(slot, m.out.seg_off, data, first, last, PIECE_BYTES * k, &state);
+    if (k == pieces - 1) final_state = state;
   }
 
   if (ok && len > STATE_THRESHOLD) {
-    final_line = ROOT_LINE;
-    ok = walk(&w, data, len - 64, len, len, &final_line, &final_depth);
+    final_state = root;
+    ok = walk(slot, m.out.seg_off, data, len - 64, len, len, &final_state);
   }
 
-  if (!ok) {
-    f->line = ROOT_LINE;
-    f->depth = 0;
-    f->gap = 1;
-    return 0;
-  }
-  f->line = final_line;
-  f->depth = final_depth;
-  return 1;
+  f->state = ok ? final_state : root;
+  if (!ok) f->gap = 1;
+  return ok;
 }
 
 const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close,
@@ -559,8 +403,9 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
     f->owner = tenant;
     f->gen = t->gen;
     f->next_off = 0;
-    f->line = ROOT_LINE;
-    f->depth = 0;
+    f->state.line = ROOT_LINE;
+    f->state.pos = 0;
+    f->state.depth = 0;
     f->gap = 0;
     f->slot = t->cur_slot;
     f->instance++;

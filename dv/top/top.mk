@@ -3,9 +3,9 @@
 # so the design is compiled once per configuration.
 TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
   dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_top.sv \
-  dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_naive.c
-# The C files build as C++ under Verilator, and imd_image.c needs -fpermissive there.
-TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -fpermissive
+  dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
+  dv/model/imd_naive.c
+TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model
 
 # build name, file list
 define topbuild

@@ -1,18 +1,30 @@
 # MATCHER CORE
-MATCHER_C   := dv/model/imd_dpi.c dv/model/imd_image.c dv/model/imd_naive.c
+MATCHER_C   := dv/model/imd_dpi.c dv/model/imd_image.c dv/model/imd_walk.c dv/model/imd_naive.c
 MATCHER_RTL := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_ram_1r1w.sv rtl/imd_fifo.sv rtl/imd_rr_arb.sv \
   $(wildcard rtl/imd_bank.sv rtl/imd_xbar*.sv rtl/imd_rulemem.sv rtl/imd_outwalk.sv rtl/imd_lane*.sv)
 MATCHER_TB  := dv/model/imd_dpi_pkg.sv dv/unit/matcher/matcher_tb_pkg.sv dv/unit/matcher/tb_matcher.sv
 MATCHER_SRC := $(MATCHER_RTL) $(MATCHER_TB) $(MATCHER_C)
 MATCHER_SMALL := +define+IMD_SMALL -CFLAGS -Wno-unused
 
-$(eval $(call vtest,matcher_random,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),11,+mode=random +segments=300))
-$(eval $(call vtest,matcher_depth63,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),12,+mode=depth63 +segments=120))
-$(eval $(call vtest,matcher_failloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),13,+mode=failloop +segments=120))
-$(eval $(call vtest,matcher_faildeeper,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),14,+mode=faildeeper +segments=120))
-$(eval $(call vtest,matcher_suffixloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),15,+mode=suffixloop +segments=120))
-$(eval $(call vtest,matcher_badcont,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),16,+mode=badcont +segments=120))
-$(eval $(call vtest,matcher_badkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),17,+mode=badkind +segments=120))
-$(eval $(call vtest,matcher_badrange,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),18,+mode=badrange +segments=120))
+# Images with path nodes
+$(eval $(call vtest,matcher_path_random,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),21,+mode=random +segments=300))
+$(eval $(call vtest,matcher_path_depth63,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),22,+mode=depth63 +segments=120))
+$(eval $(call vtest,matcher_overlap,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),23,+mode=overlap +segments=120))
+$(eval $(call vtest,matcher_span3,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),24,+mode=span3 +segments=300))
+$(eval $(call vtest,matcher_pathloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),25,+mode=pathloop +segments=120))
+$(eval $(call vtest,matcher_path_failloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),26,+mode=failloop +segments=120))
+$(eval $(call vtest,matcher_path_badkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),27,+mode=badkind +segments=120))
 $(eval $(call vtest,matcher_throughput,tb_matcher,$(MATCHER_SRC),,19,+mode=throughput +window=20000))
-$(eval $(call vtest,image_budget,tb_image_budget,dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_budget.sv $(MATCHER_C),,20,))
+
+# Bitmap nodes only
+$(eval $(call vtest,matcher_random,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),11,+mode=random +segments=300 +paths=0))
+$(eval $(call vtest,matcher_depth63,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),12,+mode=depth63 +segments=120 +paths=0))
+$(eval $(call vtest,matcher_failloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),13,+mode=failloop +segments=120 +paths=0))
+$(eval $(call vtest,matcher_faildeeper,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),14,+mode=faildeeper +segments=120 +paths=0))
+$(eval $(call vtest,matcher_suffixloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),15,+mode=suffixloop +segments=120 +paths=0))
+$(eval $(call vtest,matcher_badcont,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),16,+mode=badcont +segments=120 +paths=0))
+$(eval $(call vtest,matcher_badkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),17,+mode=badkind +segments=120 +paths=0))
+$(eval $(call vtest,matcher_badrange,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),18,+mode=badrange +segments=120 +paths=0))
+$(eval $(call vtest,matcher_throughput_short,tb_matcher,$(MATCHER_SRC),,28,+mode=throughput +window=20000 +paths=0 +min_len=2 +max_len=4))
+
+$(eval $(call vtest,image_budget,tb_image_budget,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_budget.sv $(MATCHER_C),,20,))

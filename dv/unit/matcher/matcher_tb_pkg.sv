@@ -47,6 +47,13 @@ package matcher_tb_pkg;
     int          deep_misses;      // reference walk, pieces dispatched
     int          failure_reads;
     int          deepest;
+    int          path_bytes;
+    int          rule_len[int];    // pattern length of each rule
+    int          edge_matches;     // matches ending on the first owned byte after an overlap
+    int          edge_full;        // those of 64 bytes, starting on the piece's first byte
+    int          span_matches;     // matches that start two segments back
+    int          chain_ends;       // pieces ending inside a path node
+    int          chain_starts;     // pieces starting inside a path node
 
     function new(int id);
       this.id = id;
@@ -73,12 +80,15 @@ package matcher_tb_pkg;
     bit           marker_seen;
     bit           fstate_seen;
     bit           freed;
+    int           span_start;      // matches starting before this index span three segments
     bit           malformed;       // predicted by the reference walk
     int           reads;           // predicted by the reference walk
     int           deep_misses;
     int           failure_reads;
+    int           path_bytes;
     int           deepest;
     int           final_line;
+    int           final_pos;
     int           final_depth;
 
     static function longint key(int rule, int index);
@@ -101,12 +111,23 @@ package matcher_tb_pkg;
       this.log = log;
     endfunction
 
+    // Cases the corner modes are for, counted on the expected matches
+    function void count_corner(piece_item p, int rule, int index);
+      int start = index - p.tenant.rule_len[rule] + 1;
+      if (p.piece.own > p.piece.first && index == int'(p.piece.own)) begin
+        p.tenant.edge_matches++;
+        if (start == int'(p.piece.first)) p.tenant.edge_full++;
+      end
+      if (p.span_start < 0 && start < p.span_start) p.tenant.span_matches++;
+    endfunction
+
     function void expect_piece(piece_item p);
       int h = p.history.size();
       int first = int'(p.piece.first);
       int last = int'(p.piece.last);
       int own = int'(p.piece.own);
-      int count, rule, index, malformed, reads, line, depth, trie_line, trie_depth;
+      int count, rule, index, malformed, reads, line, pos, depth;
+      int trie_line, trie_pos, trie_depth;
 
       // naive matcher over the whole flow
       imd_dpi_bytes_clear();
@@ -116,17 +137,18 @@ package matcher_tb_pkg;
       for (int i = 0; i < count; i++) begin
         imd_dpi_result(i, rule, index);
         p.expected[piece_item::key(rule, index - h)] = 1'b1;
+        count_corner(p, rule, index - h);
       end
 
       // true flow state after the piece
-      void'(imd_dpi_image_state(p.tenant.image, int'(RootLine), trie_line, trie_depth));
+      void'(imd_dpi_image_state(p.tenant.image, int'(RootLine), 0, trie_line, trie_pos, trie_depth));
 
       // reference walk over the piece bytes
       imd_dpi_bytes_clear();
       for (int i = first; i < last; i++) imd_dpi_bytes_push(p.segment[i]);
       count = imd_dpi_image_walk(p.tenant.image, p.tenant.limit, int'(p.piece.start.line),
-                                 int'(p.piece.start.depth), own - first, last - first,
-                                 malformed, reads, line, depth);
+                                 int'(p.piece.start.pos), int'(p.piece.start.depth),
+                                 own - first, last - first, malformed, reads, line, pos, depth);
       for (int i = 0; i < count; i++) begin
         imd_dpi_result(i, rule, index);
         p.walk_matches[piece_item::key(rule, index + first)] = 1'b1;
@@ -136,17 +158,21 @@ package matcher_tb_pkg;
       p.deepest = imd_dpi_walk_stat(0);
       p.deep_misses = imd_dpi_walk_stat(1);
       p.failure_reads = imd_dpi_walk_stat(2);
+      p.path_bytes = imd_dpi_walk_stat(3);
+      p.tenant.path_bytes += p.path_bytes;
+      if (p.piece.start.pos != 0) p.tenant.chain_starts++;
 
-      void'(imd_dpi_image_state(p.tenant.image, int'(p.piece.start.line), p.final_line,
-                                p.final_depth));
+      void'(imd_dpi_image_state(p.tenant.image, int'(p.piece.start.line), int'(p.piece.start.pos),
+                                p.final_line, p.final_pos, p.final_depth));
+      if (p.piece.final_st && p.final_pos != 0) p.tenant.chain_ends++;
 
       // self-checks of the reference
       if (!p.tenant.corrupt && p.malformed)
         log.model($sformatf("piece %0d: walk finds a sound image malformed", p.id));
       if (!p.malformed) begin
-        if (line != p.final_line || depth != p.final_depth)
-          log.model($sformatf("piece %0d: walk ends at %0d/%0d, trie at %0d/%0d",
-                              p.id, line, depth, p.final_line, p.final_depth));
+        if (line != p.final_line || pos != p.final_pos || depth != p.final_depth)
+          log.model($sformatf("piece %0d: walk ends at %0d.%0d/%0d, trie at %0d.%0d/%0d", p.id,
+                              line, pos, depth, p.final_line, p.final_pos, p.final_depth));
         if (p.walk_matches.num() != p.expected.num())
           log.model($sformatf("piece %0d: walk %0d matches, naive %0d",
                               p.id, p.walk_matches.num(), p.expected.num()));
@@ -155,9 +181,10 @@ package matcher_tb_pkg;
             log.model($sformatf("piece %0d: naive match %h missing from walk", p.id, k));
       end
       if (p.piece.final_st && !p.malformed &&
-          (trie_line != p.final_line || trie_depth != p.final_depth))
-        log.model($sformatf("piece %0d: piece end state %0d/%0d, flow state %0d/%0d",
-                            p.id, p.final_line, p.final_depth, trie_line, trie_depth));
+          (trie_line != p.final_line || trie_pos != p.final_pos || trie_depth != p.final_depth))
+        log.model($sformatf("piece %0d: piece end state %0d.%0d/%0d, flow state %0d.%0d/%0d", p.id,
+                            p.final_line, p.final_pos, p.final_depth, trie_line, trie_pos,
+                            trie_depth));
     endfunction
   endclass
 
@@ -345,11 +372,11 @@ package matcher_tb_pkg;
         log.fail($sformatf("piece %0d: final state for tenant %0d flow %0d", p.id, f.tenant, f.flow));
       if (f.ok == p.malformed)
         log.fail($sformatf("piece %0d: final state ok=%0d, malformed image %0d", p.id, f.ok, p.malformed));
-      if (f.ok && (int'(f.state.line) != p.final_line || int'(f.state.depth) != p.final_depth ||
-                   f.state.pos != 0))
-        log.fail($sformatf("piece %0d (tenant %0d, first %0d last %0d): final state %0d/%0d, expected %0d/%0d",
+      if (f.ok && (int'(f.state.line) != p.final_line || int'(f.state.pos) != p.final_pos ||
+                   int'(f.state.depth) != p.final_depth))
+        log.fail($sformatf("piece %0d (tenant %0d, first %0d last %0d): final state %0d.%0d/%0d, expected %0d.%0d/%0d",
                            p.id, p.piece.tenant, p.piece.first, p.piece.last, f.state.line,
-                           f.state.depth, p.final_line, p.final_depth));
+                           f.state.pos, f.state.depth, p.final_line, p.final_pos, p.final_depth));
     endfunction
 
     // A charge names no record, so each context release is matched to the
@@ -422,6 +449,7 @@ package matcher_tb_pkg;
       pattern_start.push_back(flat.size());
       pattern_len.push_back(bytes.size());
       foreach (bytes[i]) flat.push_back(bytes[i]);
+      t.rule_len[rule] = bytes.size();
       stage_bytes(bytes);
       if (imd_dpi_image_add(t.image, rule) != 0)
         log.fail($sformatf("tenant %0d: builder refuses rule %0d", t.id, rule));
@@ -495,9 +523,10 @@ package matcher_tb_pkg;
 
     function piece_item make(tenant_item t, byte unsigned segment[$], byte unsigned history[$],
                              piece_kind_e kind, int index, bit dep, bit final_st,
-                             int first, int last, int own, logic [31:0] seg_off);
+                             int first, int last, int own, logic [31:0] seg_off,
+                             int span_start = 0);
       piece_item p = new_piece(t);
-      int line, depth;
+      int line, pos, depth;
       p.segment = segment;
       p.history = history;
       p.piece.kind = kind;
@@ -508,10 +537,12 @@ package matcher_tb_pkg;
       p.piece.last = len_t'(last);
       p.piece.own = len_t'(own);
       p.piece.seg_off = seg_off;
+      p.span_start = span_start;
       if (dep) begin
         stage_bytes(history);
-        void'(imd_dpi_image_state(t.image, int'(RootLine), line, depth));
+        void'(imd_dpi_image_state(t.image, int'(RootLine), 0, line, pos, depth));
         p.piece.start.line = line_t'(line);
+        p.piece.start.pos = PosW'(pos);
         p.piece.start.depth = 7'(depth);
       end
       segbuf.place(p);

@@ -108,6 +108,9 @@ module tb_matcher;
   tenant_item  tenants[$];
 
   string mode;
+  int    paths;
+  int    min_len;
+  int    max_len;
   bit    one_take_per_cycle;
   int    segments_wanted;
   int    cycle;
@@ -183,11 +186,18 @@ module tb_matcher;
   endfunction
 
   function automatic void build(tenant_item t);
-    int result = imd_dpi_image_build(t.image);
+    int result;
     bit [511:0] data;
     header_line_t header;
     bitmap_node_t root;
+    void'(imd_dpi_image_set_paths(t.image, paths));
+    result = imd_dpi_image_build(t.image);
     if (result != 0) log.fail($sformatf("tenant %0d: image build fails with code %0d", t.id, result));
+    $display("tenant %0d: %0d bitmap, %0d path and %0d list lines", t.id,
+             imd_dpi_image_count(t.image, 0), imd_dpi_image_count(t.image, 1),
+             imd_dpi_image_count(t.image, 2));
+    if (paths != 0 && imd_dpi_image_count(t.image, 1) == 0)
+      log.fail($sformatf("tenant %0d: no path node in the image", t.id));
 
     // builder output against the line layouts of imd_pkg
     void'(imd_dpi_image_line(t.image, 0, data));
@@ -293,6 +303,28 @@ module tb_matcher;
     $display("corrupt image: kind %0d, trigger of %0d bytes", kind, t.trigger.size());
   endfunction
 
+  // Patterns of every length, so that some end on the first owned byte of
+  // a piece and some run from a piece's first byte
+  function automatic void setup_overlap();
+    tenant_item t = new_tenant(0);
+    set_alphabet(t, 8'h61, 4);
+    stim.random_patterns(t, 60, 1, 64, 1000);
+    stim.random_patterns(t, 20, 64, 64, 2000);
+    build(t);
+  endfunction
+
+  // Long patterns cut over three segments
+  function automatic void setup_span3();
+    tenant_item t = new_tenant(0);
+    set_alphabet(t, 8'h61, 6);
+    stim.random_patterns(t, 80, 3, 64, 1000);
+    build(t);
+
+    t = new_tenant(1);
+    stim.random_patterns(t, 300, 1, 64, 5000);
+    build(t);
+  endfunction
+
   function automatic void setup_throughput(int patterns, int min_len, int max_len);
     tenant_item t = new_tenant(0);
     stim.random_patterns(t, patterns, min_len, max_len, 1);
@@ -312,6 +344,53 @@ module tb_matcher;
     if (pick < 60) return 1 + $urandom % 512;
     if (pick < 90) return 513 + $urandom % 512;
     return 1025 + $urandom % 100;
+  endfunction
+
+  function automatic void pattern_bytes(tenant_item t, int min_size, ref byte unsigned bytes[$]);
+    for (int tries = 0; tries < 1000; tries++) begin
+      int j = $urandom % stim.pattern_len.size();
+      if (stim.pattern_tenant[j] != t.id || stim.pattern_len[j] < min_size) continue;
+      bytes.delete();
+      for (int k = 0; k < stim.pattern_len[j]; k++) bytes.push_back(stim.flat[stim.pattern_start[j] + k]);
+      return;
+    end
+    log.fail($sformatf("tenant %0d: no pattern of %0d bytes or more", t.id, min_size));
+  endfunction
+
+  // Patterns planted to end on each piece boundary and on the byte before
+  function automatic void overlap_segment();
+    tenant_item t = tenants[0];
+    byte unsigned bytes[$], history[$], plant[$];
+    int n = 513 + $urandom % 1500;
+    stim.random_text(t, n, bytes);
+    for (int k = 1; 512 * k < n; k++) begin
+      int end_index = 512 * k - ($urandom % 3 == 0 ? 1 : 0);
+      pattern_bytes(t, $urandom % 2 == 0 ? 64 : 1, plant);
+      foreach (plant[i]) bytes[end_index - plant.size() + 1 + i] = plant[i];
+    end
+    stim.segment(t, bytes, history);
+  endfunction
+
+  // One pattern over three segments of a flow: the history ends with its
+  // head, the middle segment holds a part of it and the last one its tail
+  function automatic void span3_segment();
+    tenant_item t = tenants[$urandom % tenants.size()];
+    byte unsigned pattern[$], head[$], middle[$], tail[$];
+    int cut_a, cut_b;
+    pattern_bytes(t, 3, pattern);
+    cut_a = 1 + $urandom % (pattern.size() - 2);
+    cut_b = cut_a + 1 + $urandom % (pattern.size() - cut_a - 1);
+    stim.random_text(t, $urandom % 40, head);
+    for (int i = 0; i < cut_a; i++) head.push_back(pattern[i]);
+    for (int i = cut_a; i < cut_b; i++) middle.push_back(pattern[i]);
+    for (int i = cut_b; i < pattern.size(); i++) tail.push_back(pattern[i]);
+    repeat ($urandom % 400) tail.push_back(t.random_byte());
+
+    stim.pending.push_back(stim.make(t, middle, head, PieceScan, 0, 1'b1, 1'b1, 0, middle.size(), 0,
+                                     $urandom));
+    foreach (middle[i]) head.push_back(middle[i]);
+    stim.pending.push_back(stim.make(t, tail, head, PieceScan, 0, 1'b1, 1'b1, 0, tail.size(), 0,
+                                     $urandom, -middle.size()));
   endfunction
 
   function automatic void next_segment();
@@ -603,12 +682,24 @@ module tb_matcher;
                t.malformed_pulses);
       $display("tenant %0d: deepest state %0d, %0d failure reads, %0d misses at depth 63 or 64",
                t.id, t.deepest, t.failure_reads, t.deep_misses);
+      $display("tenant %0d: %0d bytes inside path nodes, %0d pieces start and %0d end inside one",
+               t.id, t.path_bytes, t.chain_starts, t.chain_ends);
+      $display("tenant %0d: %0d matches end on the first owned byte (%0d of 64 bytes), %0d span three segments",
+               t.id, t.edge_matches, t.edge_full, t.span_matches);
 
       // stimulus reaches the cases the mode is for
       if (mode == "depth63" && t.deep_misses == 0)
         log.fail($sformatf("tenant %0d: no byte falls back from depth 63 or 64", t.id));
       if (mode == "random" && t.failure_reads == 0)
         log.fail($sformatf("tenant %0d: no failure read", t.id));
+      if (paths != 0 && !t.corrupt && t.path_bytes == 0)
+        log.fail($sformatf("tenant %0d: no byte is compared inside a path node", t.id));
+      if (mode == "overlap" && (t.edge_matches == 0 || t.edge_full == 0))
+        log.fail($sformatf("tenant %0d: %0d matches on the first owned byte, %0d of them of 64 bytes",
+                           t.id, t.edge_matches, t.edge_full));
+      if (mode == "span3" && (t.span_matches == 0 || t.chain_starts == 0 || t.chain_ends == 0))
+        log.fail($sformatf("tenant %0d: %0d matches over three segments, %0d pieces start and %0d end in a chain",
+                           t.id, t.span_matches, t.chain_starts, t.chain_ends));
       if (t.corrupt && (t.predicted_malformed == 0 || t.predicted_malformed == t.dispatched))
         log.fail($sformatf("tenant %0d: %0d of %0d pieces meet the damage, both kinds are needed",
                            t.id, t.predicted_malformed, t.dispatched));
@@ -644,6 +735,9 @@ module tb_matcher;
     if (!$value$plusargs("segments=%d", segments_wanted)) segments_wanted = 300;
     if (!$value$plusargs("window=%d", window)) window = 20000;
     if (!$value$plusargs("patterns=%d", patterns)) patterns = 2000;
+    if (!$value$plusargs("paths=%d", paths)) paths = 1;
+    if (!$value$plusargs("min_len=%d", min_len)) min_len = 1;
+    if (!$value$plusargs("max_len=%d", max_len)) max_len = 64;
     one_take_per_cycle = mode == "throughput";
     ref_model = new(log);
     segbuf = new(log, Lanes, mode == "throughput");
@@ -684,7 +778,10 @@ module tb_matcher;
       "badcont":    setup_corrupt(BadCont);
       "badkind":    setup_corrupt(BadKind);
       "badrange":   setup_corrupt(BadRange);
-      "throughput": setup_throughput(patterns, 2, 4);
+      "pathloop":   setup_corrupt(BadPathLoop);
+      "overlap":    setup_overlap();
+      "span3":      setup_span3();
+      "throughput": setup_throughput(patterns, min_len, max_len);
       default:      log.fail({"unknown mode ", mode});
     endcase
     sb.tenants = tenants;
@@ -727,7 +824,9 @@ module tb_matcher;
         end
       end else begin
         while (made < segments_wanted && stim.pending.size() < 6 && stim.can_make(40)) begin
-          next_segment();
+          if (mode == "overlap") overlap_segment();
+          else if (mode == "span3") span3_segment();
+          else next_segment();
           made++;
         end
       end
@@ -760,8 +859,8 @@ module tb_matcher;
             reads_per_cycle = real'(grants_window) / real'(window);
             $display("throughput: %0d node reads in %0d cycles, %.2f reads per cycle (target 14), %.1f contexts held on average, at most %0d",
                      grants_window, window, reads_per_cycle, real'(window_busy) / real'(window), max_held);
-            $display("throughput: %0d patterns of %0d to %0d bytes, %.3f reports per cycle",
-                     patterns, 2, 4, real'(reports_window) / real'(window));
+            $display("throughput: %0d patterns of %0d to %0d bytes, path nodes %0d, %.3f reports per cycle",
+                     patterns, min_len, max_len, paths, real'(reports_window) / real'(window));
             while (stim.pending.size() > 0) stim.retire(stim.pending.pop_front());
           end
         end
