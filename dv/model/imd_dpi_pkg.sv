@@ -8,6 +8,10 @@ package imd_dpi_pkg;
   localparam int BadKind       = 5;
   localparam int BadRange      = 6;
   localparam int BadPathLoop   = 7;
+  localparam int BadPathCode   = 8;
+  localparam int BadPathCount  = 9;
+  localparam int BadPathPtrs   = 10;
+  localparam int BadPathNext   = 11;
 
   // STAGED BYTES
   import "DPI-C" function void imd_dpi_bytes_clear();

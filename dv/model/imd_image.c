@@ -642,6 +642,22 @@ static int keep_parent(const imd_image_t *image, int32_t node)
   return keep_bitmap(image, node) && image->nodes[node].n_kids > 0;
 }
 
+static int keep_path(const imd_image_t *image, int32_t node)
+{
+  return keep_head(image, node) && image->nodes[node].path;
+}
+
+// A path node of enough states to need a fifth pointer with every output set
+static int keep_long_path(const imd_image_t *image, int32_t node)
+{
+  if (!keep_path(image, node))
+    return 0;
+  uint32_t states = 1;
+  for (int32_t v = image->nodes[node].kids[0]; image->nodes[v].head != v; v = image->nodes[v].kids[0])
+    states++;
+  return states > IMD_PATH_PTRS;
+}
+
 // A path node whose s_0 takes the first explicit pointer as its failure
 static int keep_path_fail(const imd_image_t *image, int32_t node)
 {
@@ -784,6 +800,46 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     put_field(line_of_node(image, a), IMD_P_PTR_LSB, 13, image->nodes[b].line);
     put_field(line_of_node(image, b), IMD_P_PTR_LSB, 13, image->nodes[a].line);
     break;
+  }
+
+  case IMD_BAD_PATH_CODE:
+    a = pick_node(image, 2, &seed, keep_path);
+    if (a < 0)
+      return IMD_ERR_NO_SITE;
+    put_field(line_of_node(image, a), IMD_P_FCODE_LSB, 2, 3);
+    extra = (image->nodes[image->nodes[a].kids[0]].byte + 1) & 255;
+    break;
+
+  case IMD_BAD_PATH_COUNT:
+    a = pick_node(image, 2, &seed, keep_path);
+    if (a < 0)
+      return IMD_ERR_NO_SITE;
+    put_field(line_of_node(image, a), IMD_P_N,
+              next_random(&seed) % 2 ? 0 : IMD_PATH_STATES + 1 + next_random(&seed) % 27);
+    break;
+
+  // Output flags on every state ask for more pointers than the line has
+  case IMD_BAD_PATH_PTRS: {
+    a = pick_node(image, 2, &seed, keep_long_path);
+    if (a < 0)
+      return IMD_ERR_NO_SITE;
+    uint8_t *line = line_of_node(image, a);
+    for (unsigned i = 0; i < get_field(line, IMD_P_N); i++)
+      put_field(line, IMD_P_OUT_LSB + i, 1, 1);
+    break;
+  }
+
+  case IMD_BAD_PATH_NEXT: {
+    a = pick_node(image, 2, &seed, keep_path);
+    if (a < 0)
+      return IMD_ERR_NO_SITE;
+    uint8_t *line = line_of_node(image, a);
+    put_field(line, IMD_P_NEXT, image->n_lines + next_random(&seed) % 64);
+    int len = node_bytes(image, a, trigger);
+    for (unsigned i = 0; i < get_field(line, IMD_P_N); i++)
+      trigger[len++] = (uint8_t)get_field(line, IMD_P_BYTES_LSB + 8 * i, 8);
+    *trigger_len = len;
+    return IMD_OK;
   }
 
   case IMD_BAD_RANGE:

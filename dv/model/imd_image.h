@@ -26,7 +26,11 @@ enum imd_corrupt {
   IMD_BAD_CONT,             // continuation count that does not fall
   IMD_BAD_KIND,             // node line with an unknown type
   IMD_BAD_RANGE,            // child base outside the image
-  IMD_BAD_PATH_LOOP         // code-2 failure pointers of two path nodes pointing at each other
+  IMD_BAD_PATH_LOOP,        // code-2 failure pointers of two path nodes pointing at each other
+  IMD_BAD_PATH_CODE,        // failure code 3 on s_0 of a path node
+  IMD_BAD_PATH_COUNT,       // path node of 0 or more than 36 states
+  IMD_BAD_PATH_PTRS,        // path node that needs more than four pointers
+  IMD_BAD_PATH_NEXT         // next of a path node outside the image
 };
 
 typedef struct {

@@ -14,6 +14,10 @@ $(eval $(call vtest,matcher_span3,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),24,
 $(eval $(call vtest,matcher_pathloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),25,+mode=pathloop +segments=120))
 $(eval $(call vtest,matcher_path_failloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),26,+mode=failloop +segments=120))
 $(eval $(call vtest,matcher_path_badkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),27,+mode=badkind +segments=120))
+$(eval $(call vtest,matcher_pathcode,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),29,+mode=pathcode +segments=120))
+$(eval $(call vtest,matcher_pathcount,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),30,+mode=pathcount +segments=120))
+$(eval $(call vtest,matcher_pathptrs,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),31,+mode=pathptrs +segments=120))
+$(eval $(call vtest,matcher_pathnext,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),32,+mode=pathnext +segments=120))
 $(eval $(call vtest,matcher_throughput,tb_matcher,$(MATCHER_SRC),,19,+mode=throughput +window=20000))
 
 # Bitmap nodes only

@@ -282,7 +282,7 @@ module tb_matcher;
     foreach (tenants[i]) tenants[i].trigger = prefix;
   endfunction
 
-  function automatic void setup_corrupt(int kind);
+  function automatic void setup_corrupt(int kind, int max_len = 8);
     tenant_item t;
     int result;
 
@@ -294,7 +294,7 @@ module tb_matcher;
     // damaged image, on a wider alphabet so that some pieces miss the damage
     t = new_tenant(1);
     set_alphabet(t, 8'h61, 26);
-    stim.random_patterns(t, 100, 1, 8, 5000);
+    stim.random_patterns(t, 100, 1, max_len, 5000);
     build(t);
     t.corrupt = 1;
     result = imd_dpi_image_corrupt(t.image, kind, int'($urandom));
@@ -779,6 +779,10 @@ module tb_matcher;
       "badkind":    setup_corrupt(BadKind);
       "badrange":   setup_corrupt(BadRange);
       "pathloop":   setup_corrupt(BadPathLoop);
+      "pathcode":   setup_corrupt(BadPathCode, 40);
+      "pathcount":  setup_corrupt(BadPathCount, 40);
+      "pathptrs":   setup_corrupt(BadPathPtrs, 40);
+      "pathnext":   setup_corrupt(BadPathNext, 40);
       "overlap":    setup_overlap();
       "span3":      setup_span3();
       "throughput": setup_throughput(patterns, min_len, max_len);
