@@ -573,19 +573,6 @@ int imd_image_state(const imd_image_t *image, imd_state_t start, const uint8_t *
   return IMD_OK;
 }
 
-int imd_image_path(const imd_image_t *image, uint32_t line, uint8_t *bytes)
-{
-  if (!image->lines || line >= image->n_lines || image->node_of_line[line] < 0)
-    return -1;
-  int32_t s = image->node_of_line[line];
-  int len = (int)image->nodes[s].depth;
-  for (int i = len - 1; i >= 0; i--) {
-    bytes[i] = image->nodes[s].byte;
-    s = image->nodes[s].parent;
-  }
-  return len;
-}
-
 // CORRUPTION
 static uint32_t next_random(uint32_t *seed)
 {

@@ -85,9 +85,6 @@ const uint8_t *imd_image_line(const imd_image_t *image, uint32_t line);
 int imd_image_state(const imd_image_t *image, imd_state_t start, const uint8_t *bytes, int len,
                     imd_state_t *state);
 
-// Bytes spelling the state whose node sits on line, or -1.
-int imd_image_path(const imd_image_t *image, uint32_t line, uint8_t *bytes);
-
 // Damage a built image. The trigger returned is a byte string that, scanned
 // from the root, reaches the damaged structure.
 int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
