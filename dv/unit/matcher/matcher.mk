@@ -32,3 +32,4 @@ $(eval $(call vtest,matcher_badrange,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),
 $(eval $(call vtest,matcher_throughput_short,tb_matcher,$(MATCHER_SRC),,28,+mode=throughput +window=20000 +paths=0 +min_len=2 +max_len=4))
 
 $(eval $(call vtest,image_budget,tb_image_budget,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_budget.sv $(MATCHER_C),,20,))
+$(eval $(call vtest,image_walk,tb_image_walk,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_walk.sv $(MATCHER_C),,33,))
