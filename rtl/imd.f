@@ -14,6 +14,8 @@ rtl/imd_lane_issue.sv
 rtl/imd_lane_window.sv
 rtl/imd_outwalk.sv
 rtl/imd_lane_end.sv
+rtl/imd_lane_rank.sv
+rtl/imd_lane_path.sv
 rtl/imd_lane.sv
 rtl/imd_bank.sv
 rtl/imd_xbar.sv

@@ -48,14 +48,15 @@ module imd_lane import imd_pkg::*; #(
   localparam int unsigned HalfW = $clog2(Cfg.NumBanks) + 1;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned TenIdxW = clog2_min1(Cfg.NumTenants);
-  localparam int unsigned PartW = 6;  // popcount of 32 bits
-  localparam int unsigned NumParts = 8;
-  localparam int unsigned FieldW = 224;  // low part of a line, every field but the bitmap
+  localparam int unsigned FieldW = 224;  // low part of a line, every field but the bitmap or bytes
+  localparam int unsigned PathBytes = 4;  // chain bytes compared per pass
+  localparam int unsigned UsedW = $clog2(PathBytes + 1);
+  localparam int unsigned RankW = 9;
 
   typedef enum logic [2:0] {
     CtxFree,
     CtxReady,    // read to offer
-    CtxRoot,     // at the root, pass without a read
+    CtxRoot,     // pass without a read, at the root or on a chain
     CtxOffered,
     CtxFlight,
     CtxOut,      // output walker busy
@@ -69,10 +70,9 @@ module imd_lane import imd_pkg::*; #(
     StepGoto,
     StepFail,
     StepRoot,
+    StepPath,  // on a chain, cached path line
     StepEnd
   } step_e;
-
-  typedef logic [NumParts-1:0][PartW-1:0] parts_t;
 
   // PIECE AND CONTEXT STATE
   // verilator lint_off UNUSEDSIGNAL
@@ -87,7 +87,9 @@ module imd_lane import imd_pkg::*; #(
   line_t list_line_q[NumCtx];
   logic [HalfW-1:0] list_half_q[NumCtx];
   len_t pos_q[NumCtx];  // next byte to consume
+  logic [PosW-1:0] cpos_q[NumCtx];  // state in the path node
   line_t st_line_q[NumCtx];
+  logic [PosW-1:0] st_pos_q[NumCtx];
   logic [DepthW-1:0] st_depth_q[NumCtx];
   status_e status_q[NumCtx];
   logic [255:0] root_bm_q[NumCtx];
@@ -156,15 +158,15 @@ module imd_lane import imd_pkg::*; #(
   end
 
   // BYTE WINDOWS
-  logic              p3_valid_q;  // pass in RSP1
-  ctx_t              p3_ctx_q;
-  logic              p3_inject_q;
-  logic [NumCtx-1:0] byte_ok;
-  logic [       7:0] win_byte;
-  logic [NumCtx-1:0] fetch_idle;
-  logic [NumCtx-1:0] released;
-  logic [NumCtx-1:0] win_active;
-  logic [NumCtx-1:0] win_ending;
+  logic                      p3_valid_q;  // pass in RSP1
+  ctx_t                      p3_ctx_q;
+  logic                      p3_inject_q;
+  logic [   NumCtx-1:0]      byte_ok;
+  logic [PathBytes-1:0][7:0] win_bytes;
+  logic [   NumCtx-1:0]      fetch_idle;
+  logic [   NumCtx-1:0]      released;
+  logic [   NumCtx-1:0]      win_active;
+  logic [   NumCtx-1:0]      win_ending;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
@@ -174,7 +176,8 @@ module imd_lane import imd_pkg::*; #(
   end
 
   imd_lane_window #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .NumBytes(PathBytes)
   ) u_window (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -190,7 +193,7 @@ module imd_lane import imd_pkg::*; #(
       .byte_ok_o        (byte_ok),
       .rd_valid_i       (p3_valid_q),
       .rd_ctx_i         (p3_ctx_q),
-      .rd_byte_o        (win_byte),
+      .rd_bytes_o       (win_bytes),
       .fetch_idle_o     (fetch_idle),
       .released_o       (released),
       .fetch_valid_o    (fetch_valid_o),
@@ -221,7 +224,7 @@ module imd_lane import imd_pkg::*; #(
       needs_byte = !list_q[c] && (pos_q[c] != ctx_last[c]) &&
           !((step_q[c] == StepRootLoad) && (disp_q[c].piece.start.line != line_t'(RootLine)));
       ready[c] = ((phase_q[c] == CtxReady) || denied[c]) && (!needs_byte || byte_ok[c]);
-      root_ready[c] = (phase_q[c] == CtxRoot) && byte_ok[c];
+      root_ready[c] = (phase_q[c] == CtxRoot) && (byte_ok[c] || (pos_q[c] == ctx_last[c]));
       issue_half[c] = list_q[c] ? list_half_q[c] : half_q[c];
       issue_line[c] = list_q[c] ? list_line_q[c] : line_q[c];
     end
@@ -274,23 +277,27 @@ module imd_lane import imd_pkg::*; #(
 
   // Context fields are picked in RSP2 so that RANK1 starts from flops.
   typedef struct packed {
-    logic              valid;
-    ctx_t              ctx;
-    logic              inject;
-    logic              list;
-    step_e             step;
-    line_t             line;
-    logic [DepthW-1:0] exp;
-    logic [7:0]        data_byte;
-    logic [255:0]      root_bm;
-    line_t             root_child;
-    logic              at_last;     // no byte left
-    logic              next_last;   // the byte is the last one
-    logic              owned;       // the consumed byte is an owned end offset
-    off_t              offset;      // flow offset of the consumed byte
-    logic              stopped;
-    ac_state_t         start;
-    tenant_t           tenant;
+    logic                      valid;
+    ctx_t                      ctx;
+    logic                      inject;
+    logic                      list;
+    step_e                     step;
+    line_t                     line;
+    logic [PosW-1:0]           cpos;
+    logic [DepthW-1:0]         exp;
+    logic [PathBytes-1:0][7:0] data_bytes;
+    logic [UsedW-1:0]          avail;       // bytes in the chunk and the piece, at most PathBytes
+    logic                      ends;        // avail reaches the end of the piece
+    logic [255:0]              root_bm;
+    line_t                     root_child;
+    logic                      at_last;     // no byte left
+    logic                      next_last;   // the byte is the last one
+    logic                      owned;       // the consumed byte is an owned end offset
+    logic [PathBytes-1:0]      owned_at;    // byte j of the pass is an owned end offset
+    off_t                      offset;      // flow offset of the consumed byte
+    logic                      stopped;
+    ac_state_t                 start;
+    tenant_t                   tenant;
   } rank1_t;
 
   rank1_t r1_q;
@@ -299,50 +306,164 @@ module imd_lane import imd_pkg::*; #(
     if (!rst_ni) begin
       r1_q <= '0;
     end else begin
-      r1_q.valid      <= p4_valid_q;
-      r1_q.ctx        <= p4_ctx_q;
-      r1_q.inject     <= p4_inject_q;
-      r1_q.list       <= list_q[p4_ctx_q];
-      r1_q.step       <= p4_inject_q ? StepRoot : step_q[p4_ctx_q];
-      r1_q.line       <= list_q[p4_ctx_q] ? list_line_q[p4_ctx_q] : line_q[p4_ctx_q];
-      r1_q.exp        <= exp_q[p4_ctx_q];
-      r1_q.data_byte  <= win_byte;
-      r1_q.root_bm    <= root_bm_q[p4_ctx_q];
+      len_t             left;
+      logic [      5:0] chunk_left;
+      logic [UsedW-1:0] avail;
+      left       = ctx_last[p4_ctx_q] - pos_q[p4_ctx_q];
+      chunk_left = 6'd32 - 6'(pos_q[p4_ctx_q][4:0]);
+      avail      = UsedW'(PathBytes);
+      if (32'(chunk_left) < 32'(avail)) avail = UsedW'(chunk_left);
+      if (32'(left) < 32'(avail)) avail = UsedW'(left);
+      r1_q.valid <= p4_valid_q;
+      r1_q.ctx <= p4_ctx_q;
+      r1_q.inject <= p4_inject_q;
+      r1_q.list <= list_q[p4_ctx_q];
+      r1_q.step <= (p4_inject_q && (step_q[p4_ctx_q] != StepPath)) ? StepRoot : step_q[p4_ctx_q];
+      r1_q.line <= list_q[p4_ctx_q] ? list_line_q[p4_ctx_q] : line_q[p4_ctx_q];
+      r1_q.cpos <= cpos_q[p4_ctx_q];
+      r1_q.exp <= exp_q[p4_ctx_q];
+      r1_q.data_bytes <= win_bytes;
+      r1_q.avail <= avail;
+      r1_q.ends <= (32'(left) == 32'(avail));
+      r1_q.root_bm <= root_bm_q[p4_ctx_q];
       r1_q.root_child <= root_child_q[p4_ctx_q];
-      r1_q.at_last    <= (pos_q[p4_ctx_q] == ctx_last[p4_ctx_q]);
-      r1_q.next_last  <= (pos_q[p4_ctx_q] + 1'b1 == ctx_last[p4_ctx_q]);
-      r1_q.owned      <= (pos_q[p4_ctx_q] > disp_q[p4_ctx_q].piece.own);
-      r1_q.offset     <= disp_q[p4_ctx_q].piece.seg_off + off_t'(pos_q[p4_ctx_q]) - 1'b1;
-      r1_q.stopped    <= ctx_stopped[p4_ctx_q];
-      r1_q.start      <= disp_q[p4_ctx_q].piece.start;
-      r1_q.tenant     <= ctx_tenant[p4_ctx_q];
+      r1_q.at_last <= (pos_q[p4_ctx_q] == ctx_last[p4_ctx_q]);
+      r1_q.next_last <= (pos_q[p4_ctx_q] + 1'b1 == ctx_last[p4_ctx_q]);
+      r1_q.owned <= (pos_q[p4_ctx_q] > disp_q[p4_ctx_q].piece.own);
+      for (int unsigned j = 0; j < PathBytes; j++) begin
+        r1_q.owned_at[j] <= (pos_q[p4_ctx_q] + len_t'(j) >= disp_q[p4_ctx_q].piece.own);
+      end
+      r1_q.offset  <= disp_q[p4_ctx_q].piece.seg_off + off_t'(pos_q[p4_ctx_q]) - 1'b1;
+      r1_q.stopped <= ctx_stopped[p4_ctx_q];
+      r1_q.start   <= disp_q[p4_ctx_q].piece.start;
+      r1_q.tenant  <= ctx_tenant[p4_ctx_q];
     end
   end
+
+  // PATH LINE CACHE
+  // A context on a chain keeps its path line here, so the passes along the
+  // chain make no rule-memory read. Read in RSP2, data in RANK1.
+  logic         [LineBits-1:0] cache_rdata;
+  logic                        cache_we;
+  logic                        cache_re;
+
+  // verilator lint_off UNUSEDSIGNAL
+  bitmap_node_t                node;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign node = bitmap_node_t'(rm_rsp_i.data);
+  assign cache_we = r1_q.valid && !r1_q.inject && !r1_q.list && !rm_rsp_i.err &&
+      (node.kind == LinePath) && (32'(r1_q.ctx) < NumCtx);
+  assign cache_re = p4_valid_q && p4_inject_q && (step_q[p4_ctx_q] == StepPath) &&
+      (32'(p4_ctx_q) < NumCtx);
+
+  imd_ram_1r1w #(
+      .Depth(NumCtx),
+      .Width(LineBits)
+  ) u_path_cache (
+      .clk_i  (clk_i),
+      .we_i   (cache_we),
+      .waddr_i(CtxIdxW'(r1_q.ctx)),
+      .wdata_i(rm_rsp_i.data),
+      .re_i   (cache_re),
+      .raddr_i(CtxIdxW'(p4_ctx_q)),
+      .rdata_o(cache_rdata)
+  );
 
   // RANK1
+  logic         [LineBits-1:0] line_data;
+  logic         [       255:0] node_bm;
+  logic         [         7:0] ext_byte;
+  logic                        path_pass;
+  logic                        root_pass;
+
+  // The cached root stands in for the line of a pass without a read.
   // verilator lint_off UNUSEDSIGNAL
-  bitmap_node_t         node;
+  bitmap_node_t                root_node;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [255:0] node_bm;
-  logic         [255:0] below;
-  parts_t               node_parts;
-  parts_t               root_parts;
 
   always_comb begin
-    node = bitmap_node_t'(rm_rsp_i.data);
-    node_bm = r1_q.inject ? r1_q.root_bm : node.bitmap;
-    for (int unsigned i = 0; i < 256; i++) begin
-      below[i] = (8'(i) < r1_q.data_byte);
-    end
-    for (int unsigned p = 0; p < NumParts; p++) begin
-      node_parts[p] = '0;
-      root_parts[p] = '0;
-      for (int unsigned i = 0; i < 32; i++) begin
-        node_parts[p] = node_parts[p] + PartW'(node_bm[32*p+i] && below[32*p+i]);
-        root_parts[p] = root_parts[p] + PartW'(r1_q.root_bm[32*p+i] && below[32*p+i]);
-      end
-    end
+    root_node       = '0;
+    root_node.kind  = LineBitmap;
+    root_node.child = r1_q.root_child;
+    root_node.fail  = line_t'(RootLine);
+    path_pass       = r1_q.inject && (r1_q.step == StepPath);
+    line_data       = path_pass ? cache_rdata : rm_rsp_i.data;
+    root_pass       = r1_q.inject && !path_pass;
+    node_bm         = root_pass ? r1_q.root_bm : node.bitmap;
   end
+
+  // rank units, RANK1 to RANK2
+  logic                          node_hit;
+  logic [  RankW-1:0]            node_rank;
+  logic [PathBytes:0]            root_hit;
+  logic [PathBytes:0][RankW-1:0] root_rank;
+
+  imd_lane_rank #(
+      .NumBytes(PathBytes)
+  ) u_rank (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .node_bm_i  (node_bm),
+      .root_bm_i  (r1_q.root_bm),
+      .bytes_i    (r1_q.data_bytes),
+      .ext_byte_i (ext_byte),
+      .node_hit_o (node_hit),
+      .node_rank_o(node_rank),
+      .root_hit_o (root_hit),
+      .root_rank_o(root_rank)
+  );
+
+  // chained compare, RANK1 to RANK2
+  logic                               p_line_bad;
+  logic                               p_pos_bad;
+  logic       [           DepthW-1:0] p_depth;
+  logic                               p_here_out;
+  line_t                              p_here_list;
+  logic                               p_miss;
+  logic                               p_next;
+  logic                               p_out;
+  logic       [$clog2(PathBytes)-1:0] p_stop_at;
+  logic       [            UsedW-1:0] p_used;
+  logic       [             PosW-1:0] p_cpos;
+  fail_code_e                         p_miss_code;
+  line_t                              p_miss_ptr;
+  logic       [           DepthW-1:0] p_miss_depth;
+  line_t                              p_out_list;
+  logic       [           DepthW-1:0] p_out_depth;
+  line_t                              p_next_line;
+  logic       [           DepthW-1:0] p_next_depth;
+
+  imd_lane_path #(
+      .NumBytes(PathBytes)
+  ) u_path (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .line_i      (line_data),
+      .cpos_i      (r1_q.cpos),
+      .bytes_i     (r1_q.data_bytes),
+      .avail_i     (r1_q.avail),
+      .owned_i     (r1_q.owned_at),
+      .ext_byte_o  (ext_byte),
+      .line_bad_o  (p_line_bad),
+      .pos_bad_o   (p_pos_bad),
+      .depth_o     (p_depth),
+      .here_out_o  (p_here_out),
+      .here_list_o (p_here_list),
+      .miss_o      (p_miss),
+      .next_o      (p_next),
+      .out_o       (p_out),
+      .stop_at_o   (p_stop_at),
+      .used_o      (p_used),
+      .cpos_o      (p_cpos),
+      .miss_code_o (p_miss_code),
+      .miss_ptr_o  (p_miss_ptr),
+      .miss_depth_o(p_miss_depth),
+      .out_list_o  (p_out_list),
+      .out_depth_o (p_out_depth),
+      .next_line_o (p_next_line),
+      .next_depth_o(p_next_depth)
+  );
 
   typedef struct packed {
     logic              valid;
@@ -350,16 +471,15 @@ module imd_lane import imd_pkg::*; #(
     logic              list;
     step_e             step;
     line_t             line;
+    logic [PosW-1:0]   cpos;
     logic [DepthW-1:0] exp;
     logic              err;
     logic [FieldW-1:0] fields;
-    logic              node_hit;
-    logic              root_hit;
-    parts_t            node_parts;
-    parts_t            root_parts;
     line_t             root_child;
     logic              at_last;
     logic              next_last;
+    logic [UsedW-1:0]  avail;
+    logic              ends;
     logic              owned;
     off_t              offset;
     logic              stopped;
@@ -369,18 +489,6 @@ module imd_lane import imd_pkg::*; #(
 
   rank2_t r2_q;
 
-  // The cached root stands in for the line of a pass without a read.
-  // verilator lint_off UNUSEDSIGNAL
-  bitmap_node_t root_node;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    root_node       = '0;
-    root_node.kind  = LineBitmap;
-    root_node.child = r1_q.root_child;
-    root_node.fail  = line_t'(RootLine);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r2_q <= '0;
@@ -389,17 +497,16 @@ module imd_lane import imd_pkg::*; #(
       r2_q.ctx        <= r1_q.ctx;
       r2_q.list       <= r1_q.list;
       r2_q.step       <= r1_q.step;
-      r2_q.line       <= r1_q.inject ? line_t'(RootLine) : r1_q.line;
+      r2_q.line       <= root_pass ? line_t'(RootLine) : r1_q.line;
+      r2_q.cpos       <= r1_q.cpos;
       r2_q.exp        <= r1_q.exp;
       r2_q.err        <= !r1_q.inject && rm_rsp_i.err;
-      r2_q.fields     <= r1_q.inject ? root_node[FieldW-1:0] : rm_rsp_i.data[FieldW-1:0];
-      r2_q.node_hit   <= node_bm[r1_q.data_byte];
-      r2_q.root_hit   <= r1_q.root_bm[r1_q.data_byte];
-      r2_q.node_parts <= node_parts;
-      r2_q.root_parts <= root_parts;
+      r2_q.fields     <= root_pass ? root_node[FieldW-1:0] : line_data[FieldW-1:0];
       r2_q.root_child <= r1_q.root_child;
       r2_q.at_last    <= r1_q.at_last;
       r2_q.next_last  <= r1_q.next_last;
+      r2_q.avail      <= r1_q.avail;
+      r2_q.ends       <= r1_q.ends;
       r2_q.owned      <= r1_q.owned;
       r2_q.offset     <= r1_q.offset;
       r2_q.stopped    <= r1_q.stopped;
@@ -410,15 +517,15 @@ module imd_lane import imd_pkg::*; #(
 
   // RANK2
   // verilator lint_off UNUSEDSIGNAL
-  bitmap_node_t       fields_node;
+  bitmap_node_t fields_node;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [8:0] node_rank;
-  logic         [8:0] root_rank;
-  line_t              node_child;
-  line_t              root_child;
-  logic               is_root;
-  logic               bad;
-  logic               output_hit;
+  line_t        node_child;
+  line_t        root_child;
+  logic         is_root;
+  logic         is_path;
+  logic         read_pass;
+  logic         bad;
+  logic         output_hit;
 
   typedef struct packed {
     logic              valid;
@@ -430,10 +537,12 @@ module imd_lane import imd_pkg::*; #(
     logic              output_hit;
     step_e             step;        // next step
     line_t             line;
+    logic [PosW-1:0]   cpos;
     logic [DepthW-1:0] exp;
-    logic              pos_inc;
+    logic [UsedW-1:0]  pos_add;
     logic              st_upd;
     line_t             st_line;
+    logic [PosW-1:0]   st_pos;
     logic [DepthW-1:0] st_depth;
     logic [FieldW-1:0] fields;
     off_t              offset;
@@ -443,41 +552,66 @@ module imd_lane import imd_pkg::*; #(
   next_t next_d;
   next_t next_q;
 
+  // Output of a path state, in the fields of a bitmap node without inline IDs.
+  function automatic logic [FieldW-1:0] path_output(line_t list, logic [DepthW-1:0] depth);
+    // verilator lint_off UNUSEDSIGNAL
+    bitmap_node_t out_fields;
+    // verilator lint_on UNUSEDSIGNAL
+    out_fields          = '0;
+    out_fields.kind     = LineBitmap;
+    out_fields.depth    = depth;
+    out_fields.out      = 1'b1;
+    out_fields.list_vld = 1'b1;
+    out_fields.list     = list;
+    return out_fields[FieldW-1:0];
+  endfunction
+
   always_comb begin
+    logic             ran_out;
+    logic [UsedW-1:0] fail_unit;
+    logic [RankW-1:0] fail_rank;
+    logic             fail_hit;
     fields_node = bitmap_node_t'({(LineBits - FieldW)'(0), r2_q.fields});
-    node_rank   = '0;
-    root_rank   = '0;
-    for (int unsigned p = 0; p < NumParts; p++) begin
-      node_rank = node_rank + 9'(r2_q.node_parts[p]);
-      root_rank = root_rank + 9'(r2_q.root_parts[p]);
-    end
-    node_child = fields_node.child + line_t'(node_rank);
-    root_child = r2_q.root_child + line_t'(root_rank);
-    is_root    = (r2_q.line == line_t'(RootLine));
+    node_child  = fields_node.child + line_t'(node_rank);
+    root_child  = r2_q.root_child + line_t'(root_rank[0]);
+    is_root     = (r2_q.line == line_t'(RootLine));
+    is_path     = (fields_node.kind == LinePath);
+    read_pass   = (r2_q.step != StepRoot) && (r2_q.step != StepPath);
+    ran_out     = r2_q.ends && (p_used == r2_q.avail);
+
+    // The consumed byte of a code-1 failure is the byte before the
+    // mismatch, or the byte that led to the pass's first state.
+    fail_unit   = (p_stop_at == '0) ? UsedW'(PathBytes) : UsedW'(p_stop_at - 1'b1);
+    fail_rank   = root_rank[fail_unit];
+    fail_hit    = root_hit[fail_unit];
 
     // image checks
-    // A path-compressed line counts as malformed until its walker takes a
-    // branch of its own here, beside the bitmap step.
-    bad = r2_q.err || (fields_node.kind != LineBitmap) ||
-        (fields_node.n_inline > 4'(InlineIds));
+    bad         = r2_q.err;
+    if (is_path) begin
+      bad = bad || (read_pass && p_line_bad) || (r2_q.step == StepRootLoad) ||
+          ((r2_q.step == StepStart) && p_pos_bad);
+    end else begin
+      bad = bad || (fields_node.kind != LineBitmap) || (fields_node.n_inline > 4'(InlineIds)) ||
+          ((r2_q.step == StepStart) && (r2_q.cpos != '0));
+    end
     unique case (r2_q.step)
       StepRootLoad: bad = bad || (fields_node.depth != '0);
       StepGoto:     bad = bad || (fields_node.depth != r2_q.exp);
       StepFail:     bad = bad || (fields_node.depth >= r2_q.exp);
       default:      ;
     endcase
-    output_hit      = (r2_q.step == StepGoto) && fields_node.out && r2_q.owned;
+    output_hit = (r2_q.step == StepGoto) && r2_q.owned && (is_path ? p_here_out : fields_node.out);
 
-    next_d          = '0;
-    next_d.valid    = r2_q.valid;
-    next_d.ctx      = r2_q.ctx;
-    next_d.list     = r2_q.list;
-    next_d.err      = r2_q.err;
-    next_d.stopped  = r2_q.stopped;
-    next_d.fields   = r2_q.fields;
-    next_d.offset   = r2_q.offset;
-    next_d.tenant   = r2_q.tenant;
-    next_d.st_line  = r2_q.line;
+    next_d = '0;
+    next_d.valid = r2_q.valid;
+    next_d.ctx = r2_q.ctx;
+    next_d.list = r2_q.list;
+    next_d.err = r2_q.err;
+    next_d.stopped = r2_q.stopped;
+    next_d.fields = r2_q.fields;
+    next_d.offset = r2_q.offset;
+    next_d.tenant = r2_q.tenant;
+    next_d.st_line = r2_q.line;
     next_d.st_depth = fields_node.depth;
     if (r2_q.list) begin
       next_d.step = StepEnd;
@@ -489,21 +623,90 @@ module imd_lane import imd_pkg::*; #(
     end else if ((r2_q.step == StepRootLoad) && (r2_q.start.line != line_t'(RootLine))) begin
       next_d.step   = StepStart;
       next_d.line   = r2_q.start.line;
+      next_d.cpos   = r2_q.start.pos;
       next_d.st_upd = 1'b1;
+    end else if (is_path) begin
+      // An output on arrival at s_0 takes the pass, and the chain is
+      // compared from the next pass on.
+      next_d.st_upd   = 1'b1;
+      next_d.st_pos   = r2_q.cpos;
+      next_d.st_depth = p_depth;
+      next_d.line     = r2_q.line;
+      next_d.cpos     = r2_q.cpos;
+      if (output_hit) begin
+        next_d.output_hit = 1'b1;
+        next_d.fields     = path_output(p_here_list, p_depth);
+        next_d.step       = r2_q.at_last ? StepEnd : StepPath;
+      end else if (r2_q.at_last) begin
+        next_d.step = StepEnd;
+      end else if (p_miss) begin
+        next_d.pos_add = UsedW'(p_stop_at);
+        unique case (p_miss_code)
+          FailRoot: begin
+            next_d.pos_add = UsedW'(p_stop_at) + 1'b1;
+            next_d.cpos    = '0;
+            if (root_hit[UsedW'(p_stop_at)]) begin
+              next_d.step = StepGoto;
+              next_d.line = r2_q.root_child + line_t'(root_rank[UsedW'(p_stop_at)]);
+              next_d.exp  = DepthW'(1);
+            end else begin
+              next_d.step     = (r2_q.ends && (32'(p_stop_at) + 1 == 32'(r2_q.avail))) ?
+                    StepEnd : StepRoot;
+              next_d.line = line_t'(RootLine);
+              next_d.st_line = line_t'(RootLine);
+              next_d.st_pos = '0;
+              next_d.st_depth = '0;
+            end
+          end
+          FailDepth1: begin
+            next_d.bad  = !fail_hit;
+            next_d.step = fail_hit ? StepFail : StepEnd;
+            next_d.line = r2_q.root_child + line_t'(fail_rank);
+            next_d.exp  = p_miss_depth;
+            next_d.cpos = '0;
+          end
+          FailPtr: begin
+            next_d.step = StepFail;
+            next_d.line = p_miss_ptr;
+            next_d.exp  = p_miss_depth;
+            next_d.cpos = '0;
+          end
+          default: begin
+            next_d.bad  = 1'b1;
+            next_d.step = StepEnd;
+          end
+        endcase
+      end else if (p_next) begin
+        next_d.pos_add = p_used;
+        next_d.step    = StepGoto;
+        next_d.line    = p_next_line;
+        next_d.exp     = p_next_depth;
+        next_d.cpos    = '0;
+      end else begin
+        // ran along the chain, maybe onto a state with an owned output
+        next_d.pos_add    = p_used;
+        next_d.cpos       = p_cpos;
+        next_d.st_pos     = p_cpos;
+        next_d.st_depth   = p_out_depth;
+        next_d.step       = ran_out ? StepEnd : StepPath;
+        next_d.output_hit = p_out;
+        next_d.fields     = path_output(p_out_list, p_out_depth);
+        next_d.offset     = r2_q.offset + off_t'(p_used);
+      end
     end else begin
       next_d.output_hit = output_hit;
       next_d.st_upd     = 1'b1;
       if (r2_q.at_last) begin
         next_d.step = StepEnd;
-      end else if (r2_q.node_hit) begin
+      end else if (node_hit) begin
         next_d.step    = StepGoto;
         next_d.line    = node_child;
         next_d.exp     = fields_node.depth + 1'b1;
-        next_d.pos_inc = 1'b1;
+        next_d.pos_add = UsedW'(1);
       end else if (is_root || (fields_node.fail == line_t'(RootLine))) begin
         // failure to the root, resolved with the cached root rank
-        next_d.pos_inc = 1'b1;
-        if (!is_root && r2_q.root_hit) begin
+        next_d.pos_add = UsedW'(1);
+        if (!is_root && root_hit[0]) begin
           next_d.step = StepGoto;
           next_d.line = root_child;
           next_d.exp  = DepthW'(1);
@@ -528,7 +731,6 @@ module imd_lane import imd_pkg::*; #(
       next_q <= next_d;
     end
   end
-
   // NEXT
   // verilator lint_off UNUSEDSIGNAL
   bitmap_node_t              out_node;
@@ -638,6 +840,7 @@ module imd_lane import imd_pkg::*; #(
       .rec_i         (ctx_rec),
       .flow_i        (ctx_flow),
       .st_line_i     (st_line_q),
+      .st_pos_i      (st_pos_q),
       .st_depth_i    (st_depth_q),
       .status_i      (status_q),
       .freed_o       (freed),
@@ -677,7 +880,9 @@ module imd_lane import imd_pkg::*; #(
         list_line_q[c]  <= '0;
         list_half_q[c]  <= '0;
         pos_q[c]        <= '0;
+        cpos_q[c]       <= '0;
         st_line_q[c]    <= '0;
+        st_pos_q[c]     <= '0;
         st_depth_q[c]   <= '0;
         status_q[c]     <= StOk;
         root_bm_q[c]    <= '0;
@@ -693,27 +898,28 @@ module imd_lane import imd_pkg::*; #(
         end
 
         if (disp_take[c]) begin
-          disp_q[c]     <= disp_i;
+          disp_q[c] <= disp_i;
           // A piece of a refused segment comes empty and only releases
           // its blocks, so it ends without a rule-memory read.
           phase_q[c]    <= (tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ||
                             (disp_i.piece.first == disp_i.piece.last)) ? CtxEnd : CtxReady;
-          status_q[c]   <= tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ? StImageErr : StOk;
-          step_q[c]     <= StepRootLoad;
-          line_q[c]     <= line_t'(RootLine);
-          exp_q[c]      <= '0;
-          half_q[c]     <= HalfW'(disp_i.base + line_t'(RootLine));
-          list_q[c]     <= 1'b0;
-          pos_q[c]      <= disp_i.piece.first;
-          st_line_q[c]  <= line_t'(RootLine);
+          status_q[c] <= tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ? StImageErr : StOk;
+          step_q[c] <= StepRootLoad;
+          line_q[c] <= line_t'(RootLine);
+          exp_q[c] <= '0;
+          half_q[c] <= HalfW'(disp_i.base + line_t'(RootLine));
+          list_q[c] <= 1'b0;
+          pos_q[c] <= disp_i.piece.first;
+          cpos_q[c] <= '0;
+          st_line_q[c] <= line_t'(RootLine);
+          st_pos_q[c] <= '0;
           st_depth_q[c] <= '0;
         end else if (next_here[c]) begin
           // pass result
-          if (next_q.pos_inc) begin
-            pos_q[c] <= pos_q[c] + 1'b1;
-          end
+          pos_q[c] <= pos_q[c] + len_t'(next_q.pos_add);
           if (next_q.st_upd) begin
             st_line_q[c]  <= next_q.st_line;
+            st_pos_q[c]   <= next_q.st_pos;
             st_depth_q[c] <= next_q.st_depth;
           end
           if (next_q.list) begin
@@ -727,6 +933,7 @@ module imd_lane import imd_pkg::*; #(
           end else begin
             step_q[c] <= next_q.step;
             line_q[c] <= next_q.line;
+            cpos_q[c] <= next_q.cpos;
             exp_q[c]  <= next_q.exp;
             half_q[c] <= next_half;
             if (next_q.bad || next_q.stopped) begin
@@ -782,6 +989,7 @@ module imd_lane import imd_pkg::*; #(
   function automatic ctx_phase_e phase_of(step_e step);
     unique case (step)
       StepRoot: return CtxRoot;
+      StepPath: return CtxRoot;
       StepEnd:  return CtxEnd;
       default:  return CtxReady;
     endcase

@@ -19,6 +19,7 @@ module imd_lane_end
     input rec_t rec_i[NumCtx],
     input flow_t flow_i[NumCtx],
     input line_t st_line_i[NumCtx],
+    input logic [PosW-1:0] st_pos_i[NumCtx],
     input logic [DepthW-1:0] st_depth_i[NumCtx],
     input status_e status_i[NumCtx],
     output logic [NumCtx-1:0] freed_o,  // final charge taken, context free
@@ -74,7 +75,7 @@ module imd_lane_end
       fs_q.rec         <= rec_i[fs_idx];
       fs_q.flow        <= flow_i[fs_idx];
       fs_q.state.line  <= st_line_i[fs_idx];
-      fs_q.state.pos   <= '0;
+      fs_q.state.pos   <= st_pos_i[fs_idx];
       fs_q.state.depth <= st_depth_i[fs_idx];
       fs_q.ok          <= (status_i[fs_idx] == StOk);
     end

@@ -3,6 +3,7 @@ module imd_lane_window
   import imd_pkg::*;
 #(
     parameter imd_cfg_t Cfg = ImdCfgFull,
+    parameter int unsigned NumBytes = 4,  // bytes read per pass
     localparam int unsigned NumCtx = Cfg.NumCtx
 ) (
     input logic clk_i,
@@ -19,7 +20,7 @@ module imd_lane_window
     output logic [NumCtx-1:0] byte_ok_o,  // the chunk of the next byte is in the window
     input logic rd_valid_i,  // byte read for a pass, data the next cycle
     input ctx_t rd_ctx_i,
-    output logic [7:0] rd_byte_o,
+    output logic [NumBytes-1:0][7:0] rd_bytes_o,  // from the next byte on, within its chunk
     output logic [NumCtx-1:0] fetch_idle_o,
     output logic [NumCtx-1:0] released_o,
     // segment buffer
@@ -148,7 +149,13 @@ module imd_lane_window
     end
   end
 
-  assign rd_byte_o = win_rdata[8*rd_idx_q+:8];
+  // Bytes past the end of the chunk read as zero and are never compared.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [255:0] win_shifted;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign win_shifted = win_rdata >> {rd_idx_q, 3'd0};
+  assign rd_bytes_o  = win_shifted[8*NumBytes-1:0];
 
   // BLOCK RELEASE
   logic                 rel_valid_q;

@@ -165,6 +165,31 @@ package imd_pkg;
     line_type_e                      kind;
   } bitmap_node_t;
 
+  // Path-compressed node, one 512-bit line
+  localparam int unsigned PathStates = 36;
+  localparam int unsigned PathPtrs   = 4;
+
+  typedef enum logic [1:0] {
+    FailRoot   = 2'd0,
+    FailDepth1 = 2'd1,   // depth-1 node of the consumed byte
+    FailPtr    = 2'd2,   // next explicit pointer
+    FailBad    = 2'd3
+  } fail_code_e;
+
+  typedef struct packed {
+    logic [PathStates-1:0][7:0]       bytes;   // byte_i, goto of s_i
+    logic [PathPtrs-1:0][LineW-1:0]   ptr;     // explicit pointers in chain order
+    fail_code_e [PathStates-1:0]      fcode;
+    logic [PathStates-1:0]            out;
+    logic [23:0]                      rsvd1;
+    logic [7:0]                       lead;    // byte of the goto into s_0
+    line_t                            next;    // line reached from s_(n-1)
+    logic [1:0]                       rsvd0;
+    logic [5:0]                       n;       // states in the chain, 1 to PathStates
+    logic [DepthW-1:0]                depth;   // depth of s_0
+    line_type_e                       kind;
+  } path_node_t;
+
   // Match-list line
   typedef struct packed {
     logic [287:0]                     rsvd2;

@@ -21,9 +21,14 @@ package lanesmoke_pkg;
   // Header at line 0, root at line 1, nodes breadth first with the children
   // of a node on consecutive lines in byte order, then match-list lines.
   // Every pattern node keeps all its IDs in list lines as well, so a suffix
-  // link can enter any pattern's list at its first line.
+  // link can enter any pattern's list at its first line. With paths set, runs
+  // of single-child states become path-compressed nodes, cut where a state is
+  // a failure target, at PathStates states or at PathPtrs pointers.
   class image_builder;
     int          kids      [$][int];  // node -> byte -> child node
+    int          in_byte   [$];  // byte of the goto into the node
+    int          node_pos  [$];  // state index in its path node
+    int          max_chain                                              = PathStates;
     int          depth     [$];
     int          fail      [$];
     int          dict      [$];
@@ -37,6 +42,7 @@ package lanesmoke_pkg;
       int unsigned empty_ids[$];
       kids.push_back(empty_map);
       depth.push_back(0);
+      in_byte.push_back(0);
       ids.push_back(empty_ids);
     endfunction
 
@@ -49,6 +55,7 @@ package lanesmoke_pkg;
           int unsigned empty_ids[$];
           kids.push_back(empty_map);
           depth.push_back(depth[n] + 1);
+          in_byte.push_back(pattern[k]);
           ids.push_back(empty_ids);
           kids[n][pattern[k]] = m;
         end
@@ -70,39 +77,100 @@ package lanesmoke_pkg;
       return 0;
     endfunction
 
-    function void build(rule_mem mem, int unsigned base);
+    function int only_child(int n);
+      foreach (kids[n][b]) return kids[n][b];
+      return -1;
+    endfunction
+
+    function int fail_code(int n);
+      if (fail[n] == 0) return 0;
+      if (depth[fail[n]] == 1) return 1;
+      return 2;
+    endfunction
+
+    function bit has_out(int n);
+      return (ids[n].size() > 0) || (dict[n] >= 0);
+    endfunction
+
+    function int out_list(int n);
+      return (ids[n].size() > 0) ? list_first[n] : list_first[dict[n]];
+    endfunction
+
+    function void build(rule_mem mem, int unsigned base, bit paths = 0);
       int order[$];
       int queue[$];
+      int heads[$];  // first state of every node line, in line order
+      int chain_of[int][$];
+      bit target[int];
       int next_line;
       fail = {};
       dict = {};
       node_line = {};
+      node_pos = {};
       list_first = {};
       foreach (depth[i]) begin
         fail.push_back(0);
         dict.push_back(-1);
         node_line.push_back(0);
+        node_pos.push_back(0);
         list_first.push_back(0);
       end
 
       // breadth-first order, failure and suffix links
       queue.push_back(0);
-      node_line[0] = RootLine;
-      next_line = RootLine + 1;
       while (queue.size() > 0) begin
         int n = queue.pop_front();
         order.push_back(n);
         for (int b = 0; b < 256; b++) begin
           if (kids[n].exists(b)) begin
             int v = kids[n][b];
-            node_line[v] = next_line++;
-            if (n == 0) begin
-              fail[v] = 0;
-            end else begin
-              fail[v] = step(fail[n], b);
-            end
+            fail[v] = (n == 0) ? 0 : step(fail[n], b);
             dict[v] = (fail[v] == 0) ? -1 : ((ids[fail[v]].size() > 0) ? fail[v] : dict[fail[v]]);
             queue.push_back(v);
+          end
+        end
+      end
+      foreach (order[k]) if (order[k] != 0) target[fail[order[k]]] = 1;
+
+      // node lines, breadth first over the first states of lines
+      queue.push_back(0);
+      node_line[0] = RootLine;
+      next_line = RootLine + 1;
+      while (queue.size() > 0) begin
+        int n = queue.pop_front();
+        heads.push_back(n);
+        if (paths && n != 0 && kids[n].size() == 1) begin
+          int chain[$];
+          int cur = n;
+          int ptrs = int'(fail_code(n) == 2) + int'(has_out(n));
+          chain.push_back(n);
+          forever begin
+            int u = only_child(cur);
+            int cost = int'(fail_code(u) == 2) + int'(has_out(u));
+            if (kids[u].size() != 1 || target.exists(
+                    u
+                ) || chain.size() == max_chain || ptrs + cost > PathPtrs)
+              break;
+            chain.push_back(u);
+            ptrs += cost;
+            cur = u;
+          end
+          foreach (chain[i]) begin
+            node_line[chain[i]] = node_line[n];
+            node_pos[chain[i]]  = i;
+          end
+          chain_of[n] = chain;
+          begin
+            int u = only_child(cur);
+            node_line[u] = next_line++;
+            queue.push_back(u);
+          end
+        end else begin
+          for (int b = 0; b < 256; b++) begin
+            if (kids[n].exists(b)) begin
+              node_line[kids[n][b]] = next_line++;
+              queue.push_back(kids[n][b]);
+            end
           end
         end
       end
@@ -117,31 +185,54 @@ package lanesmoke_pkg;
       end
       n_lines = next_line;
 
+      foreach (heads[k]) begin
+        int n = heads[k];
+        if (chain_of.exists(n)) begin
+          path_node_t path;
+          int n_ptr = 0;
+          int chain[$] = chain_of[n];
+          path = '0;
+          path.kind = LinePath;
+          path.depth = DepthW'(depth[n]);
+          path.n = 6'(chain.size());
+          path.next = line_t'(node_line[only_child(chain[chain.size()-1])]);
+          path.lead = 8'(in_byte[n]);
+          foreach (chain[i]) begin
+            path.bytes[i] = 8'(in_byte[only_child(chain[i])]);
+            path.fcode[i] = fail_code_e'(fail_code(chain[i]));
+            path.out[i]   = has_out(chain[i]);
+            if (fail_code(chain[i]) == 2) path.ptr[n_ptr++] = line_t'(node_line[fail[chain[i]]]);
+          end
+          foreach (chain[i]) if (has_out(chain[i])) path.ptr[n_ptr++] = line_t'(out_list(chain[i]));
+          mem.line[base+node_line[n]] = path;
+        end else begin
+          bitmap_node_t node;
+          node = '0;
+          node.kind = LineBitmap;
+          node.depth = DepthW'(depth[n]);
+          node.out = has_out(n);
+          node.fail = line_t'((n == 0) ? RootLine : node_line[fail[n]]);
+          for (int b = 0; b < 256; b++) begin
+            if (kids[n].exists(b)) begin
+              node.bitmap[b] = 1'b1;
+              if (node.child == '0) node.child = line_t'(node_line[kids[n][b]]);
+            end
+          end
+          node.n_inline = 4'((ids[n].size() < InlineIds) ? ids[n].size() : InlineIds);
+          for (int i = 0; i < InlineIds && i < ids[n].size(); i++) node.ids[i] = RuleW'(ids[n][i]);
+          if (ids[n].size() > InlineIds) begin
+            node.list_vld = 1'b1;
+            node.list = line_t'(list_first[n] + InlineIds / IdsPerLine);
+          end else if (dict[n] >= 0) begin
+            node.list_vld = 1'b1;
+            node.list = line_t'(list_first[dict[n]]);
+          end
+          mem.line[base+node_line[n]] = node;
+        end
+      end
+
       foreach (order[k]) begin
         int n = order[k];
-        bitmap_node_t node;
-        node = '0;
-        node.kind = LineBitmap;
-        node.depth = DepthW'(depth[n]);
-        node.out = (ids[n].size() > 0) || (dict[n] >= 0);
-        node.fail = line_t'((n == 0) ? RootLine : node_line[fail[n]]);
-        for (int b = 0; b < 256; b++) begin
-          if (kids[n].exists(b)) begin
-            node.bitmap[b] = 1'b1;
-            if (node.child == '0) node.child = line_t'(node_line[kids[n][b]]);
-          end
-        end
-        node.n_inline = 4'((ids[n].size() < InlineIds) ? ids[n].size() : InlineIds);
-        for (int i = 0; i < InlineIds && i < ids[n].size(); i++) node.ids[i] = RuleW'(ids[n][i]);
-        if (ids[n].size() > InlineIds) begin
-          node.list_vld = 1'b1;
-          node.list = line_t'(list_first[n] + InlineIds / IdsPerLine);
-        end else if (dict[n] >= 0) begin
-          node.list_vld = 1'b1;
-          node.list = line_t'(list_first[dict[n]]);
-        end
-        mem.line[base+node_line[n]] = node;
-
         if (ids[n].size() > 0) begin
           int lines = (ids[n].size() + IdsPerLine - 1) / IdsPerLine;
           for (int l = 0; l < lines; l++) begin
@@ -181,6 +272,16 @@ package lanesmoke_pkg;
       int n = 0;
       foreach (text[k]) n = kids[n][text[k]];
       return node_line[n];
+    endfunction
+
+    function int node_of_bytes(bytes_t text, int n);
+      int at = 0;
+      for (int k = 0; k < n; k++) at = kids[at][text[k]];
+      return at;
+    endfunction
+
+    function int pos_of(string text);
+      return node_pos[node_of(text)];
     endfunction
 
     function int list_of(string text);
@@ -224,6 +325,7 @@ package lanesmoke_pkg;
     int unsigned limit;
     match_t      found     [$];
     int          fin_line;
+    int          fin_pos;
     int          fin_depth;
     bit          malformed;
     int          reads;
@@ -241,17 +343,6 @@ package lanesmoke_pkg;
         return 0;
       end
       data = mem.line[base+rel];
-      return 1;
-    endfunction
-
-    function bit read_node(int unsigned rel, output bitmap_node_t node);
-      logic [LineBits-1:0] data;
-      if (!read(rel, data)) return 0;
-      node = bitmap_node_t'(data);
-      if (node.kind != LineBitmap) begin
-        malformed = 1;
-        return 0;
-      end
       return 1;
     endfunction
 
@@ -294,65 +385,162 @@ package lanesmoke_pkg;
       end
     endfunction
 
+    // Kind and contents of a node line, as a lane checks them on a read.
+    function bit node_ok(logic [LineBits-1:0] data);
+      bitmap_node_t node = bitmap_node_t'(data);
+      path_node_t path = path_node_t'(data);
+      int ptrs = 0;
+      if (node.kind == LineBitmap) return node.n_inline <= InlineIds;
+      if (path.kind != LinePath || path.n == 0 || path.n > PathStates) return 0;
+      for (int i = 0; i < path.n; i++) begin
+        if (path.fcode[i] == FailBad) return 0;
+        ptrs += int'(path.fcode[i] == FailPtr) + int'(path.out[i]);
+      end
+      return ptrs <= PathPtrs;
+    endfunction
+
+    // Reads a node line and checks it, false when the image is malformed.
+    function bit read_checked(int unsigned rel, output logic [LineBits-1:0] data);
+      if (!read(rel, data)) return 0;
+      if (!node_ok(data)) begin
+        malformed = 1;
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    static function int depth_of(logic [LineBits-1:0] data);
+      return int'(data[10:4]);
+    endfunction
+
+    // Output of path state i: no inline IDs, its list from the pointer after
+    // the failure pointers and the outputs of s_0 to s_(i-1).
+    function void path_output(path_node_t path, int i, int e);
+      bitmap_node_t as_node;
+      int at = 0;
+      for (int k = 0; k < path.n; k++) at += int'(path.fcode[k] == FailPtr);
+      for (int k = 0; k < i; k++) at += int'(path.out[k]);
+      as_node = '0;
+      as_node.depth = DepthW'(path.depth + i);
+      as_node.list_vld = 1'b1;
+      as_node.list = path.ptr[at];
+      output_of(as_node, e);
+    endfunction
+
     function void walk(ac_state_t start, bytes_t text, int first, int last, int own);
-      bitmap_node_t root, node, target;
-      int line;
+      logic [LineBits-1:0] cur, data;
+      bitmap_node_t root;
+      int line, pos;
       found = {};
       malformed = 0;
       reads = 0;
       fin_line = RootLine;
+      fin_pos = 0;
       fin_depth = 0;
-      if (!read_node(RootLine, root)) return;
-      if (root.depth != 0) begin
+      if (!read(RootLine, data)) return;
+      root = bitmap_node_t'(data);
+      if (root.kind != LineBitmap || root.depth != 0 || root.n_inline > InlineIds) begin
         malformed = 1;
         return;
       end
-      node = root;
+      cur  = data;
       line = RootLine;
+      pos  = 0;
       if (start.line != RootLine) begin
-        if (!read_node(start.line, node)) return;
+        if (!read_checked(start.line, cur)) return;
         line = start.line;
+        pos  = start.pos;
+        if (pos >= ((cur[3:0] == LinePath) ? int'(cur[16:11]) : 1)) begin
+          malformed = 1;
+          return;
+        end
       end
       for (int j = first; j < last; j++) begin
         int b = text[j];
         forever begin
-          if (node.bitmap[b]) begin
-            int next = node.child + rank(node.bitmap, b);
-            int expected = node.depth + 1;
-            if (!read_node(next, target)) return;
-            if (target.depth != expected) begin
-              malformed = 1;
-              return;
+          int to = -1;  // line to read, and the depth it is checked against
+          int expected;
+          bit is_goto;
+          if (cur[3:0] == LineBitmap) begin
+            bitmap_node_t node = bitmap_node_t'(cur);
+            if (node.bitmap[b]) begin
+              to = node.child + rank(node.bitmap, b);
+              expected = node.depth + 1;
+              is_goto = 1;
+            end else if (line == RootLine) begin
+              break;
+            end else if (node.fail == RootLine) begin
+              cur  = root;
+              line = RootLine;
+              continue;
+            end else begin
+              to = node.fail;
+              expected = node.depth;
+              is_goto = 0;
             end
-            node = target;
-            line = next;
-            if (node.out && j >= own) begin
-              output_of(node, j);
-              if (malformed) return;
+          end else begin
+            path_node_t path = path_node_t'(cur);
+            if (path.bytes[pos] == b) begin
+              if (pos + 1 == path.n) begin
+                to = path.next;
+                expected = path.depth + path.n;
+                is_goto = 1;
+              end else begin
+                pos++;
+                if (path.out[pos] && j >= own) begin
+                  path_output(path, pos, j);
+                  if (malformed) return;
+                end
+                break;
+              end
+            end else begin
+              int consumed = (pos == 0) ? path.lead : path.bytes[pos-1];
+              int n_fail = 0;
+              for (int k = 0; k < pos; k++) n_fail += int'(path.fcode[k] == FailPtr);
+              unique case (path.fcode[pos])
+                FailRoot: begin
+                  cur  = root;
+                  line = RootLine;
+                  pos  = 0;
+                  continue;
+                end
+                FailDepth1: begin
+                  if (!root.bitmap[consumed]) begin
+                    malformed = 1;
+                    return;
+                  end
+                  to = root.child + rank(root.bitmap, consumed);
+                end
+                default: to = path.ptr[n_fail];
+              endcase
+              expected = path.depth + pos;
+              is_goto  = 0;
             end
-            break;
           end
-          if (line == RootLine) break;
-          if (node.fail == RootLine) begin
-            node = root;
-            line = RootLine;
-            continue;
+
+          // arrive at a line by goto or failure
+          if (!read_checked(to, data)) return;
+          if (is_goto ? (depth_of(data) != expected) : (depth_of(data) >= expected)) begin
+            malformed = 1;
+            return;
           end
-          begin
-            int failed_depth = node.depth;
-            int at = node.fail;
-            if (!read_node(at, target)) return;
-            if (target.depth >= failed_depth) begin
-              malformed = 1;
-              return;
-            end
-            node = target;
-            line = at;
+          cur  = data;
+          line = to;
+          pos  = 0;
+          if (!is_goto) continue;
+          if (j >= own) begin
+            bitmap_node_t node = bitmap_node_t'(cur);
+            path_node_t   path = path_node_t'(cur);
+            if (node.kind == LineBitmap && node.out) output_of(node, j);
+            if (path.kind == LinePath && path.out[0]) path_output(path, 0, j);
+            if (malformed) return;
           end
+          break;
         end
       end
       fin_line  = line;
-      fin_depth = node.depth;
+      fin_pos   = pos;
+      fin_depth = depth_of(cur) + pos;
     endfunction
   endclass
 

@@ -225,6 +225,7 @@ module tb_lanesmoke;
   int full_cycles;  // cycles with every context busy
   int full_reads;
   int full_root_passes;
+  int path_passes;  // passes along a chain, without a read
   bit saw_full;
   logic take_en;
   int rpt_count_of[int];  // by tenant, entries taken
@@ -293,6 +294,7 @@ module tb_lanesmoke;
         if (rm_rsp_i.valid) full_reads++;
         if (u_dut.r1_q.valid && u_dut.r1_q.inject) full_root_passes++;
       end
+      if (u_dut.r1_q.valid && u_dut.path_pass) path_passes++;
       if (int'(busy_o) == NumCtx && !disp_ready_o) saw_full = 1;
       if (int'(busy_o) == NumCtx && disp_ready_o) fail("dispatch ready with every context busy");
     end
@@ -303,6 +305,7 @@ module tb_lanesmoke;
     dispatch_t disp;
     match_t    expect_m[$];
     int        fin_line;
+    int        fin_pos;
     int        fin_depth;
     bit        malformed;
     int        reads;
@@ -356,6 +359,7 @@ module tb_lanesmoke;
     walker.walk(start, text, first, last, own);
     job.expect_m = walker.found;
     job.fin_line = walker.fin_line;
+    job.fin_pos = walker.fin_pos;
     job.fin_depth = walker.fin_depth;
     job.malformed = walker.malformed;
     job.reads = walker.reads;
@@ -476,13 +480,16 @@ module tb_lanesmoke;
           fstate_t f = got_fstate[rec];
           if (f.ok != (want_status == StOk))
             fail($sformatf("rec %0d: final state ok=%0d", rec, f.ok));
-          if (f.ok && (int'(f.state.line) != job.fin_line || int'(f.state.depth) != job.fin_depth))
+          if (f.ok && (int'(f.state.line) != job.fin_line || int'(f.state.pos) != job.fin_pos ||
+                       int'(f.state.depth) != job.fin_depth))
             fail($sformatf(
-                 "rec %0d: final state line %0d depth %0d, reference %0d %0d",
+                 "rec %0d: final state line %0d pos %0d depth %0d, reference %0d %0d %0d",
                  rec,
                  f.state.line,
+                 f.state.pos,
                  f.state.depth,
                  job.fin_line,
+                 job.fin_pos,
                  job.fin_depth
                  ));
         end
@@ -632,7 +639,7 @@ module tb_lanesmoke;
       fail($sformatf("owned: pieces expect %0d, naive %0d", n_union, found.size()));
     saved.line  = line_t'(jobs[first_job+1].fin_line);
     saved.depth = DepthW'(jobs[first_job+1].fin_depth);
-    saved.pos   = '0;
+    saved.pos   = PosW'(jobs[first_job+1].fin_pos);
     if (saved.line == line_t'(RootLine)) fail("owned: second segment would start at the root");
     put_segment(second, blocks2);
     jobs.push_back(make_job(
@@ -925,6 +932,415 @@ module tb_lanesmoke;
           if (p == 0 && state.line == line_t'(RootLine)) check_naive(image[k], job, text);
           if (final_st) begin
             state.line  = line_t'(job.fin_line);
+            state.pos   = PosW'(job.fin_pos);
+            state.depth = DepthW'(job.fin_depth);
+          end
+          jobs.push_back(job);
+        end
+        offset += n;
+      end
+    end
+    run_jobs(first_job, 400000);
+    check_jobs(first_job);
+  endtask
+
+  // PATH-COMPRESSED NODES
+  function automatic path_node_t path_at(int base, int line);
+    return path_node_t'(mem.line[base+line]);
+  endfunction
+
+  function automatic bytes_t run_bytes(int first, int n);
+    bytes_t out;
+    for (int i = 0; i < n; i++) out.push_back(8'(first + i));
+    return out;
+  endfunction
+
+  function automatic bytes_t cat(bytes_t a, bytes_t b);
+    bytes_t out = a;
+    foreach (b[i]) out.push_back(b[i]);
+    return out;
+  endfunction
+
+  // Chains of 1, 2, 35, 36 and 37 states, walked whole and in part
+  task automatic t_chains();
+    image_builder image = new();
+    int base = 4200;
+    int first_job = jobs.size();
+    int reads_start = reads_before(8);
+    int passes_start = path_passes;
+    int lengths[5] = '{2, 3, 36, 37, 38};
+    bytes_t patterns[5];
+    foreach (lengths[k]) begin
+      patterns[k] = run_bytes(1 + 8'h30 * k, lengths[k]);
+      patterns[k][0] = 8'(8'hF0 + k);
+      image.add(patterns[k], 100 + k);
+    end
+    image.build(mem, base, 1);
+    foreach (lengths[k]) begin
+      int head = image.node_line[image.kids[0][patterns[k][0]]];
+      int want = (lengths[k] - 1 > PathStates) ? PathStates : lengths[k] - 1;
+      path_node_t path = path_at(base, head);
+      if (path.kind != LinePath || int'(path.n) != want)
+        fail($sformatf("chains: pattern %0d starts a path of %0d states, want %0d", k, path.n, want
+             ));
+    end
+    begin
+      int tail = image.node_of_bytes(patterns[4], 37);
+      if (image.node_pos[tail] != 0 || path_at(base, image.node_line[tail]).n != 1)
+        fail("chains: a chain of 37 states is not split after 36");
+    end
+    foreach (patterns[k]) begin
+      bytes_t text = cat(str_bytes("zz"), patterns[k]);
+      add_whole(image, 8, text, base, 1);
+      // every prefix, ending inside the chain
+      for (int cut = 1; cut < lengths[k]; cut += (lengths[k] > 8) ? 7 : 1) begin
+        bytes_t part;
+        for (int i = 0; i < cut; i++) part.push_back(patterns[k][i]);
+        add_whole(image, 8, cat(part, str_bytes("q")), base, 1);
+        add_whole(image, 8, part, base, 1);
+      end
+      // a pattern twice, then overlapping with itself
+      add_whole(image, 8, cat(cat(patterns[k], patterns[k]), str_bytes("x")), base, 1);
+    end
+    run_jobs(first_job, 200000);
+    check_jobs(first_job);
+    check_reads(first_job, 8, reads_start);
+    if (path_passes == passes_start) fail("chains: no pass along a chain without a read");
+  endtask
+
+  // A mismatch at every state of chains whose failure codes are 0, 1 and 2
+  task automatic t_fail_codes();
+    image_builder code0 = new();
+    image_builder code1 = new();
+    image_builder code2 = new();
+    int first_job = jobs.size();
+    int reads_start = reads_before(9);
+    string chain0 = "ABCDEFGHIJKL";
+    string chain1 = "pqrstuvwxyz";
+    string chain2 = "xabcdefghij";
+    path_node_t probe;
+    bit seen[3];
+    code0.add_str(chain0, 1);
+    code0.add_str("Z", 2);
+    code0.build(mem, 4400, 1);
+    code1.add_str(chain1, 1);
+    for (int i = 1; i < chain1.len(); i++) code1.add_str(chain1.substr(i, i), 10 + i);
+    code1.add_str("kpY", 3);
+    code1.add_str("kc", 4);
+    code1.build(mem, 4500, 1);
+    code2.add_str(chain2, 1);
+    code2.add_str("abcdefghijk", 2);
+    code2.build(mem, 4600, 1);
+    probe = path_at(4500, code1.line_of("kp"));
+    if (probe.fcode[0] != FailDepth1) fail("fail codes: s_0 of kp does not fail by code 1");
+    for (int k = 1; k <= chain0.len(); k++) begin
+      add_whole(code0, 9, str_bytes({chain0.substr(0, k - 1), "Z"}), 4400, 1);
+      add_whole(code0, 9, str_bytes({chain0.substr(0, k - 1), "y"}), 4400, 1);
+      add_whole(code0, 9, str_bytes({chain0.substr(0, k - 1), "yy"}), 4400, 1);
+      add_whole(code0, 9, str_bytes({chain0.substr(0, k - 1), "A"}), 4400, 1);
+    end
+    for (int k = 1; k <= chain1.len(); k++) begin
+      add_whole(code1, 9, str_bytes({chain1.substr(0, k - 1), "Q"}), 4500, 1);
+      add_whole(code1, 9, str_bytes({chain1.substr(0, k - 1), "z"}), 4500, 1);
+      add_whole(code1, 9, str_bytes({chain1.substr(0, k - 1), "kpY"}), 4500, 1);
+    end
+    add_whole(code1, 9, str_bytes("kpZ"), 4500, 1);
+    add_whole(code1, 9, str_bytes("kpqrs"), 4500, 1);
+    for (int k = 1; k <= chain2.len(); k++) begin
+      add_whole(code2, 9, str_bytes({chain2.substr(0, k - 1), "Q"}), 4600, 1);
+      add_whole(code2, 9, str_bytes({chain2.substr(0, k - 1), "k"}), 4600, 1);
+      add_whole(code2, 9, str_bytes({chain2.substr(0, k - 1), "xab"}), 4600, 1);
+    end
+    // every failure code occurs at a path state of these images
+    foreach (code1.depth[n]) begin
+      if (n != 0 && code1.kids[n].size() == 1) seen[code1.fail_code(n)] = 1;
+    end
+    foreach (code2.depth[n]) begin
+      if (n != 0 && code2.kids[n].size() == 1) seen[code2.fail_code(n)] = 1;
+    end
+    if (!seen[0] || !seen[1] || !seen[2]) fail("fail codes: a code never occurs in a chain");
+    run_jobs(first_job, 200000);
+    check_jobs(first_job);
+    check_reads(first_job, 9, reads_start);
+  endtask
+
+  // Outputs on the first, a middle and the last state of a chain, at every
+  // alignment to the 32-byte chunks and with part of the bytes unowned
+  task automatic t_path_outputs();
+    image_builder image = new();
+    int base = 4700;
+    int first_job = jobs.size();
+    int reads_start = reads_before(10);
+    path_node_t path;
+    image.add_str("klmnopqrst", 1);
+    image.add_str("k", 2);
+    image.add_str("klmno", 3);
+    image.add_str("klmnopqrs", 4);
+    for (int i = 0; i < 10; i++) image.add_str("klmno", 30 + i);
+    image.build(mem, base, 1);
+    path = path_at(base, image.line_of("k"));
+    if (path.kind != LinePath || path.n != 9 || !path.out[0] || !path.out[4] || !path.out[8])
+      fail("outputs: chain k to klmnopqrs is not one path node with outputs at 0, 4 and 8");
+    for (int lead = 0; lead < 40; lead += 3) begin
+      bytes_t text = cat(random_text(lead, "xy"), str_bytes("klmnopqrstklmnok"));
+      int blocks[$];
+      add_whole(image, 10, text, base, 1);
+      put_segment(text, blocks);
+      for (int own = lead; own < lead + 12; own += 2)
+      jobs.push_back(
+          make_job(
+          10, 30, 1, text, blocks, 0, text.size(), own, RootState, 1, 5000, base, image.n_lines, 0
+          ));
+    end
+    run_jobs(first_job, 200000);
+    check_jobs(first_job);
+    check_reads(first_job, 10, reads_start);
+  endtask
+
+  // A segment ending inside a chain and the next one resuming there
+  task automatic t_path_resume();
+    image_builder image = new();
+    int base = 4800;
+    int first_job = jobs.size();
+    int reads_start = reads_before(11);
+    bytes_t long_pattern = run_bytes(8'h21, 40);
+    int n_mid = 0;
+    image.add_str("klmnopqrst", 1);
+    image.add_str("klmno", 3);
+    image.add_str("mnopq", 5);
+    image.add(long_pattern, 6);
+    image.build(mem, base, 1);
+    for (int cut = 1; cut < 40; cut++) begin
+      bytes_t whole = cat(str_bytes("ab"), (cut % 2) ? long_pattern : str_bytes("klmnopqrstuv"));
+      bytes_t first_seg;
+      bytes_t second;
+      int blocks[$];
+      int blocks2[$];
+      match_t found[$];
+      ac_state_t saved;
+      job_t job;
+      if (cut >= whole.size()) continue;
+      for (int i = 0; i < whole.size(); i++) begin
+        if (i < cut) first_seg.push_back(whole[i]);
+        else second.push_back(whole[i]);
+      end
+      put_segment(first_seg, blocks);
+      job = make_job(
+          11,
+          40 + cut,
+          1,
+          first_seg,
+          blocks,
+          0,
+          first_seg.size(),
+          0,
+          RootState,
+          1,
+          0,
+          base,
+          image.n_lines,
+          0
+      );
+      jobs.push_back(job);
+      saved.line  = line_t'(job.fin_line);
+      saved.pos   = PosW'(job.fin_pos);
+      saved.depth = DepthW'(job.fin_depth);
+      if (job.fin_pos != 0) n_mid++;
+      put_segment(second, blocks2);
+      job = make_job(
+          11,
+          40 + cut,
+          2,
+          second,
+          blocks2,
+          0,
+          second.size(),
+          0,
+          saved,
+          1,
+          cut,
+          base,
+          image.n_lines,
+          0
+      );
+      jobs.push_back(job);
+      image.naive(whole, 0, whole.size(), cut, found);
+      if (found.size() != job.expect_m.size())
+        fail($sformatf(
+             "resume: cut %0d, resumed piece expects %0d, naive %0d",
+             cut,
+             job.expect_m.size(),
+             found.size()
+             ));
+    end
+    if (n_mid < 10) fail($sformatf("resume: only %0d segments end inside a chain", n_mid));
+    run_jobs(first_job, 200000);
+    check_jobs(first_job);
+    check_reads(first_job, 11, reads_start);
+  endtask
+
+  // Every malformed case of a path node, tenant 6, beside a clean tenant 1
+  task automatic t_path_malformed();
+    image_builder clean = new();
+    image_builder bad[10];
+    int base[10];
+    ac_state_t starts[10];
+    int first_job = jobs.size();
+    int reads_start = reads_before(1);
+    int mal_before = malformed_of.exists(6) ? malformed_of[6] : 0;
+    path_node_t probe;
+    string names[10] = '{
+        "n 0",
+        "n 37",
+        "code 3",
+        "too few pointers",
+        "next out of region",
+        "pointer out of region",
+        "next not one deeper",
+        "failure not shallower",
+        "code 1 without a root child",
+        "start past the chain"
+    };
+    clean.add_str("klmnopq", 1);
+    clean.add_str("mno", 2);
+    clean.build(mem, 5000, 1);
+    for (int k = 0; k < 10; k++) begin
+      int at;
+      path_node_t path;
+      base[k] = 5100 + 60 * k;
+      starts[k] = RootState;
+      bad[k] = new();
+      bad[k].add_str("klmnopq", 1);
+      bad[k].add_str("mnz", 2);
+      bad[k].add_str("xmnuvw", 3);
+      bad[k].add_str("l", 4);
+      bad[k].build(mem, base[k], 1);
+      at   = bad[k].line_of("k");
+      path = path_at(base[k], at);
+      unique case (k)
+        0: path.n = 0;
+        1: path.n = 37;
+        2: path.fcode[3] = FailBad;
+        3: path.out = '1;
+        4: path.next = line_t'(bad[k].n_lines + 3);
+        5: begin
+          at = bad[k].line_of("xmnu");
+          path = path_at(base[k], at);
+          path.ptr[0] = line_t'(bad[k].n_lines);
+        end
+        6: path.next = line_t'(bad[k].line_of("m"));
+        7: begin
+          // the code-2 pointer of xmn leads to a line as deep as xmn
+          at = bad[k].line_of("xmnu");
+          path = path_at(base[k], at);
+          path.ptr[0] = line_t'(bad[k].line_of("mnz"));
+        end
+        8: begin
+          at = bad[k].line_of("xmnu");
+          path = path_at(base[k], at);
+          path.fcode[3] = FailDepth1;
+        end
+        default: begin
+          starts[k].line  = line_t'(at);
+          starts[k].pos   = 6'(path.n);
+          starts[k].depth = DepthW'(path.depth + path.n);
+        end
+      endcase
+      mem.line[base[k]+at] = path;
+    end
+    probe = path_at(base[5], bad[5].line_of("xmnu"));
+    if (probe.fcode[2] != FailPtr)
+      fail("path malformed: xmnu does not fail by an explicit pointer");
+    for (int k = 0; k < 10; k++) begin
+      int blocks[$];
+      bytes_t text = str_bytes("zklmnopqzxmnQxmnuQzz");
+      put_segment(text, blocks);
+      jobs.push_back(
+          make_job(
+          6, 60 + k, 1, text, blocks, 0, text.size(), 0, starts[k], 1, 0, base[k], bad[k].n_lines, 0
+          ));
+      if (!jobs[jobs.size()-1].malformed)
+        fail($sformatf("path malformed: reference finds case '%s' clean", names[k]));
+      add_whole(clean, 1, random_text(120, "klmnopq"), 5000, 1);
+    end
+    run_jobs(first_job, 100000);
+    check_jobs(first_job);
+    check_reads(first_job, 1, reads_start);
+    if ((malformed_of.exists(6) ? malformed_of[6] : 0) - mal_before != 10)
+      fail($sformatf(
+           "path malformed: %0d pulses for tenant 6, want 10",
+           (malformed_of.exists(
+               6
+           ) ? malformed_of[6] : 0) - mal_before
+           ));
+    if (malformed_of.exists(1)) fail("path malformed: pulse for the clean tenant");
+  endtask
+
+  // Random long patterns on path images, texts built from pattern pieces,
+  // segments chained through saved states
+  task automatic t_path_random();
+    image_builder image[2];
+    bytes_t pats[2][$];
+    int base[2] = '{6000, 6900};
+    int first_job = jobs.size();
+    for (int k = 0; k < 2; k++) begin
+      image[k] = new();
+      if (k == 1) image[k].max_chain = $urandom_range(12, 2);
+      for (int i = 0; i < 30; i++) begin
+        bytes_t pattern = random_text($urandom_range(40, 1), "abcdef");
+        int n_ids = ($urandom_range(9) == 0) ? $urandom_range(12, 1) : 1;
+        pats[k].push_back(pattern);
+        for (int r = 0; r < n_ids; r++) image[k].add(pattern, 7000 * (k + 1) + 40 * i + r);
+      end
+      image[k].build(mem, base[k], 1);
+      if (image[k].n_lines > 880) fail("path random: image larger than its region");
+    end
+    for (int f = 0; f < 8; f++) begin
+      int k = f % 2;
+      int tenant = 1 + (f % 3);
+      ac_state_t state = RootState;
+      int offset = $urandom();
+      for (int seg = 0; seg < 3; seg++) begin
+        int n = $urandom_range(700, 1);
+        bytes_t text;
+        int blocks[$];
+        int n_pieces;
+        while (text.size() < n) begin
+          bytes_t pattern = pats[k][$urandom_range(pats[k].size()-1)];
+          int from = $urandom_range(pattern.size() - 1);
+          if ($urandom_range(3) == 0)
+            text = cat(text, random_text($urandom_range(5, 1), "abcdefg"));
+          for (int i = ($urandom_range(1) ? 0 : from); i < pattern.size(); i++)
+          text.push_back(pattern[i]);
+        end
+        while (text.size() > n) void'(text.pop_back());
+        n_pieces = (n + 511) / 512;
+        put_segment(text, blocks);
+        for (int p = 0; p < n_pieces; p++) begin
+          int   first = (p == 0) ? 0 : 512 * p - 63;
+          int   last = (512 * p + 512 < n) ? 512 * p + 512 : n;
+          bit   final_st = (p == n_pieces - 1);
+          job_t job;
+          job = make_job(
+              tenant,
+              300 + f,
+              seg,
+              text,
+              blocks,
+              first,
+              last,
+              512 * p,
+              (p == 0) ? state : RootState,
+              final_st,
+              offset,
+              base[k],
+              image[k].n_lines,
+              0
+          );
+          if (p == 0 && state.line == line_t'(RootLine)) check_naive(image[k], job, text);
+          if (final_st) begin
+            state.line  = line_t'(job.fin_line);
+            state.pos   = PosW'(job.fin_pos);
             state.depth = DepthW'(job.fin_depth);
           end
           jobs.push_back(job);
@@ -978,9 +1394,16 @@ module tb_lanesmoke;
     if (name == "all" || name == "trunc") t_trunc();
     if (name == "all" || name == "busy") t_busy();
     if (name == "all" || name == "random") t_random();
+    if (name == "all" || name == "chains") t_chains();
+    if (name == "all" || name == "fail_codes") t_fail_codes();
+    if (name == "all" || name == "path_outputs") t_path_outputs();
+    if (name == "all" || name == "path_resume") t_path_resume();
+    if (name == "all" || name == "path_malformed") t_path_malformed();
+    if (name == "all" || name == "path_random") t_path_random();
 
-    $display("lanesmoke %s: %0d pieces, %0d grants, %0d cycles, %0d errors", name, jobs.size(),
-             rm_grants, cycle, errors);
+    $display(
+        "lanesmoke %s: %0d pieces, %0d grants, %0d passes along chains, %0d cycles, %0d errors",
+        name, jobs.size(), rm_grants, path_passes, cycle, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
