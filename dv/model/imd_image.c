@@ -194,21 +194,19 @@ static int is_out(const node_t *n)
   return n->pattern >= 0 || n->dict >= 0;
 }
 
-// Failure code of a state at position pos of a path node. Code 1 is kept
-// off s_0, because a piece that starts on s_0 has not seen the byte that
-// reached it.
-static unsigned fail_code(const imd_image_t *image, const node_t *n, uint32_t pos)
+// Failure code of a state in a path node
+static unsigned fail_code(const imd_image_t *image, const node_t *n)
 {
   if (n->fail == 0)
     return IMD_FCODE_ROOT;
-  if (pos > 0 && image->nodes[n->fail].depth == 1)
+  if (image->nodes[n->fail].depth == 1)
     return IMD_FCODE_DEPTH1;
   return IMD_FCODE_PTR;
 }
 
-static uint32_t pointers_of(const imd_image_t *image, const node_t *n, uint32_t pos)
+static uint32_t pointers_of(const imd_image_t *image, const node_t *n)
 {
-  return (fail_code(image, n, pos) == IMD_FCODE_PTR) + (uint32_t)is_out(n);
+  return (fail_code(image, n) == IMD_FCODE_PTR) + (uint32_t)is_out(n);
 }
 
 // Own IDs inline in a bitmap node
@@ -275,10 +273,11 @@ static void encode_path(imd_image_t *image, int32_t head)
 
   put_field(line, F_KIND, IMD_KIND_PATH);
   put_field(line, F_DEPTH, h->depth);
+  put_field(line, IMD_P_LEAD, h->byte);
   for (int32_t v = head;; n++) {
     const node_t *s = &image->nodes[v];
     int32_t child = s->kids[0];
-    unsigned code = fail_code(image, s, n);
+    unsigned code = fail_code(image, s);
     put_field(line, IMD_P_FCODE_LSB + 2 * n, 2, code);
     put_field(line, IMD_P_BYTES_LSB + 8 * n, 8, image->nodes[child].byte);
     if (code == IMD_FCODE_PTR)
@@ -366,11 +365,11 @@ static int32_t gather_chain(imd_image_t *image, int32_t head, const uint8_t *fai
     s->head = head;
     s->pos = pos;
     s->path = 1;
-    pointers += pointers_of(image, s, pos);
+    pointers += pointers_of(image, s);
     int32_t child = s->kids[0];
     const node_t *c = &image->nodes[child];
     if (pos + 1 == IMD_PATH_STATES || c->n_kids != 1 || fail_target[child] ||
-        pointers + pointers_of(image, c, pos + 1) > IMD_PATH_PTRS)
+        pointers + pointers_of(image, c) > IMD_PATH_PTRS)
       return child;
     v = child;
   }
@@ -645,11 +644,28 @@ static int keep_long_path(const imd_image_t *image, int32_t node)
   return states > IMD_PATH_PTRS;
 }
 
-// A path node whose s_0 takes the first explicit pointer as its failure
-static int keep_path_fail(const imd_image_t *image, int32_t node)
+// A path node with a pointer to spare, or whose s_0 has one already
+static int keep_path_room(const imd_image_t *image, int32_t node)
 {
-  return keep_head(image, node) && image->nodes[node].path &&
-         fail_code(image, &image->nodes[node], 0) == IMD_FCODE_PTR;
+  if (!keep_path(image, node))
+    return 0;
+  const uint8_t *line = &image->lines[(size_t)image->nodes[node].line * IMD_LINE_BYTES];
+  uint32_t used = 0;
+  for (unsigned i = 0; i < get_field(line, IMD_P_N); i++)
+    used += (get_field(line, IMD_P_FCODE_LSB + 2 * i, 2) == IMD_FCODE_PTR) +
+            (uint32_t)get_field(line, IMD_P_OUT_LSB + i, 1);
+  return used < IMD_PATH_PTRS || get_field(line, IMD_P_FCODE_LSB, 2) == IMD_FCODE_PTR;
+}
+
+// Make s_0 of a path line fail through the first pointer to target
+static void fail_first_to(uint8_t *line, uint32_t target)
+{
+  if (get_field(line, IMD_P_FCODE_LSB, 2) != IMD_FCODE_PTR) {
+    for (unsigned j = IMD_PATH_PTRS - 1; j > 0; j--)
+      put_field(line, IMD_P_PTR_LSB + 13 * j, 13, get_field(line, IMD_P_PTR_LSB + 13 * (j - 1), 13));
+    put_field(line, IMD_P_FCODE_LSB, 2, IMD_FCODE_PTR);
+  }
+  put_field(line, IMD_P_PTR_LSB, 13, target);
 }
 
 static int node_bytes(const imd_image_t *image, int32_t node, uint8_t *bytes)
@@ -767,11 +783,12 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
   case IMD_BAD_PATH_LOOP: {
     // s_0 of a fails to s_0 of b, and s_0 of b back to the deeper a
     for (uint32_t tries = 0; tries < 64 && extra < 0; tries++) {
-      a = pick_node(image, 3 + next_random(&seed) % 4, &seed, keep_path_fail);
+      a = pick_node(image, 2 + next_random(&seed) % 4, &seed, keep_path_room);
       if (a < 0)
         return IMD_ERR_NO_SITE;
-      b = pick_node(image, 2, &seed, keep_path_fail);
-      if (b < 0 || image->nodes[b].depth >= image->nodes[a].depth)
+      uint32_t depth = image->nodes[a].depth;
+      b = pick_node(image, 1 + next_random(&seed) % (depth - 1), &seed, keep_path_room);
+      if (b < 0 || image->nodes[b].depth >= depth)
         continue;
       uint8_t byte_a = image->nodes[image->nodes[a].kids[0]].byte;
       uint8_t byte_b = image->nodes[image->nodes[b].kids[0]].byte;
@@ -784,8 +801,8 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     }
     if (extra < 0)
       return IMD_ERR_NO_SITE;
-    put_field(line_of_node(image, a), IMD_P_PTR_LSB, 13, image->nodes[b].line);
-    put_field(line_of_node(image, b), IMD_P_PTR_LSB, 13, image->nodes[a].line);
+    fail_first_to(line_of_node(image, a), image->nodes[b].line);
+    fail_first_to(line_of_node(image, b), image->nodes[a].line);
     break;
   }
 

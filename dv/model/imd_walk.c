@@ -265,9 +265,8 @@ static int go_fail(walker_t *w, cursor_t *c, uint32_t line)
   return 1;
 }
 
-// Consume byte, the stream index of which is index. previous is the byte
-// before it in the piece, or -1 at the piece start.
-static int step(walker_t *w, cursor_t *c, unsigned byte, int previous, int index)
+// Consume byte, the stream index of which is index
+static int step(walker_t *w, cursor_t *c, unsigned byte, int index)
 {
   for (;;) {
     const uint8_t *node = c->node;
@@ -317,15 +316,12 @@ static int step(walker_t *w, cursor_t *c, unsigned byte, int previous, int index
       break;
 
     case IMD_FCODE_DEPTH1: {
-      int consumed = i > 0 ? (int)path_byte(node, i - 1) : previous;
-      if (consumed < 0)
-        return bad(w);
-      if (!has_bit(w->root, IMD_N_BITMAP_LSB + (unsigned)consumed)) {
+      unsigned consumed = i > 0 ? path_byte(node, i - 1) : (unsigned)imd_get_field(node, IMD_P_LEAD);
+      if (!has_bit(w->root, IMD_N_BITMAP_LSB + consumed)) {
         go_root(w, c);
         break;
       }
-      uint32_t target = (uint32_t)imd_get_field(w->root, IMD_N_CHILD) +
-                        rank_below(w->root, (unsigned)consumed);
+      uint32_t target = (uint32_t)imd_get_field(w->root, IMD_N_CHILD) + rank_below(w->root, consumed);
       if (!go_fail(w, c, target))
         return 0;
       break;
@@ -371,7 +367,7 @@ void imd_walk(const imd_region_t *region, imd_state_t start, const uint8_t *byte
   }
 
   for (int j = 0; j < len; j++)
-    if (!step(&w, &c, bytes[j], j > 0 ? bytes[j - 1] : -1, j))
+    if (!step(&w, &c, bytes[j], j))
       return;
 
   result->final_state.line = c.line;

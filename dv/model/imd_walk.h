@@ -20,6 +20,7 @@ extern "C" {
 #define IMD_N_BITMAP_LSB 256
 #define IMD_P_N          11, 6
 #define IMD_P_NEXT       19, 13
+#define IMD_P_LEAD       32, 8
 #define IMD_P_OUT_LSB    64
 #define IMD_P_FCODE_LSB  100
 #define IMD_P_PTR_LSB    172

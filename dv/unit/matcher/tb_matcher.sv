@@ -778,7 +778,7 @@ module tb_matcher;
       "badcont":    setup_corrupt(BadCont);
       "badkind":    setup_corrupt(BadKind);
       "badrange":   setup_corrupt(BadRange);
-      "pathloop":   setup_corrupt(BadPathLoop);
+      "pathloop":   setup_corrupt(BadPathLoop, 40);
       "pathcode":   setup_corrupt(BadPathCode, 40);
       "pathcount":  setup_corrupt(BadPathCount, 40);
       "pathptrs":   setup_corrupt(BadPathPtrs, 40);
