@@ -58,8 +58,8 @@ void         imd_image_free(imd_image_t *image);
 int          imd_image_add(imd_image_t *image, const uint8_t *bytes, int len, uint32_t rule);
 int          imd_image_build(imd_image_t *image);
 
-// Path nodes are built when turned on before the build
-#define IMD_PATHS_DEFAULT 0
+// Path nodes are built unless turned off before the build
+#define IMD_PATHS_DEFAULT 1
 int          imd_image_set_paths(imd_image_t *image, int on);
 
 // Image length in lines, header included. After IMD_ERR_TOO_BIG it still

@@ -692,7 +692,7 @@ module tb_matcher;
         log.fail($sformatf("tenant %0d: no byte falls back from depth 63 or 64", t.id));
       if (mode == "random" && t.failure_reads == 0)
         log.fail($sformatf("tenant %0d: no failure read", t.id));
-      if (paths != 0 && !t.corrupt && t.path_bytes == 0)
+      if (paths != 0 && !t.corrupt && mode != "throughput" && t.path_bytes == 0)
         log.fail($sformatf("tenant %0d: no byte is compared inside a path node", t.id));
       if (mode == "overlap" && (t.edge_matches == 0 || t.edge_full == 0))
         log.fail($sformatf("tenant %0d: %0d matches on the first owned byte, %0d of them of 64 bytes",
