@@ -190,6 +190,17 @@ package imd_pkg;
     line_type_e                       kind;
   } path_node_t;
 
+  // Next step of a lane context
+  typedef enum logic [2:0] {
+    StepRootLoad,
+    StepStart,
+    StepGoto,
+    StepFail,
+    StepRoot,
+    StepPath,    // on a chain, cached path line
+    StepEnd
+  } lane_step_e;
+
   // Match-list line
   typedef struct packed {
     logic [287:0]                     rsvd2;

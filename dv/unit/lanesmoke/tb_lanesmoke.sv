@@ -294,7 +294,7 @@ module tb_lanesmoke;
         if (rm_rsp_i.valid) full_reads++;
         if (u_dut.r1_q.valid && u_dut.r1_q.inject) full_root_passes++;
       end
-      if (u_dut.r1_q.valid && u_dut.path_pass) path_passes++;
+      if (u_dut.r1_q.valid && u_dut.u_step.path_pass) path_passes++;
       if (int'(busy_o) == NumCtx && !disp_ready_o) saw_full = 1;
       if (int'(busy_o) == NumCtx && disp_ready_o) fail("dispatch ready with every context busy");
     end
