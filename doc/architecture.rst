@@ -40,7 +40,7 @@ Units
    * - ``imd_sched``
      - per-tenant piece queues, parked dependent pieces, context minimum and maximum, least-loaded dispatch, read charges
    * - ``imd_lane``
-     - twelve contexts, byte windows, the node-read loop, cached root, image checks, ownership, piece end
+     - twelve contexts, byte windows, the node-read loop, cached root and path lines, image checks, ownership, piece end
    * - ``imd_outwalk``
      - per-context match-list unrolling and report slots inside each lane
    * - ``imd_rulemem``, ``imd_xbar``, ``imd_bank``
@@ -126,10 +126,10 @@ per pass of an eight-stage loop.
      - response crossbar back to the lane
    * - t+5
      - RANK1
-     - node decode, partial popcounts of the node bitmap and the cached root bitmap
+     - node decode, partial popcounts of the node bitmap and the cached root bitmap, chain-byte compare
    * - t+6
      - RANK2
-     - rank sums, child address, failure handling, depth checks, output detection
+     - rank sums, child address, first stop on a chain, failure handling, depth checks, output detection
    * - t+7
      - NEXT
      - next address and candidate preparation
@@ -139,6 +139,46 @@ between contexts and never stalls. A context denied in ARB is offered again
 in the REQ two cycles later. The root of the image is cached per context, so
 a failure to the root costs no second read and a step at the root costs no
 read.
+
+A context on a path-compressed node keeps the path line in a per-lane cache
+of one line per context, written in RANK1 of the pass that read it and read
+in RSP2. Its passes along the chain make no read and take the RANK1 slot of
+a cycle whose offers won no grant, as root steps do.
+
+We compare four chain bytes per pass. RANK1 selects the chain byte at each
+compared position out of 36, compares it and starts one root-bitmap rank per
+compared byte beside the node-bitmap rank, because a mismatch at any of them
+may fail to the root or to a depth-1 node in the same pass. RANK2 then finds
+the first stop and selects among those ranks. Every further byte adds a
+256-bit rank unit to RANK1 and a level to the stop priority and the rank
+selection in RANK2, while random text leaves most chains at their first
+byte. Four bytes keep both stages within the 2.222 ns period (see Budgets)
+and walk a 36-state chain in nine passes. The window RAM returns one 32-byte
+chunk per read, so a pass never compares across a chunk boundary.
+
+The lane is split by function into these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``imd_lane``
+     - context state, dispatch, RSP1 and RSP2, path-line cache, context update, malformed-image output
+   * - ``imd_lane_issue``
+     - candidate selection in REQ, age order, grants and denials, passes without a read
+   * - ``imd_lane_window``
+     - byte windows, chunk fetches, block releases
+   * - ``imd_lane_step``
+     - RANK1 line selection, RANK2 image checks and next step, NEXT register
+   * - ``imd_lane_rank``
+     - node and root bitmap ranks
+   * - ``imd_lane_path``
+     - chained compare, pointer allocation and path-line checks
+   * - ``imd_lane_end``
+     - final states, read charges, context release
+   * - ``imd_outwalk``
+     - output unrolling and report slots
 
 Memories
 --------

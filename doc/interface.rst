@@ -496,7 +496,10 @@ has depth ``depth + n``.
    * - 31:19
      - next
      - line reached from s_(n-1)
-   * - 63:32
+   * - 39:32
+     - lead
+     - byte of the goto into s_0, the last byte of the string of s_0
+   * - 63:40, 18:17
      - reserved
      - zero
    * - 99:64
@@ -513,12 +516,25 @@ has depth ``depth + n``.
      - byte_i at bits 224+8i
 
 The failure code of a state is 0 for the root, 1 for the depth-1 node of the
-byte that was consumed to reach the state (found from the cached root bitmap
-without a read), and 2 for an explicit failure pointer. Code 3 is invalid.
-Explicit pointers are used in chain order: every state with code 2 takes the
-next one as its failure pointer, then every state with ``out`` set takes the
-next one as its first match-list line. An image whose chain needs more than
-four pointers splits the chain into two nodes.
+last byte of the state's string, and 2 for an explicit failure pointer. Code 3
+is invalid. The last byte of the string of s_i is ``byte_(i-1)`` for i > 0 and
+``lead`` for s_0, so code 1 is resolved from the line and the cached root
+bitmap alone. Explicit pointers are used in chain order: every state with
+code 2 takes the next one as its failure pointer, then every state with
+``out`` set takes the next one as its first match-list line. A path state has
+no inline IDs, so its output is read entirely from list lines. An image whose
+chain needs more than four pointers splits the chain into two nodes.
+
+Every pointer (a bitmap node's child base and failure pointer, ``next``, an
+explicit pointer) leads to the first state of a line, so a state that is the
+failure target of another state begins a node of its own.
+
+A state inside a chain is written in ``ac_state_t`` as ``line`` = the path
+node's line, ``pos`` = i and ``depth`` = ``depth + i`` for s_i. The state
+s_0 is written with ``pos`` 0 on the path node's line, and a state on a
+bitmap node always has ``pos`` 0. In every state, ``pos`` names the next
+chain byte to compare, so a piece that starts from s_i compares its first
+byte against ``byte_i``.
 
 Match-list line
 ~~~~~~~~~~~~~~~
@@ -565,13 +581,73 @@ also inline in its own node.
 Walk
 ~~~~
 
-For each byte the lane looks up the byte in the current node. A set bitmap
-bit leads to the child, which is read. A miss at the root keeps the root and
-costs no read. A miss elsewhere follows the failure pointer and looks the same
-byte up again. A failure to the root is resolved on the cached root bitmap in
-the same pass. On arriving at a state with ``out`` set, at an end offset the
-piece owns, the lane reports the node's inline IDs and then every ID of the
-list lines from ``list``, one line per step of the context.
+A context walks its piece from its start state, one byte at a time on a
+bitmap node and several bytes per pass on a path node. Every pass of the
+eight-stage loop either reads one line or runs without a read.
+
+On a bitmap node the lane looks up the byte. A set bitmap bit leads to the
+child, which is read. A miss at the root keeps the root and costs no read. A
+miss elsewhere follows the failure pointer and looks the same byte up again
+there. A failure to the root is resolved on the cached root bitmap in the
+same pass.
+
+On a path node the context compares the next bytes of the piece against
+``byte_i``, ``byte_(i+1)`` and so on, from the state s_i it stands on. A pass
+compares at most four bytes, and only bytes of one 32-byte chunk of the
+segment, so a pass may compare fewer. The compare of a pass stops at the
+first of these events.
+
+- A byte differs from the chain byte at s_j. The failure of s_j is taken in
+  the same pass. Code 0 goes to the root, where the byte is looked up on the
+  cached root bitmap as above. Code 1 goes to the depth-1 node of the last
+  byte of the string of s_j, found on the cached root bitmap, and code 2 to
+  the explicit pointer. For codes 1 and 2 the target line is read and must
+  be strictly shallower than s_j, and the byte that differed is looked up
+  there again.
+- The byte matches ``byte_(n-1)``. The goto reads ``next``, which must be
+  exactly one deeper than s_(n-1).
+- The byte leads to a state with ``out`` set at an end offset the piece owns.
+  The compare stops on that state, its output starts, and the next pass
+  continues from it.
+- The piece has no byte left. The context ends on the state reached, inside
+  the chain or not.
+
+On arriving at a state with ``out`` set by a goto, at an end offset the piece
+owns, the lane reports the state's output: a bitmap node's inline IDs and then
+every ID of the list lines from ``list``, or for a path state every ID of the
+list lines from its explicit pointer, one list line per step of the context.
+A context that arrives at s_0 of a path node by a goto and reports its output
+compares the chain from its next pass. A state reached by a failure reports
+nothing before it consumes a byte. A piece that starts from a state
+other than the root reports nothing for that state.
+
+Every read of a line is charged to the tenant as one node read. A piece
+charges exactly these reads, and a pass without a read charges nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Node reads
+   * - start of a piece
+     - 1 for the root, then 1 for the start state's line when that is not the root
+   * - goto on a bitmap node, or on ``byte_(n-1)`` of a path node
+     - 1 for the line reached
+   * - compare along a chain, stop on a state with an owned output
+     - 0
+   * - failure to the root, with the byte's lookup on the cached root bitmap
+     - 0, then 1 when the root has a child on the byte
+   * - code-1 failure
+     - 1 for the depth-1 node, where the byte is looked up again
+   * - failure by a bitmap failure pointer or a code-2 pointer
+     - 1 for the target line
+   * - output
+     - 1 per match-list line
+   * - end of the piece
+     - 0
+
+A piece that starts inside a chain reads the root and the path line in its
+first two passes, then compares its first byte against ``byte_pos``.
 
 Malformed images
 ~~~~~~~~~~~~~~~~
@@ -581,16 +657,22 @@ finds any of these.
 
 - A line of invalid kind where a node or a list line is expected, or a root
   that is not a bitmap node of depth 0.
-- A goto that does not lead to a node exactly one deeper.
-- A failure pointer that does not lead to a strictly shallower node.
+- A goto that does not lead to a node exactly one deeper, ``next`` included.
+- A failure pointer that does not lead to a strictly shallower node, code-1
+  and code-2 failures of path states included, or a code-1 failure whose byte
+  has no child at the root.
 - A first list line deeper than the node, a continuation line whose depth
   differs from the previous line or whose ``cont`` is not one less, a
   dictionary-suffix link to a line that is not strictly shallower, or more than
   256 list lines read for one output.
 - A pointer, absolute or relative, outside the region (the rule-memory region
   check, with no read made).
-- ``n_inline`` or ``n_ids`` above 8, or a path node with ``n`` out of range, a
-  code of 3 or too few pointers.
+- ``n_inline`` or ``n_ids`` above 8.
+- A path node with ``n`` outside 1 to 36, code 3 at any of s_0 to s_(n-1),
+  or more code-2 states and states with ``out`` set than its four pointers.
+  These are checked on every read of the line, over all n states.
+- A piece whose start state has ``pos`` of ``n`` or more on a path node, or
+  a ``pos`` other than 0 on a bitmap node.
 
 Each failure is strictly shallower and each suffix link strictly shorter, so
 a loop of either kind is found within 64 steps.
