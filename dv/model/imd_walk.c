@@ -245,10 +245,11 @@ static int go_down(walker_t *w, cursor_t *c, uint32_t line, int index)
   return !w->result->malformed;
 }
 
-// A failure target must be strictly shallower
-static int go_fail(walker_t *w, cursor_t *c, uint32_t line)
+// A failure target must be strictly shallower. Only a bitmap node's failure
+// to the root goes without a read.
+static int go_fail(walker_t *w, cursor_t *c, uint32_t line, int cached_root)
 {
-  if (line == IMD_ROOT_LINE) {
+  if (line == IMD_ROOT_LINE && cached_root) {
     go_root(w, c);
     return 1;
   }
@@ -259,7 +260,7 @@ static int go_fail(walker_t *w, cursor_t *c, uint32_t line)
   if (depth_of(node) >= c->depth)
     return bad(w);
   c->line = line;
-  c->node = node;
+  c->node = line == IMD_ROOT_LINE ? w->root : node;
   c->pos = 0;
   c->depth = depth_of(node);
   return 1;
@@ -287,7 +288,7 @@ static int step(walker_t *w, cursor_t *c, unsigned byte, int index)
       }
       if (c->depth >= IMD_MAX_DEPTH - 1)
         w->result->deep_misses++;
-      if (!go_fail(w, c, (uint32_t)imd_get_field(node, IMD_N_FAIL)))
+      if (!go_fail(w, c, (uint32_t)imd_get_field(node, IMD_N_FAIL), 1))
         return 0;
       continue;
     }
@@ -317,18 +318,16 @@ static int step(walker_t *w, cursor_t *c, unsigned byte, int index)
 
     case IMD_FCODE_DEPTH1: {
       unsigned consumed = i > 0 ? path_byte(node, i - 1) : (unsigned)imd_get_field(node, IMD_P_LEAD);
-      if (!has_bit(w->root, IMD_N_BITMAP_LSB + consumed)) {
-        go_root(w, c);
-        break;
-      }
+      if (!has_bit(w->root, IMD_N_BITMAP_LSB + consumed))
+        return bad(w);
       uint32_t target = (uint32_t)imd_get_field(w->root, IMD_N_CHILD) + rank_below(w->root, consumed);
-      if (!go_fail(w, c, target))
+      if (!go_fail(w, c, target, 0))
         return 0;
       break;
     }
 
     default:
-      if (!go_fail(w, c, path_ptr(node, fail_ptr_index(node, i))))
+      if (!go_fail(w, c, path_ptr(node, fail_ptr_index(node, i)), 0))
         return 0;
       break;
     }
