@@ -19,6 +19,7 @@ $(eval $(call vtest,matcher_pathcount,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL)
 $(eval $(call vtest,matcher_pathptrs,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),31,+mode=pathptrs +segments=120))
 $(eval $(call vtest,matcher_pathnext,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),32,+mode=pathnext +segments=120))
 $(eval $(call vtest,matcher_throughput,tb_matcher,$(MATCHER_SRC),,19,+mode=throughput +window=20000))
+$(eval $(call vtest,matcher_throughput_min2,tb_matcher,$(MATCHER_SRC),,34,+mode=throughput +window=20000 +min_len=2))
 
 # Bitmap nodes only
 $(eval $(call vtest,matcher_random,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),11,+mode=random +segments=300 +paths=0))
