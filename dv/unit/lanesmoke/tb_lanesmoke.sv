@@ -882,6 +882,44 @@ module tb_lanesmoke;
       fail($sformatf("busy: at most %0d contexts busy", max_busy));
   endtask
 
+  // Scan pieces of one segment, piece 0 from state, which becomes the final state
+  task automatic add_scan_pieces(image_builder image, int tenant, int flow, int seq, bytes_t text,
+                                 int offset, int base, inout ac_state_t state);
+    int n = text.size();
+    int n_pieces = (n + 511) / 512;
+    int blocks[$];
+    put_segment(text, blocks);
+    for (int p = 0; p < n_pieces; p++) begin
+      int   first = (p == 0) ? 0 : 512 * p - 63;
+      int   last = (512 * p + 512 < n) ? 512 * p + 512 : n;
+      bit   final_st = (p == n_pieces - 1);
+      job_t job;
+      job = make_job(
+          tenant,
+          flow,
+          seq,
+          text,
+          blocks,
+          first,
+          last,
+          512 * p,
+          (p == 0) ? state : RootState,
+          final_st,
+          offset,
+          base,
+          image.n_lines,
+          0
+      );
+      if (p == 0 && state.line == line_t'(RootLine)) check_naive(image, job, text);
+      if (final_st) begin
+        state.line  = line_t'(job.fin_line);
+        state.pos   = PosW'(job.fin_pos);
+        state.depth = DepthW'(job.fin_depth);
+      end
+      jobs.push_back(job);
+    end
+  endtask
+
   // Random pattern sets on two images, pieces cut from random segments,
   // chained through saved states
   task automatic t_random();
@@ -905,38 +943,7 @@ module tb_lanesmoke;
       for (int seg = 0; seg < 3; seg++) begin
         int n = $urandom_range(700, 1);
         bytes_t text = random_text(n, "abcd");
-        int blocks[$];
-        int n_pieces = (n + 511) / 512;
-        put_segment(text, blocks);
-        for (int p = 0; p < n_pieces; p++) begin
-          int   first = (p == 0) ? 0 : 512 * p - 63;
-          int   last = (512 * p + 512 < n) ? 512 * p + 512 : n;
-          bit   final_st = (p == n_pieces - 1);
-          job_t job;
-          job = make_job(
-              tenant,
-              200 + f,
-              seg,
-              text,
-              blocks,
-              first,
-              last,
-              512 * p,
-              (p == 0) ? state : RootState,
-              final_st,
-              offset,
-              base[k],
-              image[k].n_lines,
-              0
-          );
-          if (p == 0 && state.line == line_t'(RootLine)) check_naive(image[k], job, text);
-          if (final_st) begin
-            state.line  = line_t'(job.fin_line);
-            state.pos   = PosW'(job.fin_pos);
-            state.depth = DepthW'(job.fin_depth);
-          end
-          jobs.push_back(job);
-        end
+        add_scan_pieces(image[k], tenant, 200 + f, seg, text, offset, base[k], state);
         offset += n;
       end
     end
@@ -1303,8 +1310,6 @@ module tb_lanesmoke;
       for (int seg = 0; seg < 3; seg++) begin
         int n = $urandom_range(700, 1);
         bytes_t text;
-        int blocks[$];
-        int n_pieces;
         while (text.size() < n) begin
           bytes_t pattern = pats[k][$urandom_range(pats[k].size()-1)];
           int from = $urandom_range(pattern.size() - 1);
@@ -1314,37 +1319,7 @@ module tb_lanesmoke;
           text.push_back(pattern[i]);
         end
         while (text.size() > n) void'(text.pop_back());
-        n_pieces = (n + 511) / 512;
-        put_segment(text, blocks);
-        for (int p = 0; p < n_pieces; p++) begin
-          int   first = (p == 0) ? 0 : 512 * p - 63;
-          int   last = (512 * p + 512 < n) ? 512 * p + 512 : n;
-          bit   final_st = (p == n_pieces - 1);
-          job_t job;
-          job = make_job(
-              tenant,
-              300 + f,
-              seg,
-              text,
-              blocks,
-              first,
-              last,
-              512 * p,
-              (p == 0) ? state : RootState,
-              final_st,
-              offset,
-              base[k],
-              image[k].n_lines,
-              0
-          );
-          if (p == 0 && state.line == line_t'(RootLine)) check_naive(image[k], job, text);
-          if (final_st) begin
-            state.line  = line_t'(job.fin_line);
-            state.pos   = PosW'(job.fin_pos);
-            state.depth = DepthW'(job.fin_depth);
-          end
-          jobs.push_back(job);
-        end
+        add_scan_pieces(image[k], tenant, 300 + f, seg, text, offset, base[k], state);
         offset += n;
       end
     end
