@@ -43,38 +43,44 @@ module imd_lane_path
 
   // RANK1
   // verilator lint_off UNUSEDSIGNAL
-  path_node_t                              node;
+  path_node_t                                node;
   // verilator lint_on UNUSEDSIGNAL
-  state_mask_t                             live;  // states of the chain
-  state_mask_t                             ptr_fail;
-  state_mask_t                             ptr_out;
-  logic        [ PtrIdxW-1:0]              n_fail;
-  logic        [ PtrIdxW-1:0]              n_out;
-  logic                                    line_bad;
-  logic        [NumBytes-1:0]              eq;
-  logic        [NumBytes-1:0]              last;
-  logic        [NumBytes-1:0]              out_next;
-  fail_code_e  [NumBytes-1:0]              code;
-  logic        [NumBytes-1:0][PtrIdxW-1:0] fail_idx;
-  logic        [NumBytes-1:0][PtrIdxW-1:0] out_idx;
-  logic        [ PtrIdxW-1:0]              here_idx;
+  state_mask_t                               live;  // states of the chain
+  state_mask_t                               ptr_fail;
+  state_mask_t                               ptr_out;
+  state_mask_t                               below;  // states before the context's state
+  logic        [      PosW-1:0]              n_fail;
+  logic        [      PosW-1:0]              n_ptrs;
+  logic        [      PosW-1:0]              fail_base;
+  logic        [  PathStates:0][        7:0] ext_bytes;  // byte leading to each state from cpos on
+  state_mask_t                               sh_out;
+  state_mask_t                               sh_fail;
+  fail_code_e  [PathStates-1:0]              sh_code;
+  logic                                      line_bad;
+  logic        [  NumBytes-1:0]              eq;
+  logic        [  NumBytes-1:0]              last;
+  logic        [  NumBytes-1:0]              out_next;
+  fail_code_e  [  NumBytes-1:0]              code;
+  logic        [  NumBytes-1:0][PtrIdxW-1:0] fail_idx;
+  logic        [  NumBytes-1:0][PtrIdxW-1:0] out_idx;
+  logic        [      PosW-1:0]              here_idx;
 
   assign node = path_node_t'(line_i);
 
-  function automatic logic [PtrIdxW-1:0] count_below(state_mask_t mask, logic [StateIdxW-1:0] at);
-    logic [PtrIdxW-1:0] count;
+  // Population count as a tree of six-state groups, so that its depth does
+  // not grow with the chain length.
+  function automatic logic [PosW-1:0] ones(state_mask_t mask);
+    logic [5:0][2:0] group;
+    logic [PosW-1:0] count;
     count = '0;
-    for (int unsigned k = 0; k < PathStates; k++) begin
-      if ((StateIdxW'(k) < at) && mask[k] && (count != PtrIdxW'(PathPtrs + 1))) begin
-        count = count + 1'b1;
+    for (int unsigned g = 0; g < 6; g++) begin
+      group[g] = '0;
+      for (int unsigned k = 0; k < 6; k++) begin
+        group[g] = group[g] + 3'(mask[6*g+k]);
       end
+      count = count + PosW'(group[g]);
     end
     return count;
-  endfunction
-
-  // Indices past the chain read state 0, they are never used.
-  function automatic logic [PosW-1:0] state_idx(logic [StateIdxW-1:0] at);
-    return (32'(at) < PathStates) ? at[PosW-1:0] : '0;
   endfunction
 
   // pointer allocation and line checks
@@ -83,30 +89,44 @@ module imd_lane_path
     code_bad = 1'b0;
     for (int unsigned k = 0; k < PathStates; k++) begin
       live[k]     = (StateIdxW'(k) < StateIdxW'(node.n));
+      below[k]    = (PosW'(k) < cpos_i);
       ptr_fail[k] = live[k] && (node.fcode[k] == FailPtr);
       ptr_out[k]  = live[k] && node.out[k];
       code_bad    = code_bad || (live[k] && (node.fcode[k] == FailBad));
     end
-    n_fail = count_below(ptr_fail, StateIdxW'(PathStates));
-    n_out = count_below(ptr_out, StateIdxW'(PathStates));
-    line_bad = (node.kind != LinePath) || (node.n == '0) || (32'(node.n) > PathStates) ||
-        code_bad || (4'(n_fail) + 4'(n_out) > 4'(PathPtrs));
-    here_idx = n_fail + count_below(ptr_out, StateIdxW'(cpos_i));
+    n_fail = ones(ptr_fail);
+    n_ptrs = n_fail + ones(ptr_out);
+    line_bad  = (node.kind != LinePath) || (node.n == '0) || (32'(node.n) > PathStates) ||
+        code_bad || (32'(n_ptrs) > PathPtrs);
+    fail_base = ones(ptr_fail & below);
+    here_idx = n_fail + ones(ptr_out & below);
   end
 
   // chain bytes against text bytes
+  // The chain is shifted to the context's state once, so every compared
+  // position reads a fixed byte. Past the chain the shift reads zeros.
   always_comb begin
+    logic [PosW-1:0] fail_at;
+    logic [PosW-1:0] out_at;
+    ext_bytes  = {node.bytes, node.lead} >> {cpos_i, 3'd0};
+    sh_out     = ptr_out >> cpos_i;
+    sh_fail    = ptr_fail >> cpos_i;
+    sh_code    = node.fcode >> {cpos_i, 1'b0};
+    ext_byte_o = ext_bytes[0];
+    fail_at    = fail_base;
+    out_at     = here_idx;
     for (int unsigned j = 0; j < NumBytes; j++) begin
       logic [StateIdxW-1:0] at;
       at          = StateIdxW'(cpos_i) + StateIdxW'(j);
-      eq[j]       = (32'(at) < PathStates) && (node.bytes[state_idx(at)] == bytes_i[j]);
+      eq[j]       = (32'(at) < PathStates) && (ext_bytes[j+1] == bytes_i[j]);
       last[j]     = (at + 1'b1 == StateIdxW'(node.n));
-      out_next[j] = (32'(at) + 1 < PathStates) && node.out[state_idx(at+1'b1)];
-      code[j]     = (32'(at) < PathStates) ? node.fcode[state_idx(at)] : FailBad;
-      fail_idx[j] = count_below(ptr_fail, at);
-      out_idx[j]  = n_fail + count_below(ptr_out, at + 1'b1);
+      out_next[j] = sh_out[j+1];
+      code[j]     = sh_code[j];
+      fail_idx[j] = PtrIdxW'(fail_at);
+      out_at      = out_at + PosW'(sh_out[j]);
+      out_idx[j]  = PtrIdxW'(out_at);
+      fail_at     = fail_at + PosW'(sh_fail[j]);
     end
-    ext_byte_o = (cpos_i == '0) ? node.lead : node.bytes[state_idx(StateIdxW'(cpos_i)-1'b1)];
   end
 
   // RANK2
@@ -143,8 +163,8 @@ module imd_lane_path
       cmp_q.n        <= node.n;
       cmp_q.next     <= node.next;
       cmp_q.ptr      <= node.ptr;
-      cmp_q.here_out <= node.out[state_idx(StateIdxW'(cpos_i))];
-      cmp_q.here_idx <= here_idx;
+      cmp_q.here_out <= sh_out[0];
+      cmp_q.here_idx <= PtrIdxW'(here_idx);
       cmp_q.avail    <= avail_i;
       cmp_q.owned    <= owned_i;
       cmp_q.eq       <= eq;
