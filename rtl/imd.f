@@ -15,6 +15,9 @@ rtl/imd_lane_issue.sv
 rtl/imd_lane_window.sv
 rtl/imd_outwalk.sv
 rtl/imd_lane_end.sv
+rtl/imd_lane_rank.sv
+rtl/imd_lane_path.sv
+rtl/imd_lane_step.sv
 rtl/imd_lane.sv
 rtl/imd_bank.sv
 rtl/imd_xbar.sv
