@@ -40,7 +40,7 @@ First review
      - One tenant sends zero-length, refused or match-free segments behind a segment held by a full ring. Its records queue behind the stuck one, the shared records run out and ingress stalls every tenant.
      - isolation breach, hang
      - Records are charged per tenant with a floor and a cap. Over the cap, segments are refused without a record and counted on the next record.
-     - ``ingress_small``, ``top_rec_cap``. The top-level isolation test with a stalled ring does not exist yet.
+     - ``ingress_small``, ``top_rec_cap``. On the report path, ``report_unit`` holds one tenant with a stuck ring and checks that the others keep writing, and ``top_stall`` runs a full ring at the top level. The top-level isolation test with a stalled ring does not exist yet.
    * - R5
      - Tenants 1 and 2 share region R. Tenant 2 drains its slot on R and loads a new image into it while tenant 1 walks it.
      - isolation breach, data corruption
@@ -54,8 +54,8 @@ First review
    * - R7
      - S1 has three pieces. Piece 2 ends first and the acknowledgement snapshot is taken then. Piece 0 ends later with three more reports and the record leaves before they are acknowledged.
      - completion before its reports
-     - The snapshot is taken at the piece end that completes the segment's piece count
-     - ``cpl_unit`` (pieces ending out of order under slow acknowledgements), ``top_slow_b``
+     - The snapshot is taken at the piece end that completes the segment's piece count. A tenant's reports are written or dropped in queue order, so the acknowledged count covers a prefix of the queue, and a dropped report counts only once its drop message has reached the record.
+     - ``cpl_unit`` (pieces ending out of order under slow acknowledgements, drop messages ahead of and behind piece ends), ``report_unit`` (every report written or dropped exactly once per record under write errors, a disabled ring and tenant resets), ``top_slow_b``, ``top_axi_err``
    * - R8
      - Two 1,500 B segments of one flow arrive back to back. S2's piece 0 waits for S1's last piece, so two full pieces run in series.
      - latency target miss
@@ -64,8 +64,8 @@ First review
    * - R9
      - A 1,500 B segment costs about 1.12 reads per payload byte, so 14 reads per cycle is about 45 Gb/s. Patterns of 1 to 64 bytes match about 11% of random bytes, more reports than one per cycle.
      - overstated capacity, report-bound test
-     - Capacity restated. The throughput test states its pattern lengths and keeps the match rate under one report per cycle.
-     - The top-level throughput test does not exist yet.
+     - Capacity restated. The throughput test states its pattern lengths and keeps the match rate under one report per cycle. The report path takes one report per cycle and issues a tenant's burst once a full quantum is queued or its oldest entry has waited 32 cycles.
+     - ``report_unit`` (one tenant on every lane: 146 of 178 bursts carry 16 entries, the rest are cut by the ring end, a 4 KiB boundary or the credits). The top-level throughput test does not exist yet.
    * - R10
      - One line per node with a 17-bit failure pointer per chain byte puts a 2,000-pattern image at 447 to 472 KiB.
      - capacity shortfall

@@ -641,8 +641,17 @@ tail)`` free entries, which is the tenant's write credit.
 Reports of one piece enter the tenant's queue in scan order, and the queue is
 written in order. The order of entries between different pieces and different
 segments is free. A completion record leaves only after every report of its
-segment is written, so software that reads a record may read every ring entry
-up to the record's ``head`` field.
+segment is written or dropped, so software that reads a record may read every
+ring entry up to the record's ``head`` field.
+
+A ring burst carries up to 16 entries of one tenant and is cut at the ring end
+and at 4 KiB boundaries. Its length is also limited by the tenant's credits
+and by ``rpt_quantum`` (0 counts as 1). A tenant's burst is issued once it has
+a full quantum queued (at most 16 entries) or once its oldest queued entry has
+waited 32 cycles since the tenant's previous burst, so bursts are long under
+load and a lightly loaded tenant waits at most 32 cycles. Tenants with a burst
+ready are served round robin, one burst per turn, so each turn moves at most
+a quantum of entries. At most eight ring bursts are outstanding.
 
 Stall and truncate
 ~~~~~~~~~~~~~~~~~~
@@ -652,8 +661,9 @@ than ``NumLanes`` free entries, so a report already offered by every lane
 still fits. In stall mode
 (``RegTCtrl`` bit 1 clear) its contexts stop at their next output and resume
 once ring credits return, and no report is lost. In truncate mode the reports
-of an output found while the tenant is held are dropped and counted per piece.
-The record carries the count and ``FlagTrunc``.
+of an output found while the tenant is held are dropped in the lane and
+counted per piece, so they never reach the report queue. The record carries
+the count and ``FlagTrunc``.
 
 Completion records
 ------------------
@@ -690,12 +700,18 @@ Completion records
      - reports written to the ring for the segment
    * - 1
      - 47:32
-     - reports dropped (truncate mode or ring error)
+     - reports dropped (truncate mode, ring error, disabled ring or tenant reset)
    * - 1
      - 63:48
      - ring head after the segment's reports
 
-Reserved bits are zero.
+Reserved bits are zero. Every report of a segment is counted once, either as
+written (its burst received OKAY) or as dropped. The head of a record with
+pieces is the tenant's count of queued reports, modulo 2^16, after the piece
+end that completed the segment. The head of a record without pieces is the
+tenant's count of written and dropped reports when the record is built. Both
+count from zero after a tenant reset and equal the ring head while the ring
+has no error and stays enabled.
 
 .. list-table::
    :header-rows: 1
@@ -751,7 +767,7 @@ Reserved bits are zero.
      - scanned from the root after a gap
    * - 3
      - ``FlagTrunc``
-     - reports dropped in truncate mode
+     - reports dropped in truncate mode (by a lane)
    * - 4
      - ``FlagRingErr``
      - the ring was disabled by a write error
@@ -1107,8 +1123,15 @@ Errors
   affected.
 - An error response on a ring write disables the tenant's ring. The reports
   of the failed burst and every later report of the tenant are dropped and
-  counted, its records carry ``FlagRingErr``, and ``RegIrqStatus`` bit 2 is
-  set. The ring stays disabled until a tenant reset.
+  counted in their records, its records carry ``FlagRingErr``, and
+  ``RegIrqStatus`` bit 2 is set. Bursts already issued when the error
+  response arrives still complete, and their reports count as written if
+  their own response is OKAY. The head moves only over bursts with an OKAY
+  response. The ring stays disabled until a tenant reset.
+- Reports of a tenant whose ring is disabled by ``ring_en``, and reports still
+  queued when the tenant is reset, are dropped and counted in the same way,
+  without ``FlagRingErr``. After a tenant reset the tenant's new reports wait
+  until every report of before the reset is written or dropped.
 - An error response on an image read fails the load with ``CmdDmaErr``. The
   tenant keeps its active image.
 

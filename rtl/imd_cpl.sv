@@ -42,6 +42,9 @@ module imd_cpl
   localparam int unsigned RIdxW = clog2_min1(NumR);
   localparam int unsigned ListCntW = $clog2(NumR + 1);
   localparam int unsigned OutDepth = 2;
+  // Drop messages of the report path share the piece-end channel and carry
+  // a status that no lane marker carries.
+  localparam status_e RingDropStatus = StTenantOff;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
 
   typedef logic [TIdxW-1:0] tidx_t;
@@ -77,6 +80,7 @@ module imd_cpl
     logic [4:0]        ended;       // pieces whose marker has passed
     logic              sdone;
     logic              piece_err;   // a piece ended with an error status
+    logic              trunc;       // a piece dropped reports in truncate mode
     count_t            n_reports;
     count_t            n_drops;
     rptcnt_t           snapshot;
@@ -110,7 +114,6 @@ module imd_cpl
   ridx_t              head_rec_q                                               [NumT];
   ridx_t              tail_rec_q                                               [NumT];
   rptcnt_t            snap_q                                                   [NumT];
-  logic    [    15:0] last_head_q                                              [NumT];
   logic    [NumT-1:0] loaded_q;  // head flags below are valid
   logic    [NumT-1:0] done_q;  // every piece of the head ended
   logic    [NumT-1:0] sdone_ok_q;
@@ -340,6 +343,7 @@ module imd_cpl
   // STAGE 1, record update
   tidx_t     p1_tenant;
   logic      pend_last;
+  logic      pend_drop;
   logic      is_head;
   rec_word_t fresh;
   rec_word_t pended;
@@ -358,16 +362,24 @@ module imd_cpl
     fresh.n_pieces   = p1_rc_q.n_pieces;
     fresh.need_state = p1_rc_q.need_state;
 
-    pended           = word;
-    pended.ended     = word.ended + 5'd1;
-    pended.n_reports = word.n_reports + p1_pend_q.n_reports;
-    pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
-    pended.piece_err = word.piece_err || (p1_pend_q.status != StOk);
-    // The snapshot of the piece end that completes the count is the one
-    // the record waits on, whichever piece that is.
-    pend_last        = (pended.ended == word.n_pieces);
-    if (pend_last) begin
-      pended.snapshot = p1_pend_q.snapshot;
+    pend_drop = (p1_pend_q.status == RingDropStatus);
+    pended    = word;
+    pend_last = 1'b0;
+    if (pend_drop) begin
+      pended.n_reports = word.n_reports - p1_pend_q.n_drops;
+      pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
+    end else begin
+      pended.ended     = word.ended + 5'd1;
+      pended.n_reports = word.n_reports + p1_pend_q.n_reports;
+      pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
+      pended.piece_err = word.piece_err || (p1_pend_q.status != StOk);
+      pended.trunc     = word.trunc || (p1_pend_q.n_drops != '0);
+      // The snapshot of the piece end that completes the count is the one
+      // the record waits on, whichever piece that is.
+      pend_last        = (pended.ended == word.n_pieces);
+      if (pend_last) begin
+        pended.snapshot = p1_pend_q.snapshot;
+      end
     end
   end
 
@@ -414,13 +426,14 @@ module imd_cpl
   logic     [15:0] out_head;
 
   assign out_push = p1_valid_q && (p1_op_q == OpEmit);
-  assign out_head = (word.n_pieces == '0) ? last_head_q[p1_tenant] : word.snapshot[15:0];
+  // A record without pieces takes the tenant's acknowledged count as its head
+  assign out_head = (word.n_pieces == '0) ? acked_i[p1_tenant][15:0] : word.snapshot[15:0];
 
   always_comb begin
     out_in = '0;
     out_in.beat0.unrec = word.unrec;
     out_in.beat0.flags = word.flags;
-    out_in.beat0.flags[FlagTrunc] = word.flags[FlagTrunc] || (word.n_drops != '0);
+    out_in.beat0.flags[FlagTrunc] = word.flags[FlagTrunc] || word.trunc;
     out_in.beat0.flags[FlagRingErr] = word.flags[FlagRingErr] || ring_err_i[p1_tenant];
     out_in.beat0.status = (word.status == StOk && word.piece_err) ? StImageErr : word.status;
     out_in.beat0.flow = word.flow;
@@ -440,11 +453,10 @@ module imd_cpl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned t = 0; t < NumT; t++) begin
-        list_cnt_q[t]  <= '0;
-        head_rec_q[t]  <= '0;
-        tail_rec_q[t]  <= '0;
-        snap_q[t]      <= '0;
-        last_head_q[t] <= '0;
+        list_cnt_q[t] <= '0;
+        head_rec_q[t] <= '0;
+        tail_rec_q[t] <= '0;
+        snap_q[t]     <= '0;
       end
       loaded_q    <= '0;
       done_q      <= '0;
@@ -499,10 +511,9 @@ module imd_cpl
             ack_ok_q[p1_tenant]   <= 1'b0;
           end
           default: begin
-            loaded_q[p1_tenant]    <= 1'b0;
-            busy_q[p1_tenant]      <= 1'b0;
-            last_head_q[p1_tenant] <= out_head;
-            list_cnt_q[p1_tenant]  <= list_cnt_q[p1_tenant] - lcnt_t'(1);
+            loaded_q[p1_tenant]   <= 1'b0;
+            busy_q[p1_tenant]     <= 1'b0;
+            list_cnt_q[p1_tenant] <= list_cnt_q[p1_tenant] - lcnt_t'(1);
             if (list_cnt_q[p1_tenant] != lcnt_t'(1)) begin
               head_rec_q[p1_tenant]  <= next_rec;
               need_load_q[p1_tenant] <= 1'b1;
@@ -618,7 +629,10 @@ module imd_cpl
   pend_tenant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p1_op_q == OpPend |-> word.tenant == p1_pend_q.tenant
-                                         && word.ended < word.n_pieces);
+                                         && (pend_drop || word.ended < word.n_pieces));
+  drop_within_reports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p1_valid_q && p1_op_q == OpPend && pend_drop |-> word.n_pieces != '0);
   sdone_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p1_op_q == OpSdone |-> !word.sdone);

@@ -48,6 +48,11 @@ module imd_report
   localparam int unsigned BurstW = 5;  // 0 to 16 entries
   localparam int unsigned MarkDepth = 4;
   localparam int unsigned MarkCntW = $clog2(MarkDepth + 1);
+  localparam int unsigned DropDepth = 4;
+  localparam int unsigned WrCap = AxiMaxWrOut;  // ring bursts from issue to processed response
+  localparam int unsigned WrOutW = $clog2(WrCap + 1);
+  localparam int unsigned AgeLimit = 32;  // cycles a short burst waits for more entries
+  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
   localparam int unsigned BeatDepth = 4;
   localparam int unsigned BeatCntW = $clog2(BeatDepth + 1);
   localparam int unsigned BurstFifoDepth = 4;
@@ -62,8 +67,9 @@ module imd_report
   typedef logic [BurstW-1:0] burst_t;
 
   typedef struct packed {
-    seq_t seq;
-    off_t offset;
+    rec_t  rec;
+    seq_t  seq;
+    off_t  offset;
     flow_t flow;
     rule_t rule;
   } rpt_word_t;
@@ -100,14 +106,39 @@ module imd_report
   logic    [OutW-1:0] stale_q    [NumT];  // of those, issued before a tenant reset
   rptcnt_t            enq_q      [NumT];
   rptcnt_t            acked_q    [NumT];
+  rptcnt_t            old_end_q  [NumT];  // enqueued count when the tenant was reset
+  logic    [AgeW-1:0] age_q      [NumT];  // cycles since the queue's last burst
+  logic    [NumT-1:0] rebase_q;  // reports of before the reset still unresolved
+  logic    [NumT-1:0] entry_block;
   logic    [NumT-1:0] ring_err_q;
   logic    [NumT-1:0] full_q;
   logic    [NumT-1:0] held_q;
   logic    [NumT-1:0] credit_q;
   logic    [NumT-1:0] ring_off;
 
+  // Every report is resolved in its tenant's queue order: written by an
+  // OKAY burst or dropped by a message that the completion unit has taken.
+  // The acknowledged count then covers a prefix of the queue, which the
+  // snapshot wait relies on. A tenant therefore uses one way at a time:
+  // ring writes, discards of queued entries, or drops at the take.
+  logic    [     3:0] wr_pend_q  [NumT];  // ring bursts fired, response not processed
+  logic    [     4:0] fail_pend_q[NumT];  // drops of failed bursts not yet taken
+  logic    [     5:0] disc_pend_q[NumT];  // discarded entries not yet taken
+  logic    [     3:0] take_pend_q[NumT];  // drops at the take not yet taken
+  logic    [NumT-1:0] write_ok;
+  logic    [NumT-1:0] disc_ok;
+  logic    [NumT-1:0] take_ok;
+  logic    [NumT-1:0] ring_en_q;
+  logic    [NumT-1:0] err_coming;
+
+  // The ring-enable bit is taken over only while no entry of the tenant is
+  // between the take and the queue, so an entry is dropped at the queue
+  // exactly when its take saw a disabled ring.
   for (genvar t = 0; t < NumT; t++) begin : g_ring_off
-    assign ring_off[t] = !tenant_cfg_i[t].ring_en || ring_err_q[t];
+    assign ring_off[t] = !ring_en_q[t] || ring_err_q[t];
+    assign write_ok[t] = (disc_pend_q[t] == '0) && (take_pend_q[t] == '0);
+    assign disc_ok[t]  = (wr_pend_q[t] == '0) && (fail_pend_q[t] == '0) && (take_pend_q[t] == '0);
+    assign take_ok[t]  = disc_ok[t] && (disc_pend_q[t] == '0) && (used_q[t] == '0);
   end
 
   // Lanes are not taken from until the first cycle after reset has ended
@@ -128,18 +159,33 @@ module imd_report
   logic                         lane_any;
   logic                         mark_room;
   logic      [    MarkCntW-1:0] mark_count;
+  logic                         take_drop_room;
+  logic      [             2:0] take_drop_count;
   logic                         take_valid_q;
   lane_rpt_t                    take_q;
   tidx_t                        take_tenant;
 
   assign mark_room = (32'(mark_count) + 32'(take_valid_q && take_q.kind == RptMarker)) < MarkDepth;
+  assign take_drop_room = (32'(take_drop_count) + 32'(take_valid_q)) < DropDepth;
+
+  // An entry waits on its lane while its tenant's queue is full, while the
+  // reports of before a tenant reset are still unresolved, or while a
+  // disabled ring has no room for its drop message.
+  always_comb begin
+    for (int unsigned t = 0; t < NumT; t++) begin
+      err_coming[t] = wr_done_valid_i && wr_done_i.err && (32'(wr_done_i.tenant) == t);
+      entry_block[t] = full_q[t] || rebase_q[t] || tenant_reset_i[t] || err_coming[t]
+                       || (tenant_cfg_i[t].ring_en != ring_en_q[t])
+                       || (ring_off[t] && !(take_drop_room && take_ok[t]));
+    end
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < NumL; l++) begin
       if (rpt_i[l].kind == RptMarker) begin
         lane_req[l] = live_q && rpt_valid_i[l] && mark_room;
       end else begin
-        lane_req[l] = live_q && rpt_valid_i[l] && !full_q[tidx_t'(rpt_i[l].tenant)];
+        lane_req[l] = live_q && rpt_valid_i[l] && !entry_block[tidx_t'(rpt_i[l].tenant)];
       end
       rpt_take_o[l] = lane_gnt[l];
     end
@@ -178,10 +224,13 @@ module imd_report
   logic       mark_push;
   logic       mark_ready;
   piece_end_t mark_in;
+  logic       take_drop;
 
   assign enq_entry = take_valid_q && (take_q.kind == RptEntry);
   assign enq_write = enq_entry && !ring_off[take_tenant];
+  assign take_drop = enq_entry && ring_off[take_tenant];
   assign enq_word = '{
+          rec: take_q.rec,
           seq: take_q.seq,
           offset: take_q.offset,
           flow : take_q.flow,
@@ -198,22 +247,6 @@ module imd_report
     mark_in.status    = take_q.status;
     mark_in.snapshot  = enq_q[take_tenant];
   end
-
-  imd_fifo #(
-      .data_t(piece_end_t),
-      .Depth (MarkDepth)
-  ) u_mark_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (mark_push),
-      .in_ready_o (mark_ready),
-      .in_data_i  (mark_in),
-      .out_valid_o(pend_valid_o),
-      .out_ready_i(pend_ready_i),
-      .out_data_o (pend_o),
-      .count_o    (mark_count)
-  );
 
   // BURST SCHEDULE
   // Three stages: pick a tenant, read its ring state, size the burst. A
@@ -244,18 +277,32 @@ module imd_report
   logic        [QIdxW-1:0] s2_start_q;
   burst_t                  s2_n;
   logic                    s2_kill;
+  logic                    s2_ok;
   logic                    s2_fire;
   logic                    s2_move;
 
   logic                    wrq_valid_q;
   dma_wr_req_t             wrq_q;
   logic                    bfifo_ready;
+  logic        [WrOutW-1:0] wr_out_q;
+  logic                    wr_room;
+  logic        [ NumT-1:0] burst_ready;
 
+  // A ring burst waits until a full quantum of entries is queued or its
+  // oldest entry has waited AgeLimit cycles, so bursts stay long under load.
   always_comb begin
     for (int unsigned t = 0; t < NumT; t++) begin
+      qptr_t avail;
+      qptr_t quantum;
+      avail = wr_ptr_q[t] - rd_ptr_q[t];
+      quantum = (tenant_cfg_i[t].rpt_quantum == 8'd0) ? qptr_t'(1)
+              : (tenant_cfg_i[t].rpt_quantum >= 8'(MaxBurst)) ? qptr_t'(MaxBurst)
+              : qptr_t'(tenant_cfg_i[t].rpt_quantum);
+      burst_ready[t] = (avail >= quantum) || (32'(age_q[t]) >= AgeLimit);
       busy[t] = (s1_valid_q && (32'(s1_tenant_q) == t)) || (s2_valid_q && (32'(s2_tenant_q) == t));
       sched_req[t] = (wr_ptr_q[t] != rd_ptr_q[t]) && !busy[t] && !tenant_reset_i[t]
-                     && (ring_off[t] || flush_q[t] || credit_q[t]);
+                     && ((ring_off[t] || flush_q[t]) ? disc_ok[t]
+                         : (credit_q[t] && burst_ready[t] && write_ok[t]));
     end
   end
 
@@ -340,10 +387,13 @@ module imd_report
   );
   assign s2_addr = s2_base_q + {45'd0, s2_index_q, 4'd0};
   assign s2_kill = s2_valid_q && tenant_reset_i[s2_tenant_q];
+  assign s2_ok = s2_discard_q ? disc_ok[s2_tenant_q] : write_ok[s2_tenant_q];
 
   // A burst with no room (credits gone since the pick) leaves as a bubble.
-  assign s2_move = bfifo_ready && (s2_discard_q || (s2_n == '0) || !wrq_valid_q || wr_req_ready_i);
-  assign s2_fire = s2_valid_q && !s2_kill && s2_move && (s2_n != '0);
+  assign wr_room = (32'(wr_out_q) < WrCap);
+  assign s2_move = bfifo_ready
+                   && (s2_discard_q || (s2_n == '0) || ((!wrq_valid_q || wr_req_ready_i) && wr_room));
+  assign s2_fire = s2_valid_q && !s2_kill && s2_move && (s2_n != '0) && s2_ok;
   assign advance = !s2_valid_q || s2_kill || s2_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,14 +440,18 @@ module imd_report
       .count_o    (bfifo_count)
   );
 
-  // Entries are read one per cycle into a small beat FIFO. A read is issued
-  // only when the FIFO can take it together with the read in flight.
+  // Entries are read one per cycle, into a small beat FIFO for a ring write
+  // or as drop messages for a discard. A read is issued only when its FIFO
+  // can take it together with the read in flight.
   burst_t                   beat_q;
   logic                     rd_issue;
   logic                     rd_last;
-  logic                     discard_now;
+  logic                     rd_room;
   logic                     rd_pending_q;
   logic                     rd_pending_last_q;
+  logic                     rd_pending_disc_q;
+  tidx_t                    rd_pending_tenant_q;
+  logic      [         2:0] disc_drop_count;
   logic      [RamAddrW-1:0] rd_addr;
   rpt_word_t                rd_word;
   logic      [BeatCntW-1:0] beat_count;
@@ -406,25 +460,29 @@ module imd_report
   beat_t                    beat_out;
   logic      [   QIdxW-1:0] rd_index;
 
-  assign discard_now = bfifo_valid && bfifo_out.discard;
-  assign rd_issue    = bfifo_valid && !bfifo_out.discard
-                       && ((32'(beat_count) + 32'(rd_pending_q)) < BeatDepth);
+  assign rd_room = bfifo_out.discard ? ((32'(disc_drop_count) + 32'(rd_pending_q)) < DropDepth)
+                   : ((32'(beat_count) + 32'(rd_pending_q)) < BeatDepth);
+  assign rd_issue = bfifo_valid && rd_room;
   assign rd_last = (beat_q == bfifo_out.n - burst_t'(1));
-  assign bfifo_pop = discard_now || (rd_issue && rd_last);
+  assign bfifo_pop = rd_issue && rd_last;
   assign rd_index = bfifo_out.start + QIdxW'(beat_q);
   assign rd_addr = {bfifo_out.tenant, rd_index};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q            <= '0;
-      rd_pending_q      <= 1'b0;
-      rd_pending_last_q <= 1'b0;
+      beat_q              <= '0;
+      rd_pending_q        <= 1'b0;
+      rd_pending_last_q   <= 1'b0;
+      rd_pending_disc_q   <= 1'b0;
+      rd_pending_tenant_q <= '0;
     end else begin
       if (rd_issue) begin
         beat_q <= rd_last ? '0 : beat_q + burst_t'(1);
       end
-      rd_pending_q      <= rd_issue;
-      rd_pending_last_q <= rd_last;
+      rd_pending_q        <= rd_issue;
+      rd_pending_last_q   <= rd_last;
+      rd_pending_disc_q   <= bfifo_out.discard;
+      rd_pending_tenant_q <= bfifo_out.tenant;
     end
   end
 
@@ -458,7 +516,7 @@ module imd_report
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rd_pending_q),
+      .in_valid_i (rd_pending_q && !rd_pending_disc_q),
       .in_ready_o (beat_ready),
       .in_data_i  (beat_in),
       .out_valid_o(wr_data_valid_o),
@@ -470,6 +528,69 @@ module imd_report
   assign wr_data_o      = beat_out.data;
   assign wr_data_last_o = beat_out.last;
 
+  // RESPONSES AND DROPS
+  logic       resp_valid;
+  tenant_t    resp_tenant;
+  logic       resp_hold;
+  logic       resp_ok_valid;
+  logic [4:0] resp_ok_beats;
+  logic       resp_pop;
+  logic       fail_issue;
+  logic       drop_acc_valid;
+  tenant_t    drop_acc_tenant;
+  logic       drop_acc_take;
+  logic       drop_acc_disc;
+  logic       drop_acc_fail;
+
+  assign resp_hold = (fail_pend_q[tidx_t'(resp_tenant)] != '0);
+
+  imd_report_drop #(
+      .MaxBurst(MaxBurst),
+      .WrCap   (WrCap)
+  ) u_drop (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .take_drop_valid_i (take_drop),
+      .take_drop_tenant_i(take_q.tenant),
+      .take_drop_rec_i   (take_q.rec),
+      .take_drop_count_o (take_drop_count),
+      .disc_drop_valid_i (rd_pending_q && rd_pending_disc_q),
+      .disc_drop_tenant_i(tenant_t'(rd_pending_tenant_q)),
+      .disc_drop_rec_i   (rd_word.rec),
+      .disc_drop_count_o (disc_drop_count),
+      .flight_push_i     (rd_pending_q && !rd_pending_disc_q),
+      .flight_rec_i      (rd_word.rec),
+      .wr_done_valid_i   (wr_done_valid_i),
+      .wr_done_i         (wr_done_i),
+      .resp_valid_o      (resp_valid),
+      .resp_tenant_o     (resp_tenant),
+      .resp_hold_i       (resp_hold),
+      .resp_ok_valid_o   (resp_ok_valid),
+      .resp_ok_beats_o   (resp_ok_beats),
+      .resp_pop_o        (resp_pop),
+      .fail_issue_o      (fail_issue),
+      .mark_valid_i      (mark_push),
+      .mark_i            (mark_in),
+      .mark_ready_o      (mark_ready),
+      .mark_count_o      (mark_count),
+      .pend_valid_o      (pend_valid_o),
+      .pend_o            (pend_o),
+      .pend_ready_i      (pend_ready_i),
+      .drop_acc_valid_o  (drop_acc_valid),
+      .drop_acc_tenant_o (drop_acc_tenant),
+      .drop_acc_take_o   (drop_acc_take),
+      .drop_acc_disc_o   (drop_acc_disc),
+      .drop_acc_fail_o   (drop_acc_fail)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_out_q <= '0;
+    end else begin
+      wr_out_q <= wr_out_q + WrOutW'(s2_fire && !s2_discard_q) - WrOutW'(resp_pop);
+    end
+  end
+
   // TENANT UPDATE
   tidx_t done_tenant;
   assign done_tenant = tidx_t'(wr_done_i.tenant);
@@ -479,25 +600,35 @@ module imd_report
     logic             enq_here;
     logic             burst_here;
     logic             read_here;
-    logic             disc_here;
     logic             done_here;
     logic             done_stale;
+    logic             ok_here;
+    logic             drop_here;
+    logic             resp_here;
+    logic             fail_here;
+    logic             write_here;
     qcnt_t            used_next;
     logic  [    15:0] issue_next;
     logic  [    15:0] size;
     logic  [OutW-1:0] out_next;
     logic  [     5:0] ack_add;
+    rptcnt_t          enq_next;
+    rptcnt_t          enq_base;
 
     assign take_here  = lane_any && (rpt_i[lane_idx].kind == RptEntry)
                         && (32'(tidx_t'(rpt_i[lane_idx].tenant)) == t);
     assign enq_here = enq_entry && (32'(take_tenant) == t);
+    assign write_here = enq_write && (32'(take_tenant) == t);
     assign burst_here = s2_fire && (32'(s2_tenant_q) == t);
     assign read_here = rd_issue && (32'(bfifo_out.tenant) == t);
-    assign disc_here = discard_now && (32'(bfifo_out.tenant) == t);
     assign done_here = wr_done_valid_i && (32'(done_tenant) == t);
+    assign resp_here = resp_valid && resp_pop && (32'(resp_tenant) == t);
+    assign ok_here = resp_here && resp_ok_valid;
+    assign drop_here = drop_acc_valid && (32'(drop_acc_tenant) == t);
+    assign fail_here = fail_issue && (32'(resp_tenant) == t);
 
     assign used_next = used_q[t] + qcnt_t'(take_here) - qcnt_t'(enq_here && ring_off[t])
-                       - qcnt_t'(read_here) - (disc_here ? qcnt_t'(bfifo_out.n) : '0);
+                       - qcnt_t'(read_here);
     assign issue_next = tenant_reset_i[t] ? '0
                       : (burst_here && !s2_discard_q) ? issue_q[t] + 16'(s2_n)
                       : issue_q[t];
@@ -507,8 +638,12 @@ module imd_report
     // acknowledged, but they neither move the new head nor set an error.
     assign done_stale = (stale_q[t] != '0);
     assign out_next = out_q[t] + OutW'(burst_here && !s2_discard_q) - OutW'(done_here);
-    assign ack_add    = 6'(enq_here && ring_off[t]) + (disc_here ? 6'(bfifo_out.n) : 6'd0)
-                        + (done_here ? 6'(wr_done_i.beats) : 6'd0);
+    assign ack_add = (ok_here ? 6'(resp_ok_beats) : 6'd0) + 6'(drop_here);
+
+    // A tenant reset starts the new count at a multiple of 2^16, so the low
+    // half of every later snapshot is the ring position since the reset.
+    assign enq_next = enq_q[t] + rptcnt_t'(enq_here);
+    assign enq_base = {enq_next[RptCntW-1:16] + 16'(enq_next[15:0] != '0), 16'd0};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -526,26 +661,50 @@ module imd_report
         stale_q[t]     <= '0;
         enq_q[t]       <= '0;
         acked_q[t]     <= '0;
+        old_end_q[t]   <= '0;
+        rebase_q[t]    <= 1'b0;
+        age_q[t]       <= '0;
         ring_err_q[t]  <= 1'b0;
+        ring_en_q[t]   <= 1'b0;
+        wr_pend_q[t]   <= '0;
+        fail_pend_q[t] <= '0;
+        disc_pend_q[t] <= '0;
+        take_pend_q[t] <= '0;
       end else begin
+        // ring enable and resolution ways
+        if (!take_here && !enq_here) begin
+          ring_en_q[t] <= tenant_cfg_i[t].ring_en;
+        end
+        wr_pend_q[t] <= wr_pend_q[t] + 4'(burst_here && !s2_discard_q) - 4'(resp_here);
+        fail_pend_q[t] <= fail_pend_q[t] + 5'(fail_here) - 5'(drop_here && drop_acc_fail);
+        disc_pend_q[t] <= disc_pend_q[t] + ((burst_here && s2_discard_q) ? 6'(s2_n) : 6'd0)
+                          - 6'(drop_here && drop_acc_disc);
+        take_pend_q[t] <= take_pend_q[t] + 4'(enq_here && ring_off[t])
+                          - 4'(drop_here && drop_acc_take);
+
         // queue pointers
-        if (enq_write && (32'(take_tenant) == t)) begin
+        if (write_here) begin
           wr_ptr_q[t] <= wr_ptr_q[t] + qptr_t'(1);
         end
         if (burst_here) begin
           rd_ptr_q[t] <= rd_ptr_q[t] + qptr_t'(s2_n);
         end
         if (tenant_reset_i[t]) begin
-          flush_ptr_q[t] <= wr_ptr_q[t];
-          flush_q[t]     <= (wr_ptr_q[t] != rd_ptr_q[t]);
+          flush_ptr_q[t] <= wr_ptr_q[t] + qptr_t'(write_here);
+          flush_q[t]     <= (wr_ptr_q[t] + qptr_t'(write_here) != rd_ptr_q[t]);
         end else if (burst_here && s2_discard_q && s2_clear_flush_q) begin
           flush_q[t] <= 1'b0;
         end
 
-        // occupancy, hold and full
+        // occupancy, hold, full and age
         used_q[t] <= used_next;
         full_q[t] <= (32'(used_next) >= QDepth);
         held_q[t] <= (32'(used_next) > HeldLevel);
+        if (burst_here || (wr_ptr_q[t] == rd_ptr_q[t])) begin
+          age_q[t] <= '0;
+        end else if (32'(age_q[t]) < AgeLimit) begin
+          age_q[t] <= age_q[t] + AgeW'(1);
+        end
 
         // ring position and credits
         issue_q[t] <= issue_next;
@@ -564,11 +723,23 @@ module imd_report
           head_q[t] <= head_q[t] + 16'(wr_done_i.beats);
         end
 
-        // report counts
-        if (enq_here) begin
+        // report counts, rebased once the reports of before a reset resolve
+        if (tenant_reset_i[t]) begin
+          enq_q[t] <= enq_base;
+        end else if (enq_here) begin
           enq_q[t] <= enq_q[t] + rptcnt_t'(1);
         end
-        acked_q[t] <= acked_q[t] + rptcnt_t'(ack_add);
+        if (tenant_reset_i[t] && !rebase_q[t]) begin
+          old_end_q[t] <= enq_next;
+          rebase_q[t]  <= 1'b1;
+        end else if (rebase_q[t] && !tenant_reset_i[t] && acked_q[t] == old_end_q[t]) begin
+          rebase_q[t] <= 1'b0;
+        end
+        if (rebase_q[t] && !tenant_reset_i[t] && acked_q[t] == old_end_q[t]) begin
+          acked_q[t] <= enq_q[t];
+        end else begin
+          acked_q[t] <= acked_q[t] + rptcnt_t'(ack_add);
+        end
 
         // write errors
         if (tenant_reset_i[t]) begin
@@ -591,10 +762,13 @@ module imd_report
     end
   end
 
-  assign tenant_held_o = held_q;
+  // While a reset tenant's old reports resolve, the acknowledged count is
+  // shown rounded down to the old 2^16 boundary. Records of before the reset
+  // then never leave early, and records of after it read a head of zero.
+  assign tenant_held_o = held_q | rebase_q;
   assign ring_err_o    = ring_err_q;
   for (genvar t = 0; t < NumT; t++) begin : g_out
-    assign acked_o[t]     = acked_q[t];
+    assign acked_o[t]     = rebase_q[t] ? {acked_q[t][RptCntW-1:16], 16'd0} : acked_q[t];
     assign ring_head_o[t] = head_q[t];
   end
 
@@ -612,10 +786,16 @@ module imd_report
     lane_any |-> 32'(rpt_i[lane_idx].tenant) < NumT);
   mark_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_push |-> mark_ready);
+  wr_out_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_out_q) <= WrCap);
+  rebase_no_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enq_entry |-> !rebase_q[take_tenant]);
   used_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_q[take_tenant]) <= QDepth);
   beat_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pending_q |-> beat_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_pending_q && !rd_pending_disc_q |-> beat_ready);
   queue_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     enq_write |-> 32'(qptr_t'(wr_ptr_q[take_tenant] - rd_ptr_q[take_tenant])) < QDepth);

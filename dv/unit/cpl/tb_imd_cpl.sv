@@ -9,6 +9,8 @@ package tb_cpl_pkg;
 `endif
   localparam int unsigned NumT = Cfg.NumTenants;
   localparam int unsigned NumR = Cfg.NumRecords;
+  // drop messages of the report path on the piece-end channel
+  localparam status_e RingDropStatus = StTenantOff;
 
   int unsigned errors = 0;
 
@@ -29,9 +31,13 @@ package tb_cpl_pkg;
     bit          piece_err;
     int unsigned n_reports;
     int unsigned n_drops;
+    bit          trunc;
     rptcnt_t     snapshot;
     int unsigned pieces_left;  // piece ends not yet generated
     bit          sdone_sent;
+    bit          ready_seen;
+    int unsigned ready_cycle;  // first cycle the record could be built
+    rptcnt_t     ready_acked;  // acknowledged count at that cycle
 
     function new(rec_create_t rc);
       this.rc     = rc;
@@ -46,14 +52,26 @@ package tb_cpl_pkg;
     endfunction
   endclass
 
+  // Reports of one piece that the report path drops after its piece end.
+  // The report path resolves a tenant's reports in queue order, so the
+  // acknowledged count stops at the first of them until every drop
+  // message is taken.
+  typedef struct {
+    rec_t        rec;
+    rptcnt_t     pos;
+    int unsigned k;
+    bit          sent;
+    int unsigned left;
+  } drop_batch_t;
+
   class cpl_model;
     seg_rec by_rec[NumR];
     seg_rec list[NumT][$];  // arrival order per tenant
     int unsigned free_q[$];
     rptcnt_t enq[NumT];
     rptcnt_t acked[NumT];
+    drop_batch_t batch[NumT][$];
     bit ack_stall[NumT];
-    logic [15:0] last_head[NumT];
     seq_t seq[NumT];
     int unsigned live;
     int unsigned tenant_span;  // tenants 0 to span-1 get records
@@ -71,8 +89,8 @@ package tb_cpl_pkg;
         // start near the wrap so the signed compare is exercised
         enq[t]       = 32'hFFFF_FC00 + $urandom_range(0, 2048);
         acked[t]     = enq[t];
+        batch[t].delete();
         ack_stall[t] = 1'b0;
-        last_head[t] = '0;
         seq[t]       = '0;
       end
       live        = 0;
@@ -187,6 +205,7 @@ module tb_imd_cpl;
   count_t drops_exp_q[$];
   int unsigned drops_tenant_q[$];
   int unsigned emitted;
+  int unsigned drops_taken;
   int unsigned refused_emitted;
   int unsigned ring_err_change[NumT];
   int unsigned cycle;
@@ -231,6 +250,15 @@ module tb_imd_cpl;
         p.snapshot = model.enq[t];
         pend_q.push_back(p);
         s.pieces_left--;
+        if (p.n_reports != 0 && chance(30)) begin
+          drop_batch_t b;
+          b.k    = $urandom_range(1, (p.n_reports < 4) ? 32'(p.n_reports) : 4);
+          b.rec  = s.rc.rec;
+          b.pos  = p.snapshot - rptcnt_t'(b.k);
+          b.sent = 1'b0;
+          b.left = b.k;
+          model.batch[t].push_back(b);
+        end
       end
       if (s.pieces_left == 0 && (!s.rc.need_state || s.sdone_sent)) pend_pool.delete(i);
     end
@@ -239,12 +267,32 @@ module tb_imd_cpl;
     sdone_valid = (sdone_q.size() != 0) && (chance(80) || sdone_valid);
     if (sdone_q.size() != 0) sdone_rec = sdone_q[0];
 
-    // acknowledgements chase the enqueued counts, with long stalls
+    // acknowledgements chase the enqueued counts, with long stalls, up to
+    // the first report that a drop message resolves
     for (int unsigned t = 0; t < NumT; t++) begin
+      rptcnt_t limit;
+      limit = model.enq[t];
+      if (model.batch[t].size() != 0) begin
+        limit = model.batch[t][0].sent ? model.acked[t] : model.batch[t][0].pos;
+        if (!model.batch[t][0].sent && model.acked[t] == limit) begin
+          model.batch[t][0].sent = 1'b1;
+          for (int unsigned j = 0; j < model.batch[t][0].k; j++) begin
+            piece_end_t d;
+            d         = '0;
+            d.rec     = model.batch[t][0].rec;
+            d.tenant  = tenant_t'(t);
+            d.n_drops = count_t'(1);
+            d.status  = RingDropStatus;
+            // behind the piece end on offer this cycle
+            if (chance(50) || pend_q.size() < 2) pend_q.push_back(d);
+            else pend_q.insert($urandom_range(1, pend_q.size() - 1), d);
+          end
+        end
+      end
       if (chance(1)) model.ack_stall[t] = !model.ack_stall[t];
-      if (!model.ack_stall[t] && model.acked[t] != model.enq[t] && chance(50)) begin
+      if (!model.ack_stall[t] && model.acked[t] != limit && chance(50)) begin
         rptcnt_t gap;
-        gap = model.enq[t] - model.acked[t];
+        gap = limit - model.acked[t];
         model.acked[t] += (gap < 4) ? gap : rptcnt_t'($urandom_range(1, 4));
       end
       acked[t] = model.acked[t];
@@ -282,10 +330,22 @@ module tb_imd_cpl;
            ));
     end
     flags = s.rc.flags;
-    if (s.n_drops != 0) flags[FlagTrunc] = 1'b1;
+    if (s.trunc) flags[FlagTrunc] = 1'b1;
     status = (s.rc.status == StOk && s.piece_err) ? StImageErr : s.rc.status;
-    head   = (s.rc.n_pieces == 0) ? model.last_head[t] : s.snapshot[15:0];
-    if (ring_err[t] || cycle - ring_err_change[t] < 20) begin
+    // without pieces the head is the acknowledged count when it is built
+    head   = s.snapshot[15:0];
+    if (s.rc.n_pieces == 0) begin
+      head = b1.head;
+      if (16'(b1.head - s.ready_acked[15:0]) > 16'(model.acked[t][15:0] - s.ready_acked[15:0])) begin
+        fail($sformatf("tenant %0d rec %0d head %h outside the acknowledged counts %h to %h", t,
+                       s.rc.rec, b1.head, s.ready_acked[15:0], model.acked[t][15:0]));
+      end
+    end
+    // The flag is sampled when the record is built, which can be any cycle
+    // from the one it became complete to the one it leaves, so it is free
+    // only if the ring error changed in that window.
+    flags[FlagRingErr] = ring_err[t];
+    if (!s.ready_seen || ring_err_change[t] + 1 >= s.ready_cycle) begin
       flags[FlagRingErr] = b0.flags[FlagRingErr];
     end
     if (b0.seq != s.rc.seq || b0.flow != s.rc.flow || b0.status != status || b0.flags != flags
@@ -315,7 +375,6 @@ module tb_imd_cpl;
            s.rc.len
            ));
     end
-    model.last_head[t] = head;
     free_exp_q.push_back({t[15:0], 16'(s.rc.rec)});
     if (s.rc.slot_vld) retire_exp_q.push_back({t[15:0], 15'd0, s.rc.slot});
     if (s.n_drops != 0) begin
@@ -345,11 +404,23 @@ module tb_imd_cpl;
       seg_rec     s;
       p = pend_q.pop_front();
       s = model.by_rec[p.rec];
-      s.ended++;
-      s.n_reports += 32'(p.n_reports);
-      s.n_drops += 32'(p.n_drops);
-      if (p.status != StOk) s.piece_err = 1'b1;
-      if (s.ended == 32'(s.rc.n_pieces)) s.snapshot = p.snapshot;
+      if (p.status == RingDropStatus) begin
+        int unsigned t;
+        t = 32'(p.tenant);
+        s.n_reports -= 32'(p.n_drops);
+        s.n_drops += 32'(p.n_drops);
+        model.acked[t] += rptcnt_t'(p.n_drops);
+        model.batch[t][0].left--;
+        if (model.batch[t][0].left == 0) void'(model.batch[t].pop_front());
+        drops_taken++;
+      end else begin
+        s.ended++;
+        s.n_reports += 32'(p.n_reports);
+        s.n_drops += 32'(p.n_drops);
+        if (p.n_drops != 0) s.trunc = 1'b1;
+        if (p.status != StOk) s.piece_err = 1'b1;
+        if (s.ended == 32'(s.rc.n_pieces)) s.snapshot = p.snapshot;
+      end
     end
     if (sdone_valid && sdone_ready) begin
       seg_rec s;
@@ -374,6 +445,17 @@ module tb_imd_cpl;
     end
     last_stalled = cpl_req.tvalid && !cpl_rsp.tready;
     last_tdata   = cpl_req.tdata;
+
+    // completion times for the ring-error flag window
+    for (int unsigned t = 0; t < NumT; t++) begin
+      foreach (model.list[t][i]) begin
+        if (!model.list[t][i].ready_seen && model.list[t][i].ready(model.acked[t])) begin
+          model.list[t][i].ready_seen  = 1'b1;
+          model.list[t][i].ready_cycle = cycle;
+          model.list[t][i].ready_acked = model.acked[t];
+        end
+      end
+    end
 
     // side pulses
     if (rec_free_valid) begin
@@ -525,7 +607,9 @@ module tb_imd_cpl;
     repeat (4000) step();
     drain("end");
 
-    $display("records %0d (refused or empty %0d)", emitted, refused_emitted);
+    $display("records %0d (refused or empty %0d), drop messages %0d", emitted, refused_emitted,
+             drops_taken);
+    if (drops_taken < 100) fail($sformatf("too few drop messages: %0d", drops_taken));
     if (emitted < 1000) fail($sformatf("too few records: %0d", emitted));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

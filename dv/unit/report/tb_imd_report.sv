@@ -10,7 +10,11 @@ package tb_report_pkg;
   localparam int unsigned NumL = Cfg.NumLanes;
   localparam int unsigned NumT = Cfg.NumTenants;
   localparam int unsigned CtxPerLane = 3;
+  localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned AgeLimit = 32;  // cycles a short burst waits for more entries
   localparam int unsigned BurstsAfterErr = 3;  // already past the error check
+  // drop messages of the report path on the piece-end channel
+  localparam status_e RingDropStatus = StTenantOff;
 
   int unsigned errors = 0;
 
@@ -25,6 +29,7 @@ package tb_report_pkg;
 
   typedef struct {
     ring_entry_t entry;
+    int unsigned key;         // tenant and record
     bit          droppable;
     int unsigned epoch;       // tenant resets before the take
     int unsigned take_cycle;
@@ -45,6 +50,10 @@ package tb_report_pkg;
     int unsigned epoch         [NumT];
     int unsigned written;
     int unsigned dropped;
+    // per tenant and record: reports taken, written by an OKAY burst, dropped
+    int unsigned rec_taken  [int unsigned];
+    int unsigned rec_written[int unsigned];
+    int unsigned rec_dropped[int unsigned];
 
     function void reset();
       for (int unsigned t = 0; t < NumT; t++) begin
@@ -65,6 +74,9 @@ package tb_report_pkg;
         reqs_after_err[t] = 0;
         epoch[t]          = 0;
       end
+      rec_taken.delete();
+      rec_written.delete();
+      rec_dropped.delete();
     endfunction
 
     function void make_droppable(int unsigned t);
@@ -82,12 +94,10 @@ package tb_report_pkg;
       end
     endfunction
 
-    // Entries taken in the reset cycle or the one before survive the flush
-    function void tenant_reset(int unsigned t, int unsigned cycle);
+    // Every entry taken before the reset is flushed or written by a burst
+    // issued before it
+    function void tenant_reset(int unsigned t);
       epoch[t]++;
-      foreach (exp_q[t][i]) begin
-        if (exp_q[t][i].take_cycle + 1 >= cycle) exp_q[t][i].epoch = epoch[t];
-      end
       head[t]           = 0;
       ack_head[t]       = 0;
       cfg[t].ring_tail  = '0;
@@ -96,12 +106,13 @@ package tb_report_pkg;
       make_droppable(t);
     endfunction
 
-    function void check_entry(int unsigned t, ring_entry_t got, int unsigned burst_epoch);
+    // Returns the tenant and record of the entry written
+    function int unsigned check_entry(int unsigned t, ring_entry_t got, int unsigned burst_epoch);
       forever begin
         exp_entry_t e;
         if (exp_q[t].size() == 0) begin
           fail($sformatf("tenant %0d: ring entry %h not expected", t, got));
-          return;
+          return 0;
         end
         e = exp_q[t].pop_front();
         if (e.entry == got) begin
@@ -109,11 +120,11 @@ package tb_report_pkg;
             fail($sformatf("tenant %0d: entry %h flushed by a tenant reset was written", t, got));
           end
           written++;
-          return;
+          return e.key;
         end
         if (!e.droppable) begin
           fail($sformatf("tenant %0d: ring entry %h, expected %h", t, got, e.entry));
-          return;
+          return 0;
         end
         dropped++;
       end
@@ -265,6 +276,9 @@ module tb_imd_report;
     int unsigned left;
     bit          stale;   // issued before a tenant reset
     int unsigned epoch;
+    int unsigned aw_cycle;
+    int unsigned prev_aw;      // request of the tenant's burst before
+    bit          short_check;  // shorter than every limit but its age
   } burst_t;
 
   typedef struct {
@@ -290,6 +304,14 @@ module tb_imd_report;
   int unsigned held_cycles     [NumT];
   int unsigned count_pulses;
   int unsigned takes_total;
+  int unsigned flight_keys[$];  // record of each beat sent, until its response
+  int unsigned drop_msgs;
+  int unsigned bursts;
+  int unsigned burst_beats;
+  int unsigned full_bursts;
+  int unsigned short_bursts;
+  int unsigned last_aw[NumT];
+  bit          burst_check;
   bit          generate_on;
   bit          draining;
 
@@ -336,6 +358,12 @@ module tb_imd_report;
   endtask
 
   task automatic sample_outputs();
+    // A tenant reset restarts the enqueued count at the next multiple of
+    // 2^16 ahead of this cycle's takes, whose markers already see it.
+    for (int unsigned t = 0; t < NumT; t++) begin
+      if (tenant_reset[t]) host.taken[t] = (host.taken[t] + 32'hFFFF) & ~32'hFFFF;
+    end
+
     // takes, in the order the report path sees them
     for (int unsigned l = 0; l < NumL; l++) begin
       if (rpt_take[l]) begin
@@ -351,10 +379,12 @@ module tb_imd_report;
           e.entry.offset = r.offset;
           e.entry.flow   = r.flow;
           e.entry.rule   = r.rule;
+          e.key          = (t << 16) | 32'(r.rec);
           e.droppable    = host.ring_err[t] || !host.cfg[t].ring_en;
           e.epoch        = host.epoch[t];
           e.take_cycle   = cycle;
           host.exp_q[t].push_back(e);
+          host.rec_taken[e.key]++;
           host.taken[t]++;
           takes_per_tenant[t]++;
           takes_total++;
@@ -371,8 +401,20 @@ module tb_imd_report;
       end
     end
 
-    // markers
-    if (pend_valid && pend_ready) begin
+    // drop messages and markers
+    if (pend_valid && pend_ready && pend.status == RingDropStatus) begin
+      int unsigned key;
+      key = (32'(pend.tenant) << 16) | 32'(pend.rec);
+      if (pend.n_drops != 1 || pend.n_reports != 0 || pend.snapshot != 0) begin
+        fail($sformatf("drop message %p", pend));
+      end
+      host.rec_dropped[key]++;
+      if (!host.rec_taken.exists(key) || host.rec_dropped[key] > host.rec_taken[key]) begin
+        fail($sformatf("drop message for tenant %0d rec %0d beyond its reports", pend.tenant,
+                       pend.rec));
+      end
+      drop_msgs++;
+    end else if (pend_valid && pend_ready) begin
       if (exp_pend_q.size() == 0) begin
         fail("piece end with no marker taken");
       end else begin
@@ -392,6 +434,7 @@ module tb_imd_report;
       logic [63:0] addr;
       int unsigned cap;
       logic [15:0] used;
+      bit          short_check;
       t = 32'(wr_req.tenant);
       beats = 32'(wr_req.len) + 1;
       size = 1 << host.cfg[t].ring_log2;
@@ -411,6 +454,9 @@ module tb_imd_report;
         host.head[t] += beats;
       end
       if (32'(wr_req.addr[11:0]) + beats * 16 > 4096) fail("burst crosses 4 KiB");
+      bursts++;
+      burst_beats += beats;
+      if (beats == MaxBurstBeats) full_bursts++;
       if (beats > cap) fail($sformatf("tenant %0d: burst of %0d over quantum %0d", t, beats, cap));
       if (host.ring_err[t]) begin
         host.reqs_after_err[t]++;
@@ -418,8 +464,15 @@ module tb_imd_report;
           fail($sformatf("tenant %0d: ring written after its error", t));
         end
       end
+      // with credits far above a burst, a short burst not cut by the ring
+      // end or a 4 KiB boundary must be one whose oldest entry aged out
+      short_check = burst_check && !stale_req[t] && (beats < cap) && (index + beats < size)
+                    && (32'(wr_req.addr[11:0]) + beats * 16 < 4096)
+                    && (32'(16'(host.cfg[t].ring_tail + 16'(size)) - 16'(host.head[t])) >= 64);
       burst_q.push_back('{tenant: t, beats: beats, left: beats, stale: stale_req[t],
-                        epoch: stale_req[t] ? host.epoch[t] - 1 : host.epoch[t]});
+                        epoch: stale_req[t] ? host.epoch[t] - 1 : host.epoch[t],
+                        aw_cycle: cycle, prev_aw: last_aw[t], short_check: short_check});
+      last_aw[t] = cycle;
       stale_req[t] = 1'b0;
     end
 
@@ -427,9 +480,20 @@ module tb_imd_report;
     if (wr_data_valid && wr_data_ready) begin
       ring_entry_t got;
       got = ring_entry_t'(wr_data);
+      if (burst_q[0].short_check && burst_q[0].left == burst_q[0].beats
+          && host.exp_q[burst_q[0].tenant].size() != 0) begin
+        int unsigned since;
+        since = host.exp_q[burst_q[0].tenant][0].take_cycle;
+        if (burst_q[0].prev_aw > since) since = burst_q[0].prev_aw;
+        if (burst_q[0].aw_cycle - since < AgeLimit) begin
+          fail($sformatf("tenant %0d: burst of %0d beats after %0d cycles", burst_q[0].tenant,
+                         burst_q[0].beats, burst_q[0].aw_cycle - since));
+        end
+        short_bursts++;
+      end
       burst_q[0].left--;
       if (wr_data_last != (burst_q[0].left == 0)) fail("last beat flag wrong");
-      host.check_entry(burst_q[0].tenant, got, burst_q[0].epoch);
+      flight_keys.push_back(host.check_entry(burst_q[0].tenant, got, burst_q[0].epoch));
       if (burst_q[0].left == 0) begin
         burst_t b;
         b = burst_q.pop_front();
@@ -443,6 +507,11 @@ module tb_imd_report;
       int unsigned t;
       t = 32'(wr_done.tenant);
       host.acked[t] += 32'(wr_done.beats);
+      for (int unsigned i = 0; i < 32'(wr_done.beats); i++) begin
+        int unsigned key;
+        key = flight_keys.pop_front();
+        if (!wr_done.err) host.rec_written[key]++;
+      end
       if (!done_stale_now && !wr_done.err) host.ack_head[t] += 32'(wr_done.beats);
       if (!done_stale_now && wr_done.err && !host.ring_err[t]) begin
         host.ring_err[t] = 1'b1;
@@ -451,10 +520,11 @@ module tb_imd_report;
       end
     end
 
-    // tenant resets by software
+
+    // the rest of a tenant reset, after this cycle's ring traffic
     for (int unsigned t = 0; t < NumT; t++) begin
       if (tenant_reset[t]) begin
-        host.tenant_reset(t, cycle);
+        host.tenant_reset(t);
         stale_req[t] = wr_req_valid && !wr_req_ready && (32'(wr_req.tenant) == t);
         foreach (burst_q[i]) if (burst_q[i].tenant == t) burst_q[i].stale = 1'b1;
         foreach (done_q[i]) if (done_q[i].tenant == t) done_q[i].stale = 1'b1;
@@ -474,9 +544,6 @@ module tb_imd_report;
       end
       if (32'(acked[t]) > host.taken[t]) begin
         fail($sformatf("tenant %0d: acked %0d over taken %0d", t, acked[t], host.taken[t]));
-      end
-      if (32'(acked[t]) < host.acked[t]) begin
-        fail($sformatf("tenant %0d: acked %0d under done beats %0d", t, acked[t], host.acked[t]));
       end
       if (32'(ring_head[t]) != (host.ack_head[t] & 32'hFFFF)) begin
         fail($sformatf("tenant %0d: head %0d, expected %0d", t, ring_head[t], host.ack_head[t]));
@@ -508,6 +575,7 @@ module tb_imd_report;
     burst_q.delete();
     done_q.delete();
     exp_pend_q.delete();
+    flight_keys.delete();
     count_pulses = 0;
     takes_total  = 0;
     for (int unsigned t = 0; t < NumT; t++) stale_req[t] = 1'b0;
@@ -540,6 +608,19 @@ module tb_imd_report;
       if (left != 0) fail($sformatf("%s: tenant %0d: %0d reports never written", phase, t, left));
       host.exp_q[t].delete();
     end
+    foreach (host.rec_taken[key]) begin
+      int unsigned w;
+      int unsigned d;
+      w = host.rec_written.exists(key) ? host.rec_written[key] : 0;
+      d = host.rec_dropped.exists(key) ? host.rec_dropped[key] : 0;
+      if (w + d != host.rec_taken[key]) begin
+        fail($sformatf("%s: tenant %0d rec %0d: %0d taken, %0d written, %0d drop messages", phase,
+                       key >> 16, key & 16'hFFFF, host.rec_taken[key], w, d));
+      end
+    end
+    host.rec_taken.delete();
+    host.rec_written.delete();
+    host.rec_dropped.delete();
     for (int unsigned l = 0; l < NumL; l++) begin
       if (!lanes[l].idle()) fail($sformatf("%s: lane %0d still has reports", phase, l));
     end
@@ -601,18 +682,47 @@ module tb_imd_report;
     drain_and_check("after errors");
     repeat (500) step();
 
+    // one tenant on every lane with a large ring read back at once: bursts
+    // are full unless the ring end, a 4 KiB boundary or the age cuts them
+    // (the ring is resized only while the tenant is idle)
+    drain_and_check("before one tenant");
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].tenant_mask = 1;
+    host.cfg[0].rpt_quantum = 8'd16;
+    host.cfg[0].ring_log2   = 4'd10;
+    draining                = 1'b1;
+    gen_rate                = 80;
+    repeat (200) step();
+    bursts      = 0;
+    burst_beats = 0;
+    full_bursts = 0;
+    burst_check = 1'b1;
+    repeat (3000) step();
+    burst_check = 1'b0;
+    $display("one tenant at full load: %0d bursts, %0d beats, %0d bursts of 16 beats, %0d short bursts checked",
+             bursts, burst_beats, full_bursts, short_bursts);
+    if (short_bursts == 0 && full_bursts == 0) fail("no bursts at full load");
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].tenant_mask = '1;
+    gen_rate = 30;
+    drain_and_check("one tenant");
+
     // reset in mid-traffic
     full_reset($urandom_range(1, 5));
     dma_ready_pct = 100;
     gen_rate = 80;
+    bursts = 0;
+    burst_beats = 0;
+    full_bursts = 0;
     repeat (2000) step();
+    $display("full load: %0d bursts, %0d beats, %0d bursts of 16 beats", bursts, burst_beats,
+             full_bursts);
 
     drain_and_check("end");
     if (host.written < 2000 || pend_count < 200) begin
       fail($sformatf("too little traffic: %0d written, %0d markers", host.written, pend_count));
     end
-    $display("written %0d, dropped %0d, markers %0d, count pulses %0d, held cycles t0 %0d",
-             host.written, host.dropped, pend_count, count_pulses, held_cycles[0]);
+    $display("written %0d, dropped %0d, markers %0d, drop messages %0d, count pulses %0d, held cycles t0 %0d",
+             host.written, host.dropped, pend_count, drop_msgs, count_pulses, held_cycles[0]);
+    if (drop_msgs == 0) fail("no drop messages");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

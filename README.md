@@ -61,6 +61,7 @@ throughput, isolation and latency measurements at the top level.
 | hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
 | ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_small` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
+| ring bursts of one tenant on every lane, full load | up to 16 entries | 146 of 178 bursts carry 16 entries, 13.6 on average | `make test-report_unit` |
 | worst setup slack, rule memory with crossbar and one lane, slow corner, 2.222 ns, data pins only | 0 | +188.6 ps | `make synth-core` |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB | 3,958 KiB (bitmap nodes only) | `make test-image_budget` |
 
@@ -75,13 +76,11 @@ not fit the rule memory. The throughput target on 2,000-pattern sets of 1 to
 | --- | --- |
 | timing | only rule memory with one lane is synthesized and timed, before placement; the full block has not been through `make synth` or layout |
 | image size | path-compressed nodes are not built, so a 2,000-pattern image of 1 to 64 bytes is about 19 times the budget (`image_budget` fails) |
-| ring errors | reports lost to a ring write error are counted as written, not as dropped, in the record (`top_axi_err` fails) |
-| tenant reset | the first record after a tenant reset reports the ring head of the old count (`top_loops` fails) |
 | tenant order | plain round robin, not deficit-weighted in node reads |
-| report bursts | the report path writes one entry per burst |
+| report collection | lanes are taken round robin, not weighted by tenant; a tenant that floods the report path is limited by its hold and by the round robin of bursts, which is not measured at the top level |
+| drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit, shared with every tenant's piece ends |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
 | buffer release | blocks of a segment refused midway return to the allotment a few cycles after the refusal, and `top_gap` expects them at once |
-| completion unit | on seed 4 of its bench two records differ from the bench model in beat 0 (`cpl_unit_seed4` fails), not yet diagnosed |
 | planted faults | 27 of 30 killed, one proved equivalent with eqy, two waived with their reasons in `dv/mutants/table.tsv` |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
