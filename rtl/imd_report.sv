@@ -131,9 +131,9 @@ module imd_report
   logic    [NumT-1:0] ring_en_q;
   logic    [NumT-1:0] err_coming;
 
-  // The ring-enable bit is taken over only while no entry of the tenant is
-  // between the take and the queue, so an entry is dropped at the queue
-  // exactly when its take saw a disabled ring.
+  // The ring-enable bit is registered, and the take of a tenant waits in
+  // any cycle its ring state is about to change, so an entry is dropped at
+  // the queue exactly when its take saw a disabled ring.
   for (genvar t = 0; t < NumT; t++) begin : g_ring_off
     assign ring_off[t] = !ring_en_q[t] || ring_err_q[t];
     assign write_ok[t] = (disc_pend_q[t] == '0) && (take_pend_q[t] == '0);
@@ -615,9 +615,11 @@ module imd_report
     rptcnt_t          enq_next;
     rptcnt_t          enq_base;
 
-    assign take_here  = lane_any && (rpt_i[lane_idx].kind == RptEntry)
-                        && (32'(tidx_t'(rpt_i[lane_idx].tenant)) == t);
+    // An entry counts from the cycle after its take, which keeps the lane
+    // choice out of the per-tenant counters. Full is raised one entry early
+    // for the entry still uncounted.
     assign enq_here = enq_entry && (32'(take_tenant) == t);
+    assign take_here = enq_here;
     assign write_here = enq_write && (32'(take_tenant) == t);
     assign burst_here = s2_fire && (32'(s2_tenant_q) == t);
     assign read_here = rd_issue && (32'(bfifo_out.tenant) == t);
@@ -672,9 +674,7 @@ module imd_report
         take_pend_q[t] <= '0;
       end else begin
         // ring enable and resolution ways
-        if (!take_here && !enq_here) begin
-          ring_en_q[t] <= tenant_cfg_i[t].ring_en;
-        end
+        ring_en_q[t] <= tenant_cfg_i[t].ring_en;
         wr_pend_q[t] <= wr_pend_q[t] + 4'(burst_here && !s2_discard_q) - 4'(resp_here);
         fail_pend_q[t] <= fail_pend_q[t] + 5'(fail_here) - 5'(drop_here && drop_acc_fail);
         disc_pend_q[t] <= disc_pend_q[t] + ((burst_here && s2_discard_q) ? 6'(s2_n) : 6'd0)
@@ -698,7 +698,7 @@ module imd_report
 
         // occupancy, hold, full and age
         used_q[t] <= used_next;
-        full_q[t] <= (32'(used_next) >= QDepth);
+        full_q[t] <= (32'(used_next) >= QDepth - 1);
         held_q[t] <= (32'(used_next) > HeldLevel);
         if (burst_here || (wr_ptr_q[t] == rd_ptr_q[t])) begin
           age_q[t] <= '0;

@@ -139,7 +139,7 @@ package tb_report_pkg;
     int unsigned offer_ctx;
     bit          offering;
     int unsigned serial;
-    int unsigned tenant_mask;
+    logic [NumT-1:0] tenant_mask;
 
     function new(int unsigned lane, host_model host);
       this.lane   = lane;
@@ -162,7 +162,8 @@ package tb_report_pkg;
       int unsigned n;
       lane_rpt_t   r;
       t = $urandom_range(NumT - 1);
-      if (((tenant_mask >> t) & 1) == 0 || held[t]) return;
+      if (tenant_mask == NumT'(1)) t = 0;
+      if (!tenant_mask[t] || held[t]) return;
       n = chance(20) ? 0 : $urandom_range(1, 24);
       for (int unsigned i = 0; i < n; i++) begin
         r        = '0;
@@ -686,7 +687,7 @@ module tb_imd_report;
     // are full unless the ring end, a 4 KiB boundary or the age cuts them
     // (the ring is resized only while the tenant is idle)
     drain_and_check("before one tenant");
-    for (int unsigned l = 0; l < NumL; l++) lanes[l].tenant_mask = 1;
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].tenant_mask = NumT'(1);
     host.cfg[0].rpt_quantum = 8'd16;
     host.cfg[0].ring_log2   = 4'd10;
     draining                = 1'b1;

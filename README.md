@@ -61,7 +61,7 @@ throughput, isolation and latency measurements at the top level.
 | hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
 | ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_small` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
-| ring bursts of one tenant on every lane, full load | up to 16 entries | 146 of 178 bursts carry 16 entries, 13.6 on average | `make test-report_unit` |
+| ring bursts of one tenant on every lane, full load | up to 16 entries | 148 of 152 bursts carry 16 entries (15.8 on average); 146 of 152 at full size (15.7) | `make test-report_unit`, `make test-report_unit_full` |
 | worst setup slack, rule memory with crossbar and one lane, slow corner, 2.222 ns, data pins only | 0 | +188.6 ps | `make synth-core` |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB | 3,958 KiB (bitmap nodes only) | `make test-image_budget` |
 
