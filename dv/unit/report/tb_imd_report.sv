@@ -658,8 +658,11 @@ module tb_imd_report;
     repeat (3000) step();
 
     // tenant 0 stops reading its ring: it is held and the others keep going
+    // (tenant 0 gets one tenant's share of the traffic, so the wait for a
+    // full ring grows with the tenant count)
     host.stuck[0] = 1'b1;
     repeat (1500) step();
+    for (int unsigned i = 0; i < 30000 && !tenant_held[0]; i++) step();
     if (!tenant_held[0]) fail("tenant 0 not held with its ring full");
     others_before = 0;
     for (int unsigned t = 1; t < NumT; t++) others_before += takes_per_tenant[t];

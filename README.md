@@ -45,7 +45,11 @@ per-tenant order.
   truncate modes.
 - Rule memory of 16 banks in 32 halves with the two-iteration crossbar and
   the region check on every read.
-- Report path, AXI4 DMA, image load and activate with the overlap check,
+- Report path with per-tenant queues and ring bursts of up to 16 entries,
+  issued once a tenant has a full quantum queued or its oldest entry has
+  waited 32 cycles. Reports lost to a ring error, a disabled ring or a
+  tenant reset are counted as dropped in their own records.
+- AXI4 DMA, image load and activate with the overlap check,
   completion unit and the APB register block.
 
 Not built yet: path-compressed nodes and their walker, attach, drain,
