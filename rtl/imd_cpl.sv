@@ -362,9 +362,9 @@ module imd_cpl
     fresh.n_pieces   = p1_rc_q.n_pieces;
     fresh.need_state = p1_rc_q.need_state;
 
-    pend_drop = (p1_pend_q.status == RingDropStatus);
-    pended    = word;
-    pend_last = 1'b0;
+    pend_drop        = (p1_pend_q.status == RingDropStatus);
+    pended           = word;
+    pend_last        = 1'b0;
     if (pend_drop) begin
       pended.n_reports = word.n_reports - p1_pend_q.n_drops;
       pended.n_drops   = word.n_drops + p1_pend_q.n_drops;

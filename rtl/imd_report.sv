@@ -67,9 +67,9 @@ module imd_report
   typedef logic [BurstW-1:0] burst_t;
 
   typedef struct packed {
-    rec_t  rec;
-    seq_t  seq;
-    off_t  offset;
+    rec_t rec;
+    seq_t seq;
+    off_t offset;
     flow_t flow;
     rule_t rule;
   } rpt_word_t;
@@ -95,41 +95,41 @@ module imd_report
   endfunction
 
   // TENANT STATE
-  qptr_t              wr_ptr_q   [NumT];  // next entry written
-  qptr_t              rd_ptr_q   [NumT];  // next entry handed to a burst
-  qptr_t              flush_ptr_q[NumT];  // end of entries dropped by a tenant reset
-  logic               flush_q    [NumT];
-  qcnt_t              used_q     [NumT];  // taken from a lane and not yet read out
-  logic    [    15:0] issue_q    [NumT];  // ring position of the next burst
-  logic    [    15:0] head_q     [NumT];  // entries written and acknowledged
-  logic    [OutW-1:0] out_q      [NumT];  // ring bursts awaiting their response
-  logic    [OutW-1:0] stale_q    [NumT];  // of those, issued before a tenant reset
-  rptcnt_t            enq_q      [NumT];
-  rptcnt_t            acked_q    [NumT];
-  rptcnt_t            old_end_q  [NumT];  // enqueued count when the tenant was reset
-  logic    [AgeW-1:0] age_q      [NumT];  // cycles since the queue's last burst
-  logic    [NumT-1:0] rebase_q;  // reports of before the reset still unresolved
-  logic    [NumT-1:0] entry_block;
-  logic    [NumT-1:0] ring_err_q;
-  logic    [NumT-1:0] full_q;
-  logic    [NumT-1:0] held_q;
-  logic    [NumT-1:0] credit_q;
-  logic    [NumT-1:0] ring_off;
+  qptr_t wr_ptr_q[NumT];  // next entry written
+  qptr_t rd_ptr_q[NumT];  // next entry handed to a burst
+  qptr_t flush_ptr_q[NumT];  // end of entries dropped by a tenant reset
+  logic flush_q[NumT];
+  qcnt_t used_q[NumT];  // taken from a lane and not yet read out
+  logic [15:0] issue_q[NumT];  // ring position of the next burst
+  logic [15:0] head_q[NumT];  // entries written and acknowledged
+  logic [OutW-1:0] out_q[NumT];  // ring bursts awaiting their response
+  logic [OutW-1:0] stale_q[NumT];  // of those, issued before a tenant reset
+  rptcnt_t enq_q[NumT];
+  rptcnt_t acked_q[NumT];
+  rptcnt_t old_end_q[NumT];  // enqueued count when the tenant was reset
+  logic [AgeW-1:0] age_q[NumT];  // cycles since the queue's last burst
+  logic [NumT-1:0] rebase_q;  // reports of before the reset still unresolved
+  logic [NumT-1:0] entry_block;
+  logic [NumT-1:0] ring_err_q;
+  logic [NumT-1:0] full_q;
+  logic [NumT-1:0] held_q;
+  logic [NumT-1:0] credit_q;
+  logic [NumT-1:0] ring_off;
 
   // Every report is resolved in its tenant's queue order: written by an
   // OKAY burst or dropped by a message that the completion unit has taken.
   // The acknowledged count then covers a prefix of the queue, which the
   // snapshot wait relies on. A tenant therefore uses one way at a time:
   // ring writes, discards of queued entries, or drops at the take.
-  logic    [     3:0] wr_pend_q  [NumT];  // ring bursts fired, response not processed
-  logic    [     4:0] fail_pend_q[NumT];  // drops of failed bursts not yet taken
-  logic    [     5:0] disc_pend_q[NumT];  // discarded entries not yet taken
-  logic    [     3:0] take_pend_q[NumT];  // drops at the take not yet taken
-  logic    [NumT-1:0] write_ok;
-  logic    [NumT-1:0] disc_ok;
-  logic    [NumT-1:0] take_ok;
-  logic    [NumT-1:0] ring_en_q;
-  logic    [NumT-1:0] err_coming;
+  logic [3:0] wr_pend_q[NumT];  // ring bursts fired, response not processed
+  logic [4:0] fail_pend_q[NumT];  // drops of failed bursts not yet taken
+  logic [5:0] disc_pend_q[NumT];  // discarded entries not yet taken
+  logic [3:0] take_pend_q[NumT];  // drops at the take not yet taken
+  logic [NumT-1:0] write_ok;
+  logic [NumT-1:0] disc_ok;
+  logic [NumT-1:0] take_ok;
+  logic [NumT-1:0] ring_en_q;
+  logic [NumT-1:0] err_coming;
 
   // The ring-enable bit is registered, and the take of a tenant waits in
   // any cycle its ring state is about to change, so an entry is dropped at
@@ -252,41 +252,41 @@ module imd_report
   // Three stages: pick a tenant, read its ring state, size the burst. A
   // tenant in flight is masked from the pick so each stage sees its own
   // updated pointers.
-  logic        [ NumT-1:0] sched_req;
-  logic        [ NumT-1:0] sched_gnt;
-  tidx_t                   sched_idx;
-  logic                    sched_any;
-  logic        [ NumT-1:0] busy;
-  logic                    advance;
+  logic        [  NumT-1:0] sched_req;
+  logic        [  NumT-1:0] sched_gnt;
+  tidx_t                    sched_idx;
+  logic                     sched_any;
+  logic        [  NumT-1:0] busy;
+  logic                     advance;
 
-  logic                    s1_valid_q;
-  tidx_t                   s1_tenant_q;
+  logic                     s1_valid_q;
+  tidx_t                    s1_tenant_q;
 
-  logic                    s2_valid_q;
-  tidx_t                   s2_tenant_q;
-  logic                    s2_discard_q;
-  logic                    s2_clear_flush_q;
-  burst_t                  s2_disc_n_q;
-  burst_t                  s2_avail_q;
-  burst_t                  s2_credit_q;
-  burst_t                  s2_wrap_q;
-  burst_t                  s2_page_q;
-  burst_t                  s2_quantum_q;
-  logic        [     14:0] s2_index_q;
-  logic        [     63:0] s2_base_q;
-  logic        [QIdxW-1:0] s2_start_q;
-  burst_t                  s2_n;
-  logic                    s2_kill;
-  logic                    s2_ok;
-  logic                    s2_fire;
-  logic                    s2_move;
+  logic                     s2_valid_q;
+  tidx_t                    s2_tenant_q;
+  logic                     s2_discard_q;
+  logic                     s2_clear_flush_q;
+  burst_t                   s2_disc_n_q;
+  burst_t                   s2_avail_q;
+  burst_t                   s2_credit_q;
+  burst_t                   s2_wrap_q;
+  burst_t                   s2_page_q;
+  burst_t                   s2_quantum_q;
+  logic        [      14:0] s2_index_q;
+  logic        [      63:0] s2_base_q;
+  logic        [ QIdxW-1:0] s2_start_q;
+  burst_t                   s2_n;
+  logic                     s2_kill;
+  logic                     s2_ok;
+  logic                     s2_fire;
+  logic                     s2_move;
 
-  logic                    wrq_valid_q;
-  dma_wr_req_t             wrq_q;
-  logic                    bfifo_ready;
+  logic                     wrq_valid_q;
+  dma_wr_req_t              wrq_q;
+  logic                     bfifo_ready;
   logic        [WrOutW-1:0] wr_out_q;
-  logic                    wr_room;
-  logic        [ NumT-1:0] burst_ready;
+  logic                     wr_room;
+  logic        [  NumT-1:0] burst_ready;
 
   // A ring burst waits until a full quantum of entries is queued or its
   // oldest entry has waited AgeLimit cycles, so bursts stay long under load.
@@ -529,18 +529,18 @@ module imd_report
   assign wr_data_last_o = beat_out.last;
 
   // RESPONSES AND DROPS
-  logic       resp_valid;
-  tenant_t    resp_tenant;
-  logic       resp_hold;
-  logic       resp_ok_valid;
-  logic [4:0] resp_ok_beats;
-  logic       resp_pop;
-  logic       fail_issue;
-  logic       drop_acc_valid;
-  tenant_t    drop_acc_tenant;
-  logic       drop_acc_take;
-  logic       drop_acc_disc;
-  logic       drop_acc_fail;
+  logic          resp_valid;
+  tenant_t       resp_tenant;
+  logic          resp_hold;
+  logic          resp_ok_valid;
+  logic    [4:0] resp_ok_beats;
+  logic          resp_pop;
+  logic          fail_issue;
+  logic          drop_acc_valid;
+  tenant_t       drop_acc_tenant;
+  logic          drop_acc_take;
+  logic          drop_acc_disc;
+  logic          drop_acc_fail;
 
   assign resp_hold = (fail_pend_q[tidx_t'(resp_tenant)] != '0);
 
@@ -596,24 +596,24 @@ module imd_report
   assign done_tenant = tidx_t'(wr_done_i.tenant);
 
   for (genvar t = 0; t < NumT; t++) begin : g_tenant
-    logic             take_here;
-    logic             enq_here;
-    logic             burst_here;
-    logic             read_here;
-    logic             done_here;
-    logic             done_stale;
-    logic             ok_here;
-    logic             drop_here;
-    logic             resp_here;
-    logic             fail_here;
-    logic             write_here;
-    qcnt_t            used_next;
-    logic  [    15:0] issue_next;
-    logic  [    15:0] size;
-    logic  [OutW-1:0] out_next;
-    logic  [     5:0] ack_add;
-    rptcnt_t          enq_next;
-    rptcnt_t          enq_base;
+    logic               take_here;
+    logic               enq_here;
+    logic               burst_here;
+    logic               read_here;
+    logic               done_here;
+    logic               done_stale;
+    logic               ok_here;
+    logic               drop_here;
+    logic               resp_here;
+    logic               fail_here;
+    logic               write_here;
+    qcnt_t              used_next;
+    logic    [    15:0] issue_next;
+    logic    [    15:0] size;
+    logic    [OutW-1:0] out_next;
+    logic    [     5:0] ack_add;
+    rptcnt_t            enq_next;
+    rptcnt_t            enq_base;
 
     // An entry counts from the cycle after its take, which keeps the lane
     // choice out of the per-tenant counters. Full is raised one entry early
@@ -789,8 +789,7 @@ module imd_report
   wr_out_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_out_q) <= WrCap);
   rebase_no_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    enq_entry |-> !rebase_q[take_tenant]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_entry |-> !rebase_q[take_tenant]);
   used_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_q[take_tenant]) <= QDepth);
   beat_no_overflow :

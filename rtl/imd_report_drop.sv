@@ -5,46 +5,46 @@ module imd_report_drop
     parameter int unsigned MaxBurst = 16,
     parameter int unsigned WrCap = AxiMaxWrOut
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic               clk_i,
+    input  logic               rst_ni,
     // reports dropped at the take, the take checks room first
-    input  logic       take_drop_valid_i,
-    input  tenant_t    take_drop_tenant_i,
-    input  rec_t       take_drop_rec_i,
-    output logic [2:0] take_drop_count_o,
+    input  logic               take_drop_valid_i,
+    input  tenant_t            take_drop_tenant_i,
+    input  rec_t               take_drop_rec_i,
+    output logic         [2:0] take_drop_count_o,
     // reports read out of a queue by a discard burst
-    input  logic       disc_drop_valid_i,
-    input  tenant_t    disc_drop_tenant_i,
-    input  rec_t       disc_drop_rec_i,
-    output logic [2:0] disc_drop_count_o,
+    input  logic               disc_drop_valid_i,
+    input  tenant_t            disc_drop_tenant_i,
+    input  rec_t               disc_drop_rec_i,
+    output logic         [2:0] disc_drop_count_o,
     // record of each report read for a ring write, in beat order
-    input  logic       flight_push_i,
-    input  rec_t       flight_rec_i,
+    input  logic               flight_push_i,
+    input  rec_t               flight_rec_i,
     // DMA write responses
-    input  logic       wr_done_valid_i,
-    input  dma_wr_done_t wr_done_i,
+    input  logic               wr_done_valid_i,
+    input  dma_wr_done_t       wr_done_i,
     // processed responses, a response waits while resp_hold_i is set
-    output logic       resp_valid_o,
-    output tenant_t    resp_tenant_o,
-    input  logic       resp_hold_i,
-    output logic       resp_ok_valid_o,
-    output logic [4:0] resp_ok_beats_o,
-    output logic       resp_pop_o,
-    output logic       fail_issue_o,
+    output logic               resp_valid_o,
+    output tenant_t            resp_tenant_o,
+    input  logic               resp_hold_i,
+    output logic               resp_ok_valid_o,
+    output logic         [4:0] resp_ok_beats_o,
+    output logic               resp_pop_o,
+    output logic               fail_issue_o,
     // piece ends from the collection
-    input  logic       mark_valid_i,
-    input  piece_end_t mark_i,
-    output logic       mark_ready_o,
-    output logic [2:0] mark_count_o,
+    input  logic               mark_valid_i,
+    input  piece_end_t         mark_i,
+    output logic               mark_ready_o,
+    output logic         [2:0] mark_count_o,
     // completion unit
-    output logic       pend_valid_o,
-    output piece_end_t pend_o,
-    input  logic       pend_ready_i,
-    output logic       drop_acc_valid_o,
-    output tenant_t    drop_acc_tenant_o,
-    output logic       drop_acc_take_o,
-    output logic       drop_acc_disc_o,
-    output logic       drop_acc_fail_o
+    output logic               pend_valid_o,
+    output piece_end_t         pend_o,
+    input  logic               pend_ready_i,
+    output logic               drop_acc_valid_o,
+    output tenant_t            drop_acc_tenant_o,
+    output logic               drop_acc_take_o,
+    output logic               drop_acc_disc_o,
+    output logic               drop_acc_fail_o
 );
 
   // A drop message reuses the piece-end channel with a status that no lane
@@ -68,9 +68,9 @@ module imd_report_drop
   // IN-FLIGHT RECORDS
   fptr_t flight_wr_q;
   fptr_t flight_rd_q;
-  logic  flight_re;
-  logic  [FlightW-1:0] flight_raddr;
-  rec_t  flight_rdata;
+  logic flight_re;
+  logic [FlightW-1:0] flight_raddr;
+  rec_t flight_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,19 +98,19 @@ module imd_report_drop
   // its records back one per cycle and sends a drop message for each. The
   // first beat of a response waits while resp_hold_i is set, so that drops
   // of an earlier failed burst of its tenant are counted first.
-  logic         resp_valid;
-  dma_wr_done_t resp;
-  logic         resp_pop;
-  logic         resp_in_ready;
-  logic [$clog2(RespDepth+1)-1:0] resp_count;
-  logic [  4:0] err_beat_q;
-  logic         err_last;
-  logic         err_issue;
-  logic         err_pending_q;
-  tenant_t      err_tenant_q;
-  logic         fail_push;
-  logic         fail_ready;
-  logic [CntW-1:0] fail_count;
+  logic                                   resp_valid;
+  dma_wr_done_t                           resp;
+  logic                                   resp_pop;
+  logic                                   resp_in_ready;
+  logic         [$clog2(RespDepth+1)-1:0] resp_count;
+  logic         [                    4:0] err_beat_q;
+  logic                                   err_last;
+  logic                                   err_issue;
+  logic                                   err_pending_q;
+  tenant_t                                err_tenant_q;
+  logic                                   fail_push;
+  logic                                   fail_ready;
+  logic         [               CntW-1:0] fail_count;
 
   imd_fifo #(
       .data_t(dma_wr_done_t),
@@ -132,8 +132,7 @@ module imd_report_drop
 
   assign resp_go      = resp_valid && ((err_beat_q != '0) || !resp_hold_i);
   assign err_last     = (err_beat_q == resp.beats - 5'd1);
-  assign err_issue    = resp_go && resp.err
-                        && ((32'(fail_count) + 32'(err_pending_q)) < DropDepth);
+  assign err_issue    = resp_go && resp.err && ((32'(fail_count) + 32'(err_pending_q)) < DropDepth);
   assign resp_pop     = resp_go && (!resp.err || (err_issue && err_last));
   assign flight_re    = err_issue;
   assign flight_raddr = flight_rd_q[FlightW-1:0] + FlightW'(err_beat_q);
@@ -162,7 +161,7 @@ module imd_report_drop
   assign resp_ok_beats_o = resp.beats;
   assign resp_pop_o      = resp_pop;
   assign fail_issue_o    = err_issue;
-  assign fail_push        = err_pending_q;
+  assign fail_push       = err_pending_q;
 
   // DROP AND MARKER QUEUES
   localparam int unsigned SrcMark = 0;
@@ -170,15 +169,15 @@ module imd_report_drop
   localparam int unsigned SrcDisc = 2;
   localparam int unsigned SrcFail = 3;
 
-  logic  [3:0] src_valid;
-  logic  [3:0] src_pop;
-  drop_t       src_drop [4];
-  piece_end_t  mark_out;
-  logic        take_ready;
-  logic        disc_ready;
-  drop_t       take_in;
-  drop_t       disc_in;
-  drop_t       fail_in;
+  logic       [3:0] src_valid;
+  logic       [3:0] src_pop;
+  drop_t            src_drop   [4];
+  piece_end_t       mark_out;
+  logic             take_ready;
+  logic             disc_ready;
+  drop_t            take_in;
+  drop_t            disc_in;
+  drop_t            fail_in;
 
   assign take_in = '{tenant: take_drop_tenant_i, rec: take_drop_rec_i};
   assign disc_in = '{tenant: disc_drop_tenant_i, rec: disc_drop_rec_i};
@@ -272,11 +271,11 @@ module imd_report_drop
   always_comb begin
     pend_o = mark_out;
     if (src_idx != 2'(SrcMark)) begin
-      pend_o           = '0;
-      pend_o.rec       = src_drop[src_idx].rec;
-      pend_o.tenant    = src_drop[src_idx].tenant;
-      pend_o.n_drops   = count_t'(1);
-      pend_o.status    = RingDropStatus;
+      pend_o         = '0;
+      pend_o.rec     = src_drop[src_idx].rec;
+      pend_o.tenant  = src_drop[src_idx].tenant;
+      pend_o.n_drops = count_t'(1);
+      pend_o.status  = RingDropStatus;
     end
   end
 
