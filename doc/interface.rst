@@ -647,9 +647,10 @@ ring entry up to the record's ``head`` field.
 A ring burst carries up to 16 entries of one tenant and is cut at the ring end
 and at 4 KiB boundaries. Its length is also limited by the tenant's credits
 and by ``rpt_quantum`` (0 counts as 1). A tenant's burst is issued once it has
-a full quantum queued (at most 16 entries) or once its oldest queued entry has
-waited 32 cycles since the tenant's previous burst, so bursts are long under
-load and a lightly loaded tenant waits at most 32 cycles. Tenants with a burst
+a full quantum queued (at most 16 entries), or once entries have been queued
+for 32 cycles without a burst of the tenant. Bursts are therefore long under
+load, and a lightly loaded tenant with credits waits at most 32 cycles for
+its burst. Tenants with a burst
 ready are served round robin, one burst per turn, so each turn moves at most
 a quantum of entries. At most eight ring bursts are outstanding.
 
@@ -663,7 +664,8 @@ still fits. In stall mode
 once ring credits return, and no report is lost. In truncate mode the reports
 of an output found while the tenant is held are dropped in the lane and
 counted per piece, so they never reach the report queue. The record carries
-the count and ``FlagTrunc``.
+the count and ``FlagTrunc``. A tenant is also held after a tenant reset until
+every report of before the reset is written or dropped.
 
 Completion records
 ------------------
