@@ -14,21 +14,73 @@ module imd_ram_sp #(
 
 `ifdef IMD_FAKERAM
   // FAKERAM MACROS
-  // A 256-deep array becomes fakeram7_256x256 macros side by side. Other
-  // shapes keep the model.
-  if ((Depth == 256) && (Width % 256 == 0)) begin : g_macro
-    for (genvar m = 0; m < Width / 256; m++) begin : g_col
-      fakeram7_256x256 u_macro (
-        .clk    (clk_i),
-        .ce_in  (req_i),
-        .we_in  (we_i),
-        .addr_in(addr_i),
-        .wd_in  (wdata_i[m*256+:256]),
-        .rd_out (rdata_o[m*256+:256])
-      );
+  // Arrays over MaxFlopBits are tiled from one macro shape, chosen by depth.
+  // The row of a read is registered with the read, as the macro output is.
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : (Depth <= 256) ? 256 : 2048;
+  localparam int unsigned MacroWidth = (Depth <= 256) ? 256 : 39;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+  if (Depth * Width > MaxFlopBits) begin : g_macro
+    logic [MacroAddrW+RowW-1:0] addr_wide;
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] rd_row_q;
+    logic [Cols*MacroWidth-1:0] wdata_wide;
+    logic [Cols*MacroWidth-1:0] row_rdata[Rows];
+
+    assign addr_wide = (MacroAddrW + RowW)'(addr_i);
+    assign row = (Rows > 1) ? addr_wide[MacroAddrW+:RowW] : '0;
+    assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rd_row_q <= row;
+      end
     end
-  end else begin : g_model
-    logic [Width-1:0] mem_q [Depth];
+
+    assign rdata_o = Width'(row_rdata[rd_row_q]);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic row_ce;
+
+      assign row_ce = req_i && (row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (MacroDepth == 64) begin : g_64x256
+          fakeram7_64x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce),
+            .we_in  (we_i),
+            .addr_in(addr_wide[MacroAddrW-1:0]),
+            .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (MacroDepth == 256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce),
+            .we_in  (we_i),
+            .addr_in(addr_wide[MacroAddrW-1:0]),
+            .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce),
+            .we_in  (we_i),
+            .addr_in(addr_wide[MacroAddrW-1:0]),
+            .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+    end
+  end else begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
       if (req_i) begin
