@@ -1,0 +1,33 @@
+# FULL-SIZE SYNTHESIS AND TIMING
+# The stock OpenROAD flow maps each unit in SYNTH_UNITS to the ASAP7 slow
+# corner, and OpenSTA times the netlist before placement.
+FLOW_HOME    ?= /opt/orfs/flow
+SYNTH_UNITS  ?= imd_top
+SYNTH_PATHS  ?= 40
+SYNTH_BUILD  := $(abspath $(BUILD))/synth
+SYNTH_LIBDIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
+                fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYNTH_LIBS    = $(wildcard $(SYNTH_LIBDIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+                $(foreach m,$(SYNTH_MACROS),$(SYNTH_LIBDIR)/$(m).lib)
+SYNTH_RTL    := $(addprefix rtl/,$(notdir $(shell cat $(RTL_FULL))))
+SYNTH_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/synth/config.mk \
+                IMD_ROOT=$(CURDIR) IMD_TOP=$(1) WORK_HOME=$(SYNTH_BUILD) FLOW_HOME=$(FLOW_HOME) NUM_CORES=2
+
+.PHONY: synth
+synth: $(foreach u,$(SYNTH_UNITS),$(SYNTH_BUILD)/$(u)/timing.rpt)
+	@for u in $(SYNTH_UNITS); do syn/synth/summary.sh $$u $(SYNTH_BUILD) || exit 1; done
+
+define synth_unit
+$(SYNTH_BUILD)/results/asap7/$(1)/base/1_2_yosys.v: $(SYNTH_RTL) syn/synth/config.mk syn/synth/constraint.sdc
+	@mkdir -p $(SYNTH_BUILD)
+	+$(call SYNTH_FLOW,$(1)) clean_synth > /dev/null
+	+$(call SYNTH_FLOW,$(1)) $$@ > $(SYNTH_BUILD)/$(1).log 2>&1 || { tail -n 30 $(SYNTH_BUILD)/$(1).log; exit 1; }
+
+$(SYNTH_BUILD)/$(1)/timing.rpt: $(SYNTH_BUILD)/results/asap7/$(1)/base/1_2_yosys.v syn/synth/sta.tcl
+	@mkdir -p $(SYNTH_BUILD)/$(1)
+	IMD_TOP=$(1) IMD_NETLIST=$$< IMD_SDC=syn/synth/constraint.sdc IMD_PATHS=$(SYNTH_PATHS) \
+	  IMD_LIBS="$(SYNTH_LIBS)" sta -no_init -exit syn/synth/sta.tcl > $$@.tmp 2>&1
+	@mv $$@.tmp $$@
+endef
+$(foreach u,$(SYNTH_UNITS),$(eval $(call synth_unit,$(u))))

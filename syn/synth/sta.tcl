@@ -1,0 +1,69 @@
+# Setup timing of a mapped netlist at the slow corner before placement.
+# Only data pins are timed, because the reset is not buffered yet.
+set top_name $::env(IMD_TOP)
+set path_limit $::env(IMD_PATHS)
+
+foreach lib $::env(IMD_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(IMD_NETLIST)
+link_design $top_name
+read_sdc $::env(IMD_SDC)
+set sta_recovery_removal_checks_enabled 0
+
+# SUMMARY
+set macro_count [dict create]
+foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*"] {
+  dict incr macro_count [get_property $cell ref_name]
+}
+dict for {ref count} $macro_count {
+  puts [format "macro %-20s %d" $ref $count]
+}
+puts [format "worst setup slack %.1f ps" [worst_slack -max]]
+puts [format "total negative slack %.1f ps" [total_negative_slack -max]]
+set failing [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+puts "failing endpoints [llength $failing]"
+
+# FAILING PATHS
+# Worst path of each failing register or macro, with its number of failing
+# bits and the number of cells on the path
+proc group_name {name} {
+  regsub {\.g_macro\..*} $name {} name
+  regsub {\$_[A-Z0-9_]+_/.*} $name {} name
+  regsub {/[A-Za-z_]+(\[[0-9]+\])?$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+set groups [dict create]
+foreach path $failing {
+  set key [group_name [get_full_name [get_property $path endpoint]]]
+  if {[dict exists $groups $key]} {
+    dict set groups $key count [expr {[dict get $groups $key count] + 1}]
+    continue
+  }
+  set cells {}
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port]} {
+      lappend cells [file dirname [get_full_name $pin]]
+    }
+  }
+  dict set groups $key [dict create count 1 slack [get_property $path slack] \
+    depth [expr {[llength [lsort -unique $cells]] - 1}] \
+    start [get_full_name [get_property $path startpoint]]]
+}
+
+puts "failing groups [dict size $groups]"
+puts "slack_ps depth bits endpoint startpoint"
+set shown 0
+dict for {key group} $groups {
+  if {$shown == $path_limit} {
+    break
+  }
+  incr shown
+  puts [format "%.1f %d %d %s %s" [dict get $group slack] [dict get $group depth] \
+    [dict get $group count] $key [dict get $group start]]
+}
+
+puts "end of report"
