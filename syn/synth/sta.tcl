@@ -26,7 +26,8 @@ puts "failing endpoints [llength $failing]"
 
 # FAILING PATHS
 # Worst path of each failing register or macro, with its number of failing
-# bits and the number of cells on the path
+# bits, the number of cells on the path and its slowest stage. A slow stage
+# is mostly an unbuffered net of high fanout, which ABC cannot see past.
 proc group_name {name} {
   regsub {\.g_macro\..*} $name {} name
   regsub {\$_[A-Z0-9_]+_/.*} $name {} name
@@ -43,27 +44,34 @@ foreach path $failing {
     continue
   }
   set cells {}
+  set stage 0.0
+  set last {}
   foreach point [get_property $path points] {
     set pin [get_property $point pin]
+    set arrival [get_property $point arrival]
+    if {$last ne {}} {
+      set stage [expr {max($stage, $arrival - $last)}]
+    }
+    set last $arrival
     if {![get_property $pin is_port]} {
       lappend cells [file dirname [get_full_name $pin]]
     }
   }
   dict set groups $key [dict create count 1 slack [get_property $path slack] \
-    depth [expr {[llength [lsort -unique $cells]] - 1}] \
+    depth [expr {[llength [lsort -unique $cells]] - 1}] stage $stage \
     start [get_full_name [get_property $path startpoint]]]
 }
 
 puts "failing groups [dict size $groups]"
-puts "slack_ps depth bits endpoint startpoint"
+puts "slack_ps depth stage_ps bits endpoint startpoint"
 set shown 0
 dict for {key group} $groups {
   if {$shown == $path_limit} {
     break
   }
   incr shown
-  puts [format "%.1f %d %d %s %s" [dict get $group slack] [dict get $group depth] \
-    [dict get $group count] $key [dict get $group start]]
+  puts [format "%.1f %d %.1f %d %s %s" [dict get $group slack] [dict get $group depth] \
+    [dict get $group stage] [dict get $group count] $key [dict get $group start]]
 }
 
 puts "end of report"
