@@ -4,7 +4,7 @@
 # placement. CORE_TOP=imd_rulemem times the rule memory alone.
 FLOW_HOME    ?= /opt/orfs/flow
 CORE_LIBDIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-CORE_RAM_LIB := $(CORE_LIBDIR)/fakeram7_256x256.lib
+CORE_RAM_LIB := $(foreach m,fakeram7_256x256 fakeregfile_32x46,$(CORE_LIBDIR)/$(m).lib)
 CORE_CELLS   := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
                 SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
 CORE_TOP     ?= imd_core_syn
@@ -30,9 +30,9 @@ $(CORE_BUILD)/lib/.done:
 	@touch $@
 
 $(CORE_BUILD)/netlist.v: $(CORE_RTL) syn/core/synth.tcl syn/core/abc.script syn/core/abc.constr $(CORE_BUILD)/lib/.done
-	CORE_RAM_LIB=$(CORE_RAM_LIB) $(YOSYS) -q -l $(CORE_BUILD)/synth.log -c syn/core/synth.tcl -- \
+	CORE_RAM_LIB="$(CORE_RAM_LIB)" $(YOSYS) -q -l $(CORE_BUILD)/synth.log -c syn/core/synth.tcl -- \
 	  $(CORE_BUILD) $(CORE_TOP) $(CORE_RTL)
 
 $(CORE_BUILD)/timing.rpt: $(CORE_BUILD)/netlist.v syn/core/sta.tcl
-	CORE_RAM_LIB=$(CORE_RAM_LIB) CORE_BUILD=$(CORE_BUILD) CORE_TOP=$(CORE_TOP) CORE_PERIOD=$(CORE_PERIOD) \
+	CORE_RAM_LIB="$(CORE_RAM_LIB)" CORE_BUILD=$(CORE_BUILD) CORE_TOP=$(CORE_TOP) CORE_PERIOD=$(CORE_PERIOD) \
 	  sta -no_init -exit syn/core/sta.tcl > $@ 2>&1

@@ -7,7 +7,9 @@ set period    $::env(CORE_PERIOD)
 foreach lib [glob $build_dir/lib/asap7sc7p5t_*.lib] {
   read_liberty $lib
 }
-read_liberty $::env(CORE_RAM_LIB)
+foreach lib $::env(CORE_RAM_LIB) {
+  read_liberty $lib
+}
 read_verilog $build_dir/netlist.v
 link_design $top_name
 

@@ -10,7 +10,6 @@ set script_dir [file dirname [file normalize [info script]]]
 
 set cell_libs [lsort [glob $build_dir/lib/asap7sc7p5t_*.lib]]
 set seq_lib   [lindex [glob $build_dir/lib/asap7sc7p5t_SEQ_*.lib] 0]
-set ram_lib   $::env(CORE_RAM_LIB)
 
 # abc reads the Liberty files directly. The merged SCL cache was at times
 # written short on this machine, and abc then failed with status B.
@@ -20,7 +19,9 @@ libcache -scl -disable
 foreach lib $cell_libs {
   read_liberty -lib $lib
 }
-read_liberty -lib $ram_lib
+foreach lib $::env(CORE_RAM_LIB) {
+  read_liberty -lib $lib
+}
 read_slang -D SYNTHESIS -D IMD_FAKERAM --top $top_name {*}$sources
 hierarchy -check -top $top_name
 
