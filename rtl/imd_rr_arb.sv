@@ -14,14 +14,18 @@ module imd_rr_arb #(
 
   logic [N-1:0]    mask_q;     // requesters after the last winner
   logic [N-1:0]    masked;
-  logic [N-1:0]    pick_from;
+  logic [N-1:0]    masked_first;
+  logic [N-1:0]    req_first;
   logic [N-1:0]    one_hot;
 
-  assign masked    = req_i & mask_q;
-  assign pick_from = (masked != '0) ? masked : req_i;
-  assign one_hot   = pick_from & (~pick_from + 1'b1);
-  assign gnt_o     = one_hot;
-  assign valid_o   = (req_i != '0);
+  // Both lowest requesters are isolated at once, so the wrap test selects
+  // between them instead of sitting in front of the carry chain.
+  assign masked       = req_i & mask_q;
+  assign masked_first = masked & (~masked + 1'b1);
+  assign req_first    = req_i & (~req_i + 1'b1);
+  assign one_hot      = (masked != '0) ? masked_first : req_first;
+  assign gnt_o        = one_hot;
+  assign valid_o      = (req_i != '0);
 
   always_comb begin
     idx_o = '0;
