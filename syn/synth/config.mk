@@ -10,6 +10,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# ABC's speed script had not mapped the rule memory crossbar after 45 minutes
+# on this machine, so that unit is mapped with the area script. Its timing is
+# pessimistic, never optimistic.
+IMD_AREA_UNITS = imd_rulemem
+export ABC_AREA = $(if $(filter $(IMD_TOP),$(IMD_AREA_UNITS)),1,0)
+
 # The crossbar response slots and the segment read slots are register files
 # of 16 entries read by every lane at once, so they stay in flops although
 # the widest holds 8,192 bits. Every RAM wrapper over 4,096 bits is a macro.
