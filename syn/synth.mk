@@ -1,8 +1,11 @@
 # FULL-SIZE SYNTHESIS AND TIMING
 # The stock OpenROAD flow maps each unit in SYNTH_UNITS to the ASAP7 slow
-# corner, and OpenSTA times the netlist before placement.
+# corner, and OpenSTA times the netlist before placement. The whole imd_top
+# had not left coarse synthesis after 27 minutes at 9 GB, so the units are
+# synthesized one by one, each with its ports constrained to the same clock.
 FLOW_HOME    ?= /opt/orfs/flow
-SYNTH_UNITS  ?= imd_top
+SYNTH_UNITS  ?= imd_sched imd_report imd_cpl imd_regs imd_image imd_flowctx \
+                imd_segbuf imd_ingress imd_dma imd_lane imd_rulemem
 SYNTH_PATHS  ?= 40
 SYNTH_BUILD  := $(abspath $(BUILD))/synth
 SYNTH_LIBDIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
