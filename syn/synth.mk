@@ -1,7 +1,7 @@
 # FULL-SIZE SYNTHESIS AND TIMING
 # The stock OpenROAD flow maps each unit in SYNTH_UNITS to the ASAP7 slow
 # corner, and OpenSTA times the netlist before placement. The whole imd_top
-# had not left coarse synthesis after 27 minutes at 9 GB, so the units are
+# had not reached technology mapping after 27 minutes at 9 GB, so the units are
 # synthesized one by one, each with its ports constrained to the same clock.
 FLOW_HOME    ?= /opt/orfs/flow
 SYNTH_UNITS  ?= imd_sched imd_report imd_cpl imd_regs imd_image imd_flowctx \
