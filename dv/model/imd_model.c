@@ -42,7 +42,10 @@ typedef struct {
   int epoch;
   int base;
   int limit;
-  int count;  // pinned flows and unretired segments
+  int count;  // pinned flows, unretired segments and attached slots
+  int src_vld;  // attached to another tenant's slot
+  int src_tenant;
+  int src_slot;
 } slot_t;
 
 typedef struct {
@@ -61,6 +64,8 @@ typedef struct {
   int cur_slot;
   int next_epoch;
   slot_t slot[2];
+  uint32_t cnt_segs;
+  uint32_t cnt_reports;
 } tenant_t;
 
 typedef struct {
@@ -72,6 +77,8 @@ typedef struct {
   int depth;
   int gap;
   int instance;
+  int epoch;    // epoch of the image the saved state belongs to
+  int drained;  // pinned slot was drained, the pin was released
   uint32_t next_off;
 } flow_t;
 
@@ -83,6 +90,7 @@ typedef struct {
 static struct {
   int num_tenants;
   int num_flows;
+  int epoch_mask;
   int rm_lines;
   int seg_limit;
   int enable;
@@ -156,6 +164,7 @@ void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_line
   m.num_flows = num_flows;
   m.rm_lines = rm_lines;
   m.seg_limit = seg_limit;
+  m.epoch_mask = 0xff;
   m.enable = 0;
   m.rec_shared = num_records / 2;
   for (int i = 0; i < num_tenants; i++) {
@@ -171,6 +180,8 @@ void imd_model_global(int enable, int rec_shared) {
   m.rec_shared = rec_shared;
 }
 
+void imd_model_epoch_width(int width) { m.epoch_mask = (1 << width) - 1; }
+
 void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_floor, int rec_cap) {
   tenant_t *t = &m.tenant[tenant];
   t->enable = enable;
@@ -181,6 +192,13 @@ void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_f
 }
 
 // IMAGE COMMANDS
+static void slot_release(tenant_t *t, int slot);
+
+static void new_epoch(tenant_t *t, slot_t *s) {
+  s->epoch = t->next_epoch;
+  t->next_epoch = (t->next_epoch + 1) & m.epoch_mask;
+}
+
 static int slot_busy(const slot_t *s) { return s->state != IMD_SLOT_FREE && s->state != IMD_SLOT_FAILED; }
 
 int imd_model_load(int tenant, int slot, uint64_t host_addr, int base, int limit, int dma_err) {
@@ -213,15 +231,63 @@ int imd_model_load(int tenant, int slot, uint64_t host_addr, int base, int limit
   }
   imd_host_read_bytes(host_addr, m.rm + (size_t)base * LINE_BYTES, limit * LINE_BYTES);
   s->state = IMD_SLOT_READY;
-  s->epoch = t->next_epoch;
-  t->next_epoch = (t->next_epoch + 1) & 0xff;
+  s->src_vld = 0;
+  new_epoch(t, s);
   return IMD_CMD_OK;
+}
+
+// A freed slot that was attached gives its count on the source back
+static void slot_free(slot_t *s) {
+  s->state = IMD_SLOT_FREE;
+  if (!s->src_vld) return;
+  s->src_vld = 0;
+  slot_release(&m.tenant[s->src_tenant], s->src_slot);
 }
 
 static void slot_release(tenant_t *t, int slot) {
   slot_t *s = &t->slot[slot];
   if (s->count > 0) s->count--;
-  if (s->state == IMD_SLOT_DRAINING && s->count == 0) s->state = IMD_SLOT_FREE;
+  if (s->state == IMD_SLOT_DRAINING && s->count == 0) slot_free(s);
+}
+
+int imd_model_attach(int tenant, int slot, int src_tenant, int src_slot) {
+  tenant_t *t = &m.tenant[tenant];
+  slot_t *s = &t->slot[slot];
+  slot_t *src = &m.tenant[src_tenant].slot[src_slot];
+  if (tenant >= m.num_tenants || src_tenant >= m.num_tenants) return IMD_CMD_BAD_OP;
+  if (slot_busy(s)) return IMD_CMD_SLOT_BUSY;
+  if (src->state != IMD_SLOT_READY && src->state != IMD_SLOT_ACTIVE) return IMD_CMD_NOT_READY;
+  s->base = src->base;
+  s->limit = src->limit;
+  s->count = 0;
+  s->state = IMD_SLOT_READY;
+  s->src_vld = 1;
+  s->src_tenant = src_tenant;
+  s->src_slot = src_slot;
+  src->count++;
+  new_epoch(t, s);
+  return IMD_CMD_OK;
+}
+
+// Flows pinned to a drained slot lose their pin now and take a gap at
+// their next segment.
+int imd_model_drain(int tenant, int slot) {
+  tenant_t *t = &m.tenant[tenant];
+  slot_t *s = &t->slot[slot];
+  if (tenant >= m.num_tenants) return IMD_CMD_BAD_OP;
+  if (s->state != IMD_SLOT_READY && s->state != IMD_SLOT_ACTIVE && s->state != IMD_SLOT_DRAINING)
+    return IMD_CMD_NOT_READY;
+  if (t->cur_valid && t->cur_slot == slot) t->cur_valid = 0;
+  for (int i = 0; i < m.num_flows; i++) {
+    flow_t *f = &m.flow[i];
+    if (!f->open || f->owner != tenant || f->gen != t->gen || f->drained) continue;
+    if (f->slot != slot || f->epoch != s->epoch) continue;
+    f->drained = 1;
+    if (s->count > 0) s->count--;
+  }
+  s->state = IMD_SLOT_DRAINING;
+  if (s->count == 0) slot_free(s);
+  return IMD_CMD_OK;
 }
 
 int imd_model_activate(int tenant, int slot) {
@@ -230,7 +296,8 @@ int imd_model_activate(int tenant, int slot) {
   if (s->state != IMD_SLOT_READY) return IMD_CMD_NOT_READY;
   if (t->cur_valid && t->cur_slot != slot) {
     slot_t *old = &t->slot[t->cur_slot];
-    old->state = old->count ? IMD_SLOT_DRAINING : IMD_SLOT_FREE;
+    old->state = IMD_SLOT_DRAINING;
+    if (old->count == 0) slot_free(old);
   }
   s->state = IMD_SLOT_ACTIVE;
   t->cur_valid = 1;
@@ -240,6 +307,10 @@ int imd_model_activate(int tenant, int slot) {
 
 void imd_model_reset_tenant(int tenant) {
   tenant_t *t = &m.tenant[tenant];
+  for (int i = 0; i < m.num_flows; i++) {
+    flow_t *f = &m.flow[i];
+    if (f->open && f->owner == tenant && f->gen == t->gen && !f->drained) slot_release(t, f->slot);
+  }
   t->stopped = 0;
   t->gen++;
   t->open_flows = 0;
@@ -249,6 +320,11 @@ void imd_model_reset_tenant(int tenant) {
 int imd_model_slot_state(int tenant, int slot) { return m.tenant[tenant].slot[slot].state; }
 
 int imd_model_stopped(int tenant) { return m.tenant[tenant].stopped; }
+
+uint32_t imd_model_counter(int tenant, int which) {
+  const tenant_t *t = &m.tenant[tenant];
+  return which == IMD_CNT_SEGS ? t->cnt_segs : t->cnt_reports;
+}
 
 // AUTOMATON WALK
 typedef struct {
@@ -419,10 +495,11 @@ static int take_record(tenant_t *t) {
   return 0;
 }
 
-void imd_model_retire(int tenant, int slot, int slot_vld) {
+void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot, int old_vld) {
   tenant_t *t = &m.tenant[tenant];
   if (t->rec_held > 0) t->rec_held--;
   if (slot_vld) slot_release(t, slot);
+  if (old_vld) slot_release(t, old_slot);
 }
 
 // SEGMENTS
@@ -444,7 +521,33 @@ static void close_flow(flow_t *f) {
   tenant_t *t = &m.tenant[f->owner];
   f->open = 0;
   if (t->open_flows > 0) t->open_flows--;
-  slot_release(t, f->slot);
+  if (!f->drained) slot_release(t, f->slot);
+  f->drained = 0;
+}
+
+static void pin(tenant_t *t, flow_t *f) {
+  f->slot = t->cur_slot;
+  f->epoch = t->slot[t->cur_slot].epoch;
+  f->drained = 0;
+  t->slot[f->slot].count++;
+}
+
+// Bridge piece of a migrating segment: bytes [0, 63) on the old image from
+// the saved state, owning the same end offsets. Scan piece 0 then owns only
+// end offsets from 63, so the reports it made below are taken back.
+static int bridge(tenant_t *t, flow_t *f, const uint8_t *data, int first_new) {
+  walk_t w;
+  int line = f->line;
+  int depth = f->depth;
+  int kept = first_new;
+  for (int i = first_new; i < m.out.n_reports; i++)
+    if (m.reports[i].offset - m.out.seg_off >= OVERLAP_BYTES) m.reports[kept++] = m.reports[i];
+  m.out.n_reports = kept;
+  memset(&w, 0, sizeof(w));
+  w.tenant = t;
+  w.slot = &t->slot[m.out.old_slot];
+  w.seg_off = m.out.seg_off;
+  return walk(&w, data, 0, OVERLAP_BYTES, 0, &line, &depth);
 }
 
 // Scan an accepted segment piece by piece. Returns 0 on a malformed image.
@@ -502,6 +605,7 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   flow_t *f = &m.flow[flow];
   o->seq = t->seq;
   t->seq = (t->seq + 1) & 0xffff;
+  t->cnt_segs++;
 
   // ingress
   int status = IMD_ST_OK;
@@ -551,10 +655,10 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   }
 
   if (open) {
-    if (flow_live(f, tenant))
-      slot_release(t, f->slot);
-    else
+    if (!flow_live(f, tenant))
       t->open_flows++;
+    else if (!f->drained)
+      slot_release(t, f->slot);
     f->open = 1;
     f->owner = tenant;
     f->gen = t->gen;
@@ -562,9 +666,25 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
     f->line = ROOT_LINE;
     f->depth = 0;
     f->gap = 0;
-    f->slot = t->cur_slot;
     f->instance++;
-    t->slot[f->slot].count++;
+    pin(t, f);
+  }
+
+  // A flow whose slot was drained starts from the root on the active
+  // image. A flow on an older live epoch migrates with a segment of 64
+  // bytes or more, and shorter segments stay on the old image.
+  int migrate = 0;
+  if (f->drained) {
+    pin(t, f);
+    f->line = ROOT_LINE;
+    f->depth = 0;
+    f->gap = 1;
+  } else if (f->slot != t->cur_slot && len >= LINE_BYTES) {
+    migrate = 1;
+    o->old_slot = f->slot;
+    o->old_vld = 1;
+    o->flags |= IMD_FLAG_MIGRATE;
+    pin(t, f);
   }
 
   o->slot = f->slot;
@@ -575,15 +695,36 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   t->slot[f->slot].count++;
 
   if (len > 0) {
+    int saved_line = f->line;
+    int saved_depth = f->depth;
+    int ok;
     if (f->gap) o->flags |= IMD_FLAG_GAP;
     f->gap = 0;
-    if (!scan(t, f, data, len)) {
+    if (migrate) {
+      f->line = ROOT_LINE;
+      f->depth = 0;
+    }
+    ok = scan(t, f, data, len);
+    if (ok && migrate) {
+      int final_line = f->line;
+      int final_depth = f->depth;
+      f->line = saved_line;
+      f->depth = saved_depth;
+      ok = bridge(t, f, data, 0);
+      f->line = final_line;
+      f->depth = final_depth;
+    }
+    if (!ok) {
       t->stopped = 1;
       o->status = IMD_ST_IMAGE_ERR;
       o->exact = 0;
+      f->line = ROOT_LINE;
+      f->depth = 0;
+      f->gap = 1;
     }
   }
   o->reports = m.reports;
+  if (o->exact) t->cnt_reports += (uint32_t)o->n_reports;
 
   if (close) close_flow(f);
   return o;

@@ -73,6 +73,8 @@ typedef struct {
   int gap_made;     // the segment broke its flow's chain
   int slot;         // image slot the segment counts on
   int slot_vld;
+  int old_slot;     // a migrating segment also counts on its old slot
+  int old_vld;
   uint32_t seg_off;
   int instance;     // counts the opens of the flow
   int n_reports;
@@ -84,6 +86,7 @@ typedef struct {
 void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_lines, int seg_limit);
 void imd_model_global(int enable, int rec_shared);
 void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_floor, int rec_cap);
+void imd_model_epoch_width(int width);
 
 // HOST MEMORY
 void imd_host_clear(void);
@@ -93,16 +96,22 @@ void imd_host_read_bytes(uint64_t addr, uint8_t *data, int len);
 // IMAGE COMMANDS
 int imd_model_load(int tenant, int slot, uint64_t host_addr, int base, int limit, int dma_err);
 int imd_model_activate(int tenant, int slot);
+int imd_model_attach(int tenant, int slot, int src_tenant, int src_slot);
+int imd_model_drain(int tenant, int slot);
 void imd_model_reset_tenant(int tenant);
 int imd_model_slot_state(int tenant, int slot);
 int imd_model_stopped(int tenant);
+
+// Per-tenant counters: segments taken from the stream, reports found
+enum { IMD_CNT_SEGS = 0, IMD_CNT_REPORTS = 1 };
+uint32_t imd_model_counter(int tenant, int which);
 
 // SEGMENTS
 // forced_status is an ingress refusal that the test arranged (StNoBuffer,
 // StBadKeep), or StOk. no_record forces a refusal without a record.
 const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close,
                                        const uint8_t *data, int len, int forced_status);
-void imd_model_retire(int tenant, int slot, int slot_vld);
+void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot, int old_vld);
 
 
 #ifdef __cplusplus

@@ -114,6 +114,12 @@ int imd_ref_load(int tenant, int slot, int set, long long host_addr, int base, i
   return r;
 }
 
+int imd_ref_attach(int tenant, int slot, int src_tenant, int src_slot) {
+  int r = imd_model_attach(tenant, slot, src_tenant, src_slot);
+  if (r == IMD_CMD_OK) set_of_slot[tenant][slot] = set_of_slot[src_tenant][src_slot];
+  return r;
+}
+
 static int cmp_match(uint32_t rule_a, uint32_t off_a, uint32_t rule_b, uint32_t off_b) {
   if (off_a != off_b) return off_a < off_b ? -1 : 1;
   if (rule_a != rule_b) return rule_a < rule_b ? -1 : 1;
@@ -126,33 +132,70 @@ static int cmp_report(const void *a, const void *b) {
   return cmp_match(x->rule, x->offset, y->rule, y->offset);
 }
 
+// Naive matches of one pattern set whose end lies in [own_lo, own_hi) of
+// the segment, with hist bytes of the flow before it
+static int naive_add(int set, int flow, int hist, const uint8_t *data, int len, int own_lo, int own_hi) {
+  if (set < 0) {
+    printf("naive check: no pattern set for tenant %d\n", outcome->tenant);
+    return -1;
+  }
+  uint8_t *text = (uint8_t *)malloc((size_t)(hist + len));
+  memcpy(text, history[flow] + history_len[flow] - hist, (size_t)hist);
+  memcpy(text + hist, data, (size_t)len);
+  uint32_t room = (uint32_t)(MAX_NAIVE - naive_count);
+  uint32_t total = imd_naive_scan(sets[set].naive, text, hist + len, hist + own_lo, hist + own_hi,
+                                  naive_rules + naive_count, naive_ends + naive_count, room);
+  free(text);
+  if (total > room) {
+    printf("naive check: %u matches exceed the table\n", total);
+    return -1;
+  }
+  for (uint32_t i = 0; i < total; i++)
+    naive_ends[naive_count + i] = outcome->seg_off + (naive_ends[naive_count + i] - (uint32_t)hist);
+  naive_count += (int)total;
+  return 0;
+}
+
+static int cmp_pair(const void *a, const void *b) {
+  const uint32_t *x = (const uint32_t *)a;
+  const uint32_t *y = (const uint32_t *)b;
+  return cmp_match(x[0], x[1], y[0], y[1]);
+}
+
 // Compare the model's reports with the naive matcher over the flow's bytes
-// since its last open or gap.
+// since its last open or gap. A migrating segment is matched on the old
+// set with the flow's history up to end offset 63, and on the new set from
+// its first byte after that.
 static void naive_check(int flow, const uint8_t *data, int len) {
   const imd_outcome_t *o = outcome;
-  int set = set_of_slot[o->tenant][o->slot];
   int hist = history_len[flow];
+  int err;
   naive_count = 0;
   naive_mismatch = 0;
-  if (set < 0) {
-    printf("naive check: no pattern set for tenant %d slot %d\n", o->tenant, o->slot);
+  if (o->old_vld) {
+    int split = len < HISTORY_BYTES ? len : HISTORY_BYTES;
+    err = naive_add(set_of_slot[o->tenant][o->old_slot], flow, hist, data, len, 0, split);
+    if (!err) err = naive_add(set_of_slot[o->tenant][o->slot], flow, 0, data, len, split, len);
+  } else {
+    err = naive_add(set_of_slot[o->tenant][o->slot], flow, hist, data, len, 0, len);
+  }
+  if (err) {
     naive_mismatch = 1;
     return;
   }
-
-  uint8_t *text = (uint8_t *)malloc((size_t)(hist + len));
-  memcpy(text, history[flow], (size_t)hist);
-  memcpy(text + hist, data, (size_t)len);
-  uint32_t total = imd_naive_scan(sets[set].naive, text, hist + len, hist, hist + len, naive_rules,
-                                  naive_ends, MAX_NAIVE);
-  free(text);
-  if (total > MAX_NAIVE) {
-    printf("naive check: %u matches exceed the table\n", total);
-    naive_mismatch = 1;
-    total = MAX_NAIVE;
+  if (o->old_vld) {
+    uint32_t *pairs = (uint32_t *)malloc(sizeof(uint32_t) * 2 * (size_t)(naive_count + 1));
+    for (int i = 0; i < naive_count; i++) {
+      pairs[2 * i] = naive_rules[i];
+      pairs[2 * i + 1] = naive_ends[i];
+    }
+    qsort(pairs, (size_t)naive_count, 2 * sizeof(uint32_t), cmp_pair);
+    for (int i = 0; i < naive_count; i++) {
+      naive_rules[i] = pairs[2 * i];
+      naive_ends[i] = pairs[2 * i + 1];
+    }
+    free(pairs);
   }
-  naive_count = (int)total;
-  for (int i = 0; i < naive_count; i++) naive_ends[i] = o->seg_off + (naive_ends[i] - (uint32_t)hist);
 
   qsort(o->reports, (size_t)o->n_reports, sizeof(imd_report_t), cmp_report);
   int i = 0;
@@ -207,7 +250,10 @@ int imd_ref_segment(int tenant, int flow, int open, int close, int len, int forc
 }
 
 void imd_ref_outcome(int *seq, int *status, int *flags, int *unrec, int *exact, int *slot, int *slot_vld,
-                     int *seg_off, int *instance, int *n_reports, int *mismatch) {
+                     int *old_slot, int *old_vld, int *seg_off, int *instance, int *n_reports,
+                     int *mismatch) {
+  *old_slot = outcome->old_slot;
+  *old_vld = outcome->old_vld;
   *instance = outcome->instance;
   *seq = outcome->seq;
   *status = outcome->status;

@@ -19,14 +19,20 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_ref_load(int tenant, int slot, int set, longint host_addr, int base,
                                             int limit, int dma_err);
   import "DPI-C" function int imd_model_activate(int tenant, int slot);
+  import "DPI-C" function int imd_ref_attach(int tenant, int slot, int src_tenant, int src_slot);
+  import "DPI-C" function int imd_model_drain(int tenant, int slot);
+  import "DPI-C" function void imd_model_epoch_width(int width);
+  import "DPI-C" function int unsigned imd_model_counter(int tenant, int which);
   import "DPI-C" function void imd_model_reset_tenant(int tenant);
   import "DPI-C" function int imd_model_stopped(int tenant);
-  import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld);
+  import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot,
+                                                 int old_vld);
   import "DPI-C" function int imd_ref_segment(int tenant, int flow, int open, int close, int len,
                                                int forced_status);
   import "DPI-C" function void imd_ref_outcome(output int seq, output int status, output int flags,
                                                 output int unrec, output int exact, output int slot,
-                                                output int slot_vld, output int seg_off,
+                                                output int slot_vld, output int old_slot,
+                                                output int old_vld, output int seg_off,
                                                 output int opens, output int n_reports,
                                                 output int mismatch);
   import "DPI-C" function void imd_ref_report(int index, output int rule, output int offset);
@@ -46,6 +52,7 @@ package imd_tb_pkg;
   localparam int BadRange = 6;
 
   localparam int Tenants = ImdCfg.NumTenants;
+  localparam logic [7:0] FlagsPredicted = 8'(1 << FlagOpen | 1 << FlagClose | 1 << FlagGap | 1 << FlagMigrate);
   localparam int RmLines = ImdCfg.NumBanks * 512;
   localparam int SegLimit = ImdCfg.MaxSegBytes;
   localparam longint ImageHostBase = 64'h1000_0000;
@@ -54,6 +61,7 @@ package imd_tb_pkg;
   // ERRORS AND SHARED STATE
   int errors;
   int rm_grants;
+  longint rm_reads[64];  // granted reads inside the region, per tenant
   bit release_next;  // reset ends at the next edge, ports act in the first cycle after it
   bit check_reset_ports;  // port levels while in reset, checked by the reset test
   bit verbose = $test$plusargs("VERBOSE");
@@ -82,6 +90,8 @@ package imd_tb_pkg;
     return ($urandom % 100) < percent;
   endfunction
 
+  typedef class imd_record;
+
   // SEGMENT
   class imd_segment;
     int tenant;
@@ -90,6 +100,7 @@ package imd_tb_pkg;
     bit close;
     byte unsigned data[$];
     bit bad_keep;  // send the last beat with an unpacked TKEEP
+    imd_record rec;  // expected record, null when none
 
     function new(int tenant, int flow, bit open, bit close);
       this.tenant = tenant;
@@ -111,11 +122,15 @@ package imd_tb_pkg;
     int exact;
     int slot;
     int slot_vld;
+    int old_slot;     // a migrating segment also counts on its old slot
+    int old_vld;
     int seg_off;
     int opens;
     int n_reports;
     int blocks;       // admission charged to the tenant while the record is open
     int pieces;
+    longint last_beat;  // time of the segment's last beat and of its record
+    longint done;
   endclass
 
   // SEGMENT STREAM DRIVER
@@ -126,6 +141,7 @@ package imd_tb_pkg;
     int seg_gap_max = 4;    // idle cycles between segments
     int busy;
     int sent;
+    longint bytes_sent;
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -181,6 +197,8 @@ package imd_tb_pkg;
           end
         end while (!(vif.seg_rsp.tready && vif.rst_n));
       end
+      if (seg.rec != null) seg.rec.last_beat = $time;
+      bytes_sent += len;
       vif.seg_req.tvalid <= 1'b0;
     endtask
   endclass
@@ -730,6 +748,7 @@ package imd_tb_pkg;
         return;
       end
       r = expected[t].pop_front();
+      r.done = $time;
       pending--;
       out_records[t]--;
       out_blocks[t] -= r.blocks;
@@ -745,7 +764,8 @@ package imd_tb_pkg;
       if (int'(b0.status) != r.status) tb_error($sformatf("record %s: status %0d, expected %0d", id, b0.status, r.status));
       if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
       if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
-      if ((b0.flags & 8'h07) != r.flags) tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap 0x%02x", id, b0.flags, r.flags));
+      if ((b0.flags & FlagsPredicted) != r.flags)
+        tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap/migrate 0x%02x", id, b0.flags, r.flags));
       if (b0.flags[7:6] != 0) tb_error($sformatf("record %s: reserved flags 0x%02x", id, b0.flags));
 
       sk = seq_key(t, r.seq);
@@ -791,7 +811,7 @@ package imd_tb_pkg;
         end
       end
       seq_keys.delete(sk);
-      imd_model_retire(t, r.slot, r.slot_vld);
+      imd_model_retire(t, r.slot, r.slot_vld, r.old_slot, r.old_vld);
     endfunction
 
     function void final_check();
@@ -1045,6 +1065,28 @@ package imd_tb_pkg;
       if (result != expected) tb_error($sformatf("activate tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
     endtask
 
+    // Attach a free slot to another tenant's ready or active slot
+    task attach(int t, int slot, int src_t, int src_slot);
+      int expected = imd_ref_attach(t, slot, src_t, src_slot);
+      int result;
+      command({1'b0, 1'(src_slot), 6'(src_t), 7'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdAttach}, result);
+      if (result != expected)
+        tb_error($sformatf("attach tenant %0d slot %0d to tenant %0d slot %0d: result %0d, model %0d", t, slot, src_t,
+                           src_slot, result, expected));
+      if (expected == CmdOk) begin
+        region_vld[t][slot] = 1;
+        region_base[t][slot] = region_base[src_t][src_slot];
+        region_limit[t][slot] = region_limit[src_t][src_slot];
+      end
+    endtask
+
+    task drain(int t, int slot);
+      int expected = imd_model_drain(t, slot);
+      int result;
+      command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdDrain}, result);
+      if (result != expected) tb_error($sformatf("drain tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+    endtask
+
     task tenant_reset(int t);
       int result;
       imd_model_reset_tenant(t);
@@ -1096,10 +1138,11 @@ package imd_tb_pkg;
       // staging buffer while this one waits for its budget.
       foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
       if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, len, forced_status)) begin
-        imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.seg_off, r.opens,
-                        r.n_reports, mismatch);
+        imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.old_slot, r.old_vld,
+                        r.seg_off, r.opens, r.n_reports, mismatch);
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
         sb.expect_segment(r);
+        s.rec = r;
         if (verbose)
           $display("[%0t] segment tenant %0d flow %0d seq %0d len %0d open %0d close %0d: status %0d flags 0x%02x reports %0d",
                    $time, s.tenant, s.flow, r.seq, len, s.open, s.close, r.status, r.flags, r.n_reports);
