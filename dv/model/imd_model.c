@@ -65,7 +65,6 @@ typedef struct {
   int next_epoch;
   slot_t slot[2];
   uint32_t cnt_segs;
-  uint32_t cnt_reports;
 } tenant_t;
 
 typedef struct {
@@ -321,10 +320,7 @@ int imd_model_slot_state(int tenant, int slot) { return m.tenant[tenant].slot[sl
 
 int imd_model_stopped(int tenant) { return m.tenant[tenant].stopped; }
 
-uint32_t imd_model_counter(int tenant, int which) {
-  const tenant_t *t = &m.tenant[tenant];
-  return which == IMD_CNT_SEGS ? t->cnt_segs : t->cnt_reports;
-}
+uint32_t imd_model_segments(int tenant) { return m.tenant[tenant].cnt_segs; }
 
 // AUTOMATON WALK
 typedef struct {
@@ -724,7 +720,6 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
     }
   }
   o->reports = m.reports;
-  if (o->exact) t->cnt_reports += (uint32_t)o->n_reports;
 
   if (close) close_flow(f);
   return o;

@@ -102,9 +102,8 @@ void imd_model_reset_tenant(int tenant);
 int imd_model_slot_state(int tenant, int slot);
 int imd_model_stopped(int tenant);
 
-// Per-tenant counters: segments taken from the stream, reports found
-enum { IMD_CNT_SEGS = 0, IMD_CNT_REPORTS = 1 };
-uint32_t imd_model_counter(int tenant, int which);
+// Segments of the tenant taken from the stream
+uint32_t imd_model_segments(int tenant);
 
 // SEGMENTS
 // forced_status is an ingress refusal that the test arranged (StNoBuffer,

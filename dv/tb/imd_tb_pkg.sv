@@ -22,7 +22,7 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_ref_attach(int tenant, int slot, int src_tenant, int src_slot);
   import "DPI-C" function int imd_model_drain(int tenant, int slot);
   import "DPI-C" function void imd_model_epoch_width(int width);
-  import "DPI-C" function int unsigned imd_model_counter(int tenant, int which);
+  import "DPI-C" function int unsigned imd_model_segments(int tenant);
   import "DPI-C" function void imd_model_reset_tenant(int tenant);
   import "DPI-C" function int imd_model_stopped(int tenant);
   import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot,
@@ -51,6 +51,17 @@ package imd_tb_pkg;
   localparam int BadKind = 5;
   localparam int BadRange = 6;
 
+  // The narrow build gives the generation and epoch two bits each, so
+  // they wrap within a short test.
+  function automatic imd_cfg_t tb_cfg(imd_cfg_t cfg);
+`ifdef IMD_TB_NARROW
+    cfg.GenW = 2;
+    cfg.EpochW = 2;
+`endif
+    return cfg;
+  endfunction
+
+  localparam imd_cfg_t TbCfg = tb_cfg(ImdCfg);
   localparam int Tenants = ImdCfg.NumTenants;
   localparam logic [7:0] FlagsPredicted = 8'(1 << FlagOpen | 1 << FlagClose | 1 << FlagGap | 1 << FlagMigrate);
   localparam int RmLines = ImdCfg.NumBanks * 512;
@@ -141,7 +152,7 @@ package imd_tb_pkg;
     int seg_gap_max = 4;    // idle cycles between segments
     int busy;
     int sent;
-    longint bytes_sent;
+    longint tenant_bytes[64];
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -198,7 +209,7 @@ package imd_tb_pkg;
         end while (!(vif.seg_rsp.tready && vif.rst_n));
       end
       if (seg.rec != null) seg.rec.last_beat = $time;
-      bytes_sent += len;
+      if (seg.tenant < 64) tenant_bytes[seg.tenant] += len;
       vif.seg_req.tvalid <= 1'b0;
     endtask
   endclass
@@ -597,6 +608,11 @@ package imd_tb_pkg;
     int out_pieces[64];
     longint last_progress;
     longint cycle;
+    bit loose[64];           // admission refusals of the tenant are not predicted
+    int loose_refused[64];   // StNoBuffer records and segments without a record seen
+    longint drops[64];       // dropped reports counted in records
+    longint model_reports[64];
+    bit inexact[64];         // a malformed image made some report counts an upper bound
 
     function new();
       for (int t = 0; t < 64; t++) ring[t] = new();
@@ -627,6 +643,9 @@ package imd_tb_pkg;
       out_records = '{default: 0};
       out_blocks = '{default: 0};
       out_pieces = '{default: 0};
+      drops = '{default: 0};
+      model_reports = '{default: 0};
+      inexact = '{default: 0};
     endfunction
 
     // Expected outcome of a segment just given to the model
@@ -730,6 +749,19 @@ package imd_tb_pkg;
       end
     endfunction
 
+    // An expected segment that the design refused for lack of room
+    function void discard(imd_record r);
+      bit [21:0] sk = seq_key(r.tenant, r.seq);
+      foreach (seq_keys[sk][i]) exp_report.delete(seq_keys[sk][i]);
+      seq_keys.delete(sk);
+      pending--;
+      out_records[r.tenant]--;
+      out_blocks[r.tenant] -= r.blocks;
+      out_pieces[r.tenant] -= r.pieces;
+      loose_refused[r.tenant]++;
+      imd_model_retire(r.tenant, r.slot, r.slot_vld, r.old_slot, r.old_vld);
+    endfunction
+
     // A completion record from the stream
     function void record(bit [127:0] raw, longint now, output imd_record r);
       cpl_beat0_t b0 = raw[63:0];
@@ -747,8 +779,29 @@ package imd_tb_pkg;
         tb_error($sformatf("record %s: not expected (status %0d)", id, b0.status));
         return;
       end
+      // Segments of a loose tenant may be refused without a record, so
+      // the record's unrec count tells how many were skipped.
+      if (loose[t]) begin
+        int skipped = 0;
+        while (expected[t].size() > 1 && int'(b0.seq) != expected[t][0].seq) begin
+          discard(expected[t].pop_front());
+          skipped++;
+        end
+        if (int'(b0.unrec) != skipped)
+          tb_error($sformatf("record %s: unrec %0d, %0d segments skipped since the last record", id, b0.unrec, skipped));
+      end
       r = expected[t].pop_front();
       r.done = $time;
+      if (loose[t]) begin
+        r.unrec = int'(b0.unrec);
+        if (int'(b0.status) == StNoBuffer && r.status == StOk) begin
+          r.status = StNoBuffer;
+          r.n_reports = 0;
+          loose_refused[t]++;
+          foreach (seq_keys[seq_key(t, r.seq)][i]) exp_report.delete(seq_keys[seq_key(t, r.seq)][i]);
+          seq_keys[seq_key(t, r.seq)].delete();
+        end
+      end
       pending--;
       out_records[t]--;
       out_blocks[t] -= r.blocks;
@@ -771,6 +824,9 @@ package imd_tb_pkg;
       sk = seq_key(t, r.seq);
       written = seq_written[sk];
       model_total = r.n_reports;
+      drops[t] += b1.n_drops;
+      if (r.exact) model_reports[t] += r.n_reports;
+      else inexact[t] = 1;
       if (int'(b1.n_reports) != written)
         tb_error($sformatf("record %s: %0d reports and %0d drops counted, %0d written to the ring before the record, model %0d",
                            id, b1.n_reports, b1.n_drops, written, r.n_reports));
@@ -884,6 +940,7 @@ package imd_tb_pkg;
       vif.rst_n = 1'b0;
       vif.apb_req <= '0;
       imd_ref_init(Tenants, ImdCfg.NumFlows, ImdCfg.NumRecords, RmLines, SegLimit);
+      imd_model_epoch_width(TbCfg.EpochW);
       fork
         seg.run();
         axi.run();
@@ -956,6 +1013,7 @@ package imd_tb_pkg;
       while (cpl.records.try_get(raw)) ;
       sb.clear();
       imd_ref_init(Tenants, ImdCfg.NumFlows, ImdCfg.NumRecords, RmLines, SegLimit);
+      imd_model_epoch_width(TbCfg.EpochW);
       @(posedge vif.clk);
       for (int t = 0; t < 64; t++) region_vld[t] = '{0, 0};
     endtask
@@ -1125,10 +1183,11 @@ package imd_tb_pkg;
       if (s.bad_keep) forced_status = StBadKeep;
       r.tenant = s.tenant;
       r.flow = s.flow;
-      r.len = len;
+      // an unpacked last beat counts the bytes its TKEEP marks
+      r.len = s.bad_keep ? 16 * ((len - 1) / 16) + 1 : len;
       r.blocks = len == 0 ? 1 : (len + 63) / 64;
       r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold);
-      if (throttle && s.tenant < Tenants)
+      if (throttle && s.tenant < Tenants && !sb.loose[s.tenant])
         while (sb.out_records[s.tenant] > 0 &&
                (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
                 sb.out_blocks[s.tenant] + r.blocks > blk_budget[s.tenant] ||
@@ -1137,7 +1196,7 @@ package imd_tb_pkg;
       // Stage the bytes only now, because other threads share the model's
       // staging buffer while this one waits for its budget.
       foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
-      if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, len, forced_status)) begin
+      if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, r.len, forced_status)) begin
         imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.old_slot, r.old_vld,
                         r.seg_off, r.opens, r.n_reports, mismatch);
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
@@ -1161,6 +1220,27 @@ package imd_tb_pkg;
       for (int i = 0; i < bytes.len(); i++) s.data.push_back(bytes[i]);
       return s;
     endfunction
+
+    // Per-tenant counters once traffic has stopped: segments against the
+    // model, drops against the records, reports written and dropped against
+    // the model's reports, reads against the grants at the rule memory
+    task check_counters(int t);
+      logic [31:0] segs, reports, drops, reads;
+      apb.read(apb.treg(t, RegTCntSegs), segs);
+      apb.read(apb.treg(t, RegTCntReports), reports);
+      apb.read(apb.treg(t, RegTCntDrops), drops);
+      apb.read(apb.treg(t, RegTCntReads), reads);
+      if (segs != imd_model_segments(t))
+        tb_error($sformatf("counter: tenant %0d RegTCntSegs %0d, model %0d", t, segs, imd_model_segments(t)));
+      if (drops != 32'(sb.drops[t]))
+        tb_error($sformatf("counter: tenant %0d RegTCntDrops %0d, records count %0d", t, drops, sb.drops[t]));
+      if (!sb.inexact[t] && reports + drops != 32'(sb.model_reports[t]))
+        tb_error($sformatf("counter: tenant %0d RegTCntReports %0d and RegTCntDrops %0d, model %0d reports", t, reports,
+                           drops, sb.model_reports[t]));
+      if (reads != 32'(rm_reads[t]))
+        tb_error($sformatf("counter: tenant %0d RegTCntReads %0d, %0d reads granted at the rule memory", t, reads,
+                           rm_reads[t]));
+    endtask
 
     task wait_done();
       while (seg.pending() > 0 || sb.pending > 0) @(posedge vif.clk);

@@ -29,6 +29,11 @@ package imd_tb_tests_pkg;
       return s;
     endfunction
 
+    function imd_tenant_cfg default_cfg();
+      imd_tenant_cfg c = new();
+      return c;
+    endfunction
+
     task tenant(int t, int s, imd_tenant_cfg c = null, int slot = 0);
       if (c == null) c = new();
       env.tenant_setup(t, c);
@@ -597,6 +602,1004 @@ package imd_tb_tests_pkg;
     endfunction
   endclass
 
+  // PERFORMANCE AT FULL SIZE
+  // Every tenant keeps a backlog inside floors sized by its weight, so no
+  // refusal depends on timing and each tenant asks for at least its share.
+  class test_perf extends imd_top_test;
+    string mode = "throughput";   // throughput, isolation, latency
+    string adversary = "none";    // none, reads, matches
+    bit unequal;
+    int tenants_used = 16;
+    int adv = -1;
+    int weight[64];
+    bit single_byte[256];         // byte values that are whole patterns
+    int big[2];
+    int adv_set;
+    bit stop;
+    int min_len = 256;
+    int max_len = 512;
+    int flows_per_tenant = 8;
+    imd_segment measured[$];
+    longint cyc_start, cyc_end;
+    longint rm_start[64], rm_end[64];
+    longint bytes_start, bytes_end;
+    logic [31:0] cnt_start[64], cnt_end[64];
+
+    function new(imd_env env);
+      super.new(env);
+      void'($value$plusargs("PERF=%s", mode));
+      void'($value$plusargs("ADVERSARY=%s", adversary));
+      unequal = $test$plusargs("UNEQUAL");
+    endfunction
+
+    // 2,000 patterns of 1 to 64 random bytes
+    function int big_set(int first_rule);
+      int s = imd_ref_set_new();
+      for (int i = 0; i < 2000; i++) begin
+        int len = rand_range(1, 64);
+        for (int j = 0; j < len; j++) imd_ref_stage(j, $urandom % 256);
+        if (len == 1) single_byte[imd_ref_stage_get(0)] = 1;
+        if (imd_ref_set_add(s, len, first_rule + i) != 0) tb_error("pattern set: builder refused a pattern");
+      end
+      env.build(s);
+      return s;
+    endfunction
+
+    // Patterns a^k b make a failure chain 63 deep on the hot lines of the
+    // chain. Four IDs on "a" make four reports on every byte of "aaa...".
+    function int adversary_set();
+      int s = imd_ref_set_new();
+      if (adversary == "reads") begin
+        string a = "a";
+        for (int k = 1; k < 64; k++) begin
+          env.add_pattern(s, {a, "b"}, 500000 + k);
+          a = {a, "a"};
+        end
+      end else begin
+        for (int i = 0; i < 4; i++) env.add_pattern(s, "a", 500000 + i);
+      end
+      env.build(s);
+      return s;
+    endfunction
+
+    // Random bytes except the single-byte patterns, so that reports stay
+    // under one per cycle.
+    function imd_segment random_text(int t, int flow, bit open, int len);
+      imd_segment seg = new(t, flow, open, 0);
+      for (int i = 0; i < len; i++) begin
+        byte unsigned b;
+        do b = 8'($urandom); while (single_byte[b]);
+        seg.data.push_back(b);
+      end
+      return seg;
+    endfunction
+
+    function imd_segment adversary_text(int t, int flow, bit open, int len);
+      imd_segment seg = new(t, flow, open, 0);
+      for (int i = 0; i < len; i++)
+        seg.data.push_back(adversary == "reads" && i % 64 == 63 ? "c" : "a");
+      return seg;
+    endfunction
+
+    // Floors of blocks, records and pieces in proportion to the weight,
+    // caps at the floors, and nothing for the tenants left idle
+    task setup_tenants();
+      int units = 0;
+      int used = 0;
+      for (int t = 0; t < tenants_used; t++) begin
+        weight[t] = unequal && t % 2 && t != adv ? 512 : 256;
+        units += weight[t] / 256;
+      end
+      for (int t = tenants_used; t < Tenants; t++) begin
+        env.apb.write(env.apb.treg(t, RegTCtxLimits), 0);
+        env.apb.write(env.apb.treg(t, RegTBlkLimits), 0);
+        env.apb.write(env.apb.treg(t, RegTRecLimits), 0);
+        env.apb.write(env.apb.treg(t, RegTPieceLimits), 0);
+        imd_model_tenant(t, 0, 0, 0, 0, 0);
+      end
+      for (int t = 0; t < tenants_used; t++) begin
+        imd_tenant_cfg c = new();
+        int w = weight[t] / 256;
+        int share = (ImdCfg.NumBlocks - 64) * w / units;
+        c.read_quantum = weight[t];
+        c.ctx_min = (ImdCfg.NumLanes * ImdCfg.NumCtx / 2) * w / units;
+        c.ctx_max = 4 * c.ctx_min > 255 ? 255 : 4 * c.ctx_min;
+        c.blk_floor = share;
+        c.blk_cap = share;
+        c.rec_floor = share;
+        c.rec_cap = share;
+        c.piece_floor = share;
+        c.piece_cap = share;
+        c.ring_log2 = 12;
+        c.flow_max = flows_per_tenant;
+        used += share;
+        env.tenant_setup(t, c);
+      end
+      env.blk_shared = ImdCfg.NumBlocks - used;
+      env.rec_shared = ImdCfg.NumRecords - used;
+      env.piece_shared = ImdCfg.NumPieces - used;
+      env.global_setup();
+    endtask
+
+    // Images: two 2,000-pattern sets loaded once and attached to the others
+    task setup_images();
+      int base[2];
+      for (int i = 0; i < 2; i++) begin
+        big[i] = big_set(100000 * (i + 1));
+        base[i] = alloc(env.set_lines[big[i]]);
+      end
+      if (adversary != "none") adv_set = adversary_set();
+      for (int t = 0; t < tenants_used; t++) begin
+        if (t == adv) begin
+          env.load(t, 0, adv_set, alloc(env.set_lines[adv_set]));
+        end else if (t < 2) begin
+          env.load(t, 0, big[t], base[t]);
+        end else begin
+          env.attach(t, 0, t % 2, 0);
+        end
+        env.activate(t, 0);
+      end
+    endtask
+
+    // One backlog per tenant, on its own flows in turn
+    task backlog(int t);
+      for (int n = 0; !stop; n++) begin
+        int flow = t * 64 + n % flows_per_tenant;
+        bit open = n < flows_per_tenant;
+        int len = rand_range(min_len, max_len);
+        env.send(t == adv ? adversary_text(t, flow, open, len) : random_text(t, flow, open, len));
+      end
+    endtask
+
+    // A counter read includes every read two cycles before its setup phase,
+    // so the port count is taken next to each read.
+    task sample(ref longint cyc, ref longint rm[64], ref logic [31:0] cnt[64], ref longint bytes);
+      cyc = env.cycle;
+      bytes = 0;
+      for (int t = 0; t < tenants_used; t++) if (t != adv) bytes += env.seg.tenant_bytes[t];
+      for (int t = 0; t < tenants_used; t++) begin
+        rm[t] = rm_reads[t];
+        env.apb.read(env.apb.treg(t, RegTCntReads), cnt[t]);
+      end
+    endtask
+
+    function real reads(int t);
+      return real'(32'(cnt_end[t] - cnt_start[t]));
+    endfunction
+
+    task report_throughput();
+      longint total = 0;
+      real rate;
+      for (int t = 0; t < tenants_used; t++) total += rm_end[t] - rm_start[t];
+      rate = real'(total) / real'(cyc_end - cyc_start);
+      $display("perf: %0d tenants, %0d reads in %0d cycles, %0.2f node reads per cycle (target 14), %0.2f bytes per cycle",
+               tenants_used, total, cyc_end - cyc_start, rate,
+               real'(bytes_end - bytes_start) / real'(cyc_end - cyc_start));
+      if (rate < 14.0) tb_error($sformatf("throughput: %0.2f node reads per cycle, target 14", rate));
+    endtask
+
+    // Each tenant but the adversary gets 90% of total x weight / sum of weights
+    task report_isolation();
+      real total = 0.0;
+      real weights = 0.0;
+      real worst = 1.0e9;
+      for (int t = 0; t < tenants_used; t++) begin
+        real seen = real'(rm_end[t] - rm_start[t]);
+        total += reads(t);
+        weights += real'(weight[t]);
+        // the counter and the port count differ only by reads near the samples
+        if (reads(t) > seen + 64.0 || reads(t) < seen - 64.0)
+          tb_error($sformatf("isolation: tenant %0d counted %0.0f reads, %0.0f granted at the rule memory", t, reads(t), seen));
+      end
+      for (int t = 0; t < tenants_used; t++) begin
+        real share = total * real'(weight[t]) / weights;
+        real ratio = reads(t) / share;
+        $display("perf: tenant %0d weight %0d reads %0.0f share %0.0f ratio %0.3f%s", t, weight[t], reads(t), share, ratio,
+                 t == adv ? " (adversary)" : "");
+        if (t != adv && ratio < worst) worst = ratio;
+      end
+      $display("perf: adversary %s, %s weights, lowest share %0.1f%% (target 90%%), %0.2f reads per cycle", adversary,
+               unequal ? "unequal" : "equal", 100.0 * worst, total / real'(cyc_end - cyc_start));
+      if (worst < 0.9) tb_error($sformatf("isolation: a tenant got %0.1f%% of its weighted share", 100.0 * worst));
+    endtask
+
+    task run_backlog(int warmup, int window);
+      for (int t = 0; t < tenants_used; t++) begin
+        automatic int tt = t;
+        fork
+          backlog(tt);
+        join_none
+      end
+      env.idle(warmup);
+      sample(cyc_start, rm_start, cnt_start, bytes_start);
+      env.idle(window);
+      sample(cyc_end, rm_end, cnt_end, bytes_end);
+      stop = 1;
+    endtask
+
+    // 1,500-byte segments paced to 70% of 16 bytes per cycle over the
+    // measured tenants, beside an adversary at full rate if one is set
+    task run_latency(int segments);
+      int gap = int'(1500.0 / (0.7 * 16.0));
+      if (adv >= 0) fork
+        backlog(adv);
+      join_none
+      for (int n = 0; n < segments; n++) begin
+        int t = n % (tenants_used - 1);
+        int k = n / (tenants_used - 1);
+        int flow = t * 64 + k % flows_per_tenant;
+        imd_segment seg = random_text(t, flow, k < flows_per_tenant, 1500);
+        longint due = env.cycle + gap;
+        if (n == segments / 10) sample(cyc_start, rm_start, cnt_start, bytes_start);
+        env.send(seg);
+        if (n >= segments / 10) measured.push_back(seg);
+        while (env.cycle < due) @(posedge env.vif.clk);
+      end
+      sample(cyc_end, rm_end, cnt_end, bytes_end);
+      stop = 1;
+    endtask
+
+    task report_latency();
+      longint lat[$];
+      int p99;
+      real load;
+      foreach (measured[i]) begin
+        imd_record r = measured[i].rec;
+        if (r == null || r.status != StOk) tb_error("latency: a measured segment was not scanned");
+        else lat.push_back((r.done - r.last_beat) / 10);
+      end
+      lat.sort();
+      if (lat.size() < 1000) tb_error($sformatf("latency: %0d samples, at least 1,000 needed", lat.size()));
+      if (lat.size() == 0) return;
+      p99 = (lat.size() * 99 + 99) / 100 - 1;
+      load = real'(bytes_end - bytes_start) / real'(cyc_end - cyc_start) / 16.0;
+      $display("perf: adversary %s, %0d segments of 1,500 bytes, measured tenants at %0.1f%% load, 99th percentile %0d cycles (target 8,000), %0d samples above it, median %0d, max %0d",
+               adversary, lat.size(), 100.0 * load, lat[p99], lat.size() - 1 - p99, lat[lat.size() / 2], lat[$]);
+      if (lat[p99] > 8000) tb_error($sformatf("latency: 99th percentile %0d cycles, target 8,000", lat[p99]));
+      if (lat.size() - 1 - p99 < 10) tb_error("latency: fewer than ten samples above the 99th percentile");
+      if (load < 0.69) tb_error($sformatf("latency: the load reached %0.1f%%, not 70%%", 100.0 * load));
+    endtask
+
+    task body();
+      int window = 20000;
+      int segments = 1250;
+      void'($value$plusargs("WINDOW=%d", window));
+      void'($value$plusargs("SEGMENTS=%d", segments));
+      if (mode == "isolation") tenants_used = 8;
+      if (mode == "throughput") min_len = 64;
+      if (adversary != "none") adv = tenants_used - 1;
+      if (mode == "latency") begin
+        tenants_used = 8;
+        min_len = 1500;
+        max_len = 1500;
+      end
+      bring_up();
+      env.axi.aw_ready_pct = 100;
+      env.axi.w_ready_pct = 100;
+      env.axi.ar_ready_pct = 100;
+      env.axi.b_lat_max = 4;
+      env.axi.r_lat_max = 10;
+      env.axi.r_gap_pct = 0;
+      env.cpl.ready_pct = 100;
+      env.seg.gap_pct = 0;
+      env.seg.seg_gap_max = 0;
+      env.drain_delay_max = 40;
+      env.watchdog_cycles = 200000;
+      setup_tenants();
+      setup_images();
+      if (mode == "latency") run_latency(segments);
+      else run_backlog(4000, window);
+      env.wait_done();
+      env.idle(100);
+      for (int t = 0; t < tenants_used; t++) env.check_counters(t);
+      if (mode == "throughput") report_throughput();
+      else if (mode == "isolation") report_isolation();
+      else report_latency();
+    endtask
+  endclass
+
+  // IMAGE UPDATE
+  virtual class imd_update_test extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task check_slot(int t, int slot, int state, string what);
+      logic [31:0] data;
+      env.apb.read(env.apb.treg(t, slot ? RegTSlot1 : RegTSlot0), data);
+      if (int'(data[2:0]) != state)
+        tb_error($sformatf("%s: tenant %0d slot %0d state %0d, expected %0d", what, t, slot, data[2:0], state));
+    endtask
+
+    // Slot-freed cause raised, then cleared by a write of one
+    task check_slot_irq(string what);
+      logic [31:0] data;
+      env.apb.read(RegIrqStatus, data);
+      if (!data[IrqSlotFree]) tb_error($sformatf("%s: RegIrqStatus 0x%0x without the slot-freed cause", what, data));
+      env.apb.write(RegIrqStatus, 32'(1) << IrqSlotFree);
+    endtask
+
+    // Segments already sent have reached the flow store before a command
+    // that changes which image they take.
+    task quiet_port();
+      while (env.seg.pending() > 0) @(posedge env.vif.clk);
+      env.idle(100);
+    endtask
+
+    task load_new(int t, int slot, int s);
+      env.load(t, slot, s, alloc(env.set_lines[s]));
+    endtask
+  endclass
+
+  // SWAP WHILE A FLOW IS MID-PATTERN
+  class test_swap extends imd_update_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int set_new;
+      imd_segment seg;
+      string fill = "efgh";
+      bring_up();
+      set = imd_ref_set_new();
+      env.add_pattern(set, "abcdefgh", 71);
+      env.add_pattern(set, "gh", 72);
+      env.add_pattern(set, "mnop", 73);
+      env.build(set);
+      set_new = imd_ref_set_new();
+      env.add_pattern(set_new, "abcdefgh", 81);
+      env.add_pattern(set_new, "gh", 82);
+      env.add_pattern(set_new, "mnop", 83);
+      env.add_pattern(set_new, "xyz", 84);
+      env.build(set_new);
+      tenant(0, set);
+      env.sb.ring[0].drain = 1;
+
+      // Flows 1 to 3 stop inside "abcdefgh", flow 4 closes on the old image
+      for (int f = 1; f <= 4; f++) env.send(env.text(0, f, 1, 0, "xxabcd"));
+      env.wait_done();
+      load_new(0, 1, set_new);
+      env.activate(0, 1);
+
+      // A short segment stays on the old image. Segments of 64 bytes and
+      // more migrate: the bridge piece finishes "abcdefgh" on the old image
+      // below end offset 63, and later matches come from the new image.
+      env.send(env.text(0, 1, 0, 0, "efgh"));
+      seg = env.text(0, 2, 0, 0, {"efghxyzmnop", {47{"#"}}, "abcdefgh", {34{"z"}}});
+      env.send(seg);
+      seg = env.make(0, 3, 0, 0, 60, 8);
+      for (int i = 0; i < 4; i++) seg.data[i] = byte'(fill[i]);
+      env.send(seg);
+      seg = env.make(0, 3, 0, 1, 1500, 8);
+      env.send(seg);
+      env.send(env.text(0, 4, 0, 1, "efgh"));
+      env.send(env.make(0, 1, 0, 1, 300, 8));
+      env.send(env.make(0, 2, 0, 1, 80, 8));
+      env.wait_done();
+      env.idle(200);
+      check_slot(0, 0, SlotFree, "swap");
+      check_slot(0, 1, SlotActive, "swap");
+      check_slot_irq("swap");
+    endtask
+  endclass
+
+  // S1: 1,500-BYTE MIGRATING SEGMENT RIGHT AFTER ACTIVATION
+  class test_bridge_block extends imd_update_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int set_new, set_other;
+      bring_up();
+      set = random_set(40, 51, 16, 4);
+      set_new = random_set(40, 52, 16, 4);
+      set_other = random_set(20, 53);
+      tenant(0, set);
+      tenant(1, set_other);
+      env.send(env.make(0, 1, 1, 0, 1500));
+      env.wait_done();
+
+      // the flow's previous segment is still scanning at the swap
+      env.send(env.make(0, 1, 0, 0, 1500));
+      quiet_port();
+      load_new(0, 1, set_new);
+      env.activate(0, 1);
+      env.send(env.make(0, 1, 0, 0, 1500));
+      env.send(env.make(0, 1, 0, 1, 1500));
+
+      // the other tenant's segments would take block 0 if it were freed early
+      for (int i = 0; i < 40; i++) env.send(env.make(1, 2 + i % 4, i < 4, 0, rand_range(64, 400)));
+      env.wait_done();
+      env.idle(200);
+      check_slot(0, 0, SlotFree, "bridge block");
+    endtask
+  endclass
+
+  // S4: THE BRIDGE PIECE HOLDS THE OLD SLOT
+  class test_bridge_slot extends imd_update_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      int set_new, set_other, old_base;
+      imd_segment seg;
+      bring_up();
+      set = imd_ref_set_new();
+      env.add_pattern(set, "qrst", 91);
+      env.build(set);
+      set_new = imd_ref_set_new();
+      env.add_pattern(set_new, "a", 92);
+      env.add_pattern(set_new, "zzz", 93);
+      env.build(set_new);
+      set_other = random_set(10, 62);
+      c.ring_log2 = 4;
+      old_base = next_base;
+      tenant(0, set, c);
+      env.tenant_setup(1, c);
+
+      // The last flow on the old slot stops inside "qrst"
+      env.send(env.text(0, 1, 1, 0, "qr"));
+      env.wait_done();
+      load_new(0, 1, set_new);
+      env.activate(0, 1);
+
+      // Another flow on the new image fills the ring and the queue, so the
+      // tenant is held, and the migrating segment's bridge piece stalls on
+      // its report of "qrst".
+      env.sb.ring[0].drain = 0;
+      env.send(env.make(0, 2, 1, 1, 60, 1));
+      env.idle(2000);
+      seg = env.text(0, 1, 0, 1, "st");
+      while (seg.data.size() < 200) seg.data.push_back("#");
+      env.send(seg);
+      env.idle(3000);
+      check_slot(0, 0, SlotDraining, "bridge slot");
+
+      // A load into the old region is refused while the bridge piece waits
+      env.load(1, 0, set_other, old_base);
+      env.sb.ring[0].drain = 1;
+      env.wait_done();
+      env.idle(200);
+      check_slot(0, 0, SlotFree, "bridge slot");
+      check_slot_irq("bridge slot");
+      env.load(1, 0, set_other, old_base);
+      env.activate(1, 0);
+      env.send(env.make(1, 3, 1, 1, 300));
+    endtask
+  endclass
+
+  // MANY FLOWS ON THE OLD EPOCH UNDER RANDOM TRAFFIC
+  class test_epoch_random extends imd_update_test;
+    int swaps = 4;
+
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task traffic(int t, int segments, ref bit open[int]);
+      for (int i = 0; i < segments; i++) begin
+        int flow = t * 100 + $urandom % 24;
+        bit o = !open.exists(flow);
+        bit c = !o && chance(4);
+        env.send(env.make(t, flow, o, c, chance(50) ? rand_range(1, 63) : rand_range(64, 700)));
+        if (c) open.delete(flow);
+        else open[flow] = 1;
+      end
+    endtask
+
+    task body();
+      int sets[2];
+      int bases[2];
+      int other;
+      bit open0[int];
+      bit open1[int];
+      bring_up();
+      sets[0] = random_set(30, 71, 10, 4);
+      sets[1] = random_set(30, 72, 10, 4);
+      other = random_set(20, 73);
+      bases[0] = alloc(env.set_lines[sets[0]]);
+      bases[1] = alloc(env.set_lines[sets[1]]);
+      env.tenant_setup(0, default_cfg());
+      env.load(0, 0, sets[0], bases[0]);
+      env.activate(0, 0);
+      tenant(1, other);
+      fork
+        traffic(1, 60 * swaps, open1);
+      join_none
+      for (int n = 0; n < swaps; n++) begin
+        int slot = (n + 1) % 2;
+        traffic(0, 60, open0);
+
+        // Flows left on the slot before last are drained off it, so the
+        // slot is free for the next load. Tenant 0's segments are still
+        // scanning when the new image activates.
+        if (n > 0) begin
+          quiet_port();
+          env.drain(0, slot);
+          env.wait_tenant(0);
+          env.idle(100);
+        end
+        env.load(0, slot, sets[slot], bases[slot]);
+        traffic(0, 20, open0);
+        quiet_port();
+        env.activate(0, slot);
+      end
+      traffic(0, 60, open0);
+    endtask
+  endclass
+
+  // FOUR TENANTS ATTACHED TO ONE IMAGE, ONE OF THEM SWAPPED
+  class test_attach extends imd_update_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int set_new, base;
+      bring_up();
+      set = random_set(30, 81, 12, 4);
+      set_new = random_set(30, 82, 12, 4);
+      tenant(0, set);
+      for (int t = 1; t < 4; t++) begin
+        env.tenant_setup(t, default_cfg());
+        env.attach(t, 0, 0, 0);
+        env.activate(t, 0);
+      end
+
+      // refusals: a busy slot, a source that is not ready, and a load over
+      // the shared region
+      env.attach(1, 0, 0, 0);
+      env.attach(1, 1, 0, 1);
+      env.load(4, 0, set_new, 2);
+      for (int i = 0; i < 80; i++) begin
+        int t = i % 4;
+        env.send(env.make(t, 10 * t + i % 3, i < 12, 0, rand_range(1, 600)));
+      end
+
+      // tenant 2 moves to its own image, the others keep the shared one
+      load_new(2, 1, set_new);
+      env.activate(2, 1);
+      for (int i = 0; i < 80; i++) begin
+        int t = i % 4;
+        env.send(env.make(t, 10 * t + i % 3, 0, i >= 68, rand_range(1, 600)));
+      end
+      env.wait_done();
+      env.idle(200);
+      check_slot(2, 0, SlotFree, "attach");
+      check_slot(0, 0, SlotActive, "attach");
+    endtask
+  endclass
+
+  // DRAIN WITH IDLE FLOWS
+  class test_drain extends imd_update_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int set_new;
+      bring_up();
+      set = imd_ref_set_new();
+      env.add_pattern(set, "split", 101);
+      env.add_pattern(set, "it", 102);
+      env.build(set);
+      set_new = imd_ref_set_new();
+      env.add_pattern(set_new, "split", 111);
+      env.add_pattern(set_new, "it", 112);
+      env.build(set_new);
+      tenant(0, set);
+      for (int f = 1; f <= 6; f++) env.send(env.text(0, f, 1, 0, "xxspl"));
+      env.wait_done();
+      load_new(0, 1, set_new);
+      env.activate(0, 1);
+
+      // six idle flows keep the old slot draining until the drain command
+      env.idle(200);
+      check_slot(0, 0, SlotDraining, "drain");
+      env.apb.write(RegIrqEnable, 32'(1) << IrqSlotFree);
+      if (env.vif.irq) tb_error("drain: irq_o high before the slot is freed");
+      env.drain(0, 0);
+      env.idle(200);
+      check_slot(0, 0, SlotFree, "drain");
+      if (!env.vif.irq) tb_error("drain: irq_o low with the slot-freed cause enabled");
+      check_slot_irq("drain");
+      env.idle(2);
+      if (env.vif.irq) tb_error("drain: irq_o high after the cause was cleared");
+      env.apb.write(RegIrqEnable, 0);
+
+      // each flow restarts from the root on the new image, with a gap
+      for (int f = 1; f <= 6; f++) env.send(env.text(0, f, 0, f % 2, f < 4 ? "itxxsplit" : "it"));
+      for (int f = 1; f <= 6; f += 2) env.send(env.make(0, f, 0, 1, 100));
+    endtask
+  endclass
+
+  // EPOCH NUMBERS WRAPPING
+  // On the narrow build the epoch field has two bits, so ten swaps wrap it
+  // twice while idle flows still hold old epochs.
+  class test_epoch_wrap extends imd_update_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int sets[2];
+      int bases[2];
+      bring_up();
+      sets[0] = imd_ref_set_new();
+      env.add_pattern(sets[0], "wrap", 121);
+      env.add_pattern(sets[0], "ra", 122);
+      env.build(sets[0]);
+      sets[1] = imd_ref_set_new();
+      env.add_pattern(sets[1], "wrap", 131);
+      env.add_pattern(sets[1], "ap", 132);
+      env.build(sets[1]);
+      bases[0] = alloc(env.set_lines[sets[0]]);
+      bases[1] = alloc(env.set_lines[sets[1]]);
+      env.tenant_setup(0, default_cfg());
+      env.load(0, 0, sets[0], bases[0]);
+      env.activate(0, 0);
+      for (int n = 0; n < 10; n++) begin
+        int slot = (n + 1) % 2;
+        // flow n stays idle inside "wrap" on this epoch
+        env.send(env.text(0, 10 + n, 1, 0, "xxwr"));
+        env.wait_done();
+        env.load(0, slot, sets[slot], bases[slot]);
+        env.activate(0, slot);
+        env.drain(0, 1 - slot);
+        env.wait_done();
+        env.idle(50);
+        check_slot(0, 1 - slot, SlotFree, "epoch wrap");
+      end
+
+      // every idle flow restarts from the root, none sees its old state
+      for (int n = 0; n < 10; n++) env.send(env.text(0, 10 + n, 0, 1, "apxxwrap"));
+    endtask
+  endclass
+
+  // MIGRATION ONTO A STOPPED TENANT, A RESET AND A MALFORMED OLD IMAGE
+  class test_migrate_err extends imd_update_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int bad, good, other, n;
+      imd_segment trig, seg;
+      bring_up();
+      bad = random_set(30, 141);
+      n = imd_ref_set_corrupt(bad, BadKind, 5);
+      if (n < 0) begin
+        tb_error("corrupt image could not be built");
+        return;
+      end
+      trig = new(0, 1, 0, 0);
+      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      good = random_set(30, 142);
+      other = random_set(20, 143);
+      tenant(0, bad);
+      tenant(1, other);
+      fork
+        for (int i = 0; i < 60; i++) env.send(env.make(1, 20 + i % 4, i < 4, 0, rand_range(1, 400)));
+      join_none
+
+      // Flow 1 stops one byte short of the damage. Its migrating segment
+      // reaches it in the bridge piece on the old image and stops the tenant.
+      env.send(env.text(0, 1, 1, 0, "########"));
+      env.send(env.text(0, 2, 1, 0, "########"));
+      seg = new(0, 1, 0, 0);
+      for (int i = 0; i + 1 < n; i++) seg.data.push_back(trig.data[i]);
+      if (seg.data.size() > 0) env.send(seg);
+      env.wait_tenant(0);
+      if (imd_model_stopped(0)) tb_error("model: the damage was reached before the swap");
+      load_new(0, 1, good);
+      env.activate(0, 1);
+      seg = new(0, 1, 0, 0);
+      seg.data.push_back(trig.data[n - 1]);
+      while (seg.data.size() < 100) seg.data.push_back("#");
+      env.send(seg);
+      env.wait_tenant(0);
+      if (!imd_model_stopped(0)) tb_error("model: the bridge piece did not reach the damage");
+      env.send(env.make(0, 2, 0, 0, 200));
+
+      // a tenant reset restarts every flow on the new image
+      env.wait_tenant(0);
+      env.tenant_reset(0);
+      env.send(env.make(0, 1, 1, 0, 200));
+      env.send(env.make(0, 2, 1, 1, 200));
+      env.send(env.make(0, 1, 0, 1, 100));
+    endtask
+  endclass
+
+  // TRUNCATE MODE, EXACT DROP COUNTS
+  class test_trunc extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      int others[3];
+      bring_up();
+      set = imd_ref_set_new();
+      env.add_pattern(set, "a", 201);
+      env.add_pattern(set, "ab", 202);
+      env.add_pattern(set, "bba", 203);
+      env.build(set);
+      c.trunc = 1;
+      c.ring_log2 = 4;
+      tenant(0, set, c);
+      for (int t = 1; t < 4; t++) begin
+        others[t - 1] = random_set(20, 210 + t);
+        tenant(t, others[t - 1]);
+      end
+
+      // slow software, so the ring is full most of the time
+      env.drain_delay_max = 1500;
+      fork
+        for (int i = 0; i < 90; i++) env.send(env.make(1 + i % 3, 10 + i % 6, i < 6, 0, rand_range(1, 300)));
+      join_none
+      for (int i = 0; i < 120; i++) env.send(env.make(0, 1 + i % 4, i < 4, 0, rand_range(1, 400), 2));
+      env.wait_done();
+      env.idle(100);
+      if (env.sb.drops[0] == 0) tb_error("trunc: no report was dropped, truncation was never reached");
+      $display("trunc: %0d of %0d reports dropped", env.sb.drops[0], env.sb.model_reports[0]);
+      for (int t = 0; t < 4; t++) env.check_counters(t);
+    endtask
+  endclass
+
+  // STALL ON A FULL RING BESIDE TENANTS THAT KEEP RUNNING
+  class test_stall_many extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      bring_up();
+      set = imd_ref_set_new();
+      env.add_pattern(set, "a", 221);
+      env.build(set);
+      c.ring_log2 = 4;
+      tenant(0, set, c);
+      for (int t = 1; t < Tenants && t < 8; t++) tenant(t, random_set(15, 220 + t));
+      env.sb.ring[0].drain = 0;
+      for (int i = 0; i < 4; i++) env.send(env.make(0, 1 + i % 2, i < 2, 0, 300, 1));
+      for (int i = 0; i < 140; i++) begin
+        int t = 1 + i % (Tenants < 8 ? Tenants - 1 : 7);
+        env.send(env.make(t, 20 + t, i < 7, 0, rand_range(1, 400)));
+      end
+      for (int t = 1; t < Tenants && t < 8; t++) env.wait_tenant(t);
+      env.idle(3000);
+      if (env.sb.ring[0].head != 16) tb_error($sformatf("stall: %0d entries written to a 16-entry ring", env.sb.ring[0].head));
+      if (env.sb.expected[0].size() == 0) tb_error("stall: tenant 0 completed with a full ring");
+      if (env.sb.drops[0] != 0) tb_error("stall: reports dropped in stall mode");
+      env.sb.ring[0].drain = 1;
+    endtask
+  endclass
+
+  // ONE TENANT OVERLOADS BLOCKS AND RECORDS, THE OTHERS STAY IN THEIR FLOORS
+  class test_overload extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      int set1;
+      bring_up();
+      set = imd_ref_set_new();
+      env.add_pattern(set, "a", 231);
+      env.build(set);
+      set1 = random_set(20, 232);
+      c.ring_log2 = 4;
+      c.rec_floor = 4;
+      c.blk_floor = 8;
+      c.piece_floor = 4;
+      tenant(0, set, c);
+      for (int t = 1; t < Tenants && t < 8; t++) tenant(t, set1);
+
+      // Tenant 0 waits on a full ring in stall mode, so its blocks and
+      // records stay taken. Its refusals are not predicted, the others'
+      // records must all be StOk.
+      env.sb.loose[0] = 1;
+      imd_model_tenant(0, 1, 0, c.flow_max, 1 << 20, 1 << 20);
+      env.sb.ring[0].drain = 0;
+      fork
+        for (int i = 0; i < 150; i++) env.send(env.make(0, 1 + i % 50, 1, 1, rand_range(64, 3000), 2));
+      join_none
+      for (int i = 0; i < 210; i++) begin
+        int t = 1 + i % (Tenants < 8 ? Tenants - 1 : 7);
+        env.send(env.make(t, 100 + t, i < 7, 0, rand_range(1, 500)));
+      end
+      for (int t = 1; t < Tenants && t < 8; t++) env.wait_tenant(t);
+
+      // A record of tenant 0 carries the count of its segments refused
+      // without one, so short segments follow until every segment is
+      // accounted for.
+      env.sb.ring[0].drain = 1;
+      for (int tries = 0; tries < 20 && env.sb.expected[0].size() > 0; tries++) begin
+        env.send(env.make(0, 60, 1, 1, 10, 2));
+        for (int i = 0; i < 20000 && env.sb.expected[0].size() > 0; i++) @(posedge env.vif.clk);
+      end
+      env.wait_done();
+      if (env.sb.loose_refused[0] == 0) tb_error("overload: tenant 0 was never refused, the overload was not reached");
+      $display("overload: tenant 0 refused %0d times", env.sb.loose_refused[0]);
+      for (int t = 1; t < Tenants && t < 8; t++) env.check_counters(t);
+    endtask
+  endclass
+
+  // CHAINS OF SINGLE-CHILD STATES
+  // The builder puts these in path-compressed nodes: a 64-byte chain with
+  // outputs on its first, a middle and its last state, failures of each code,
+  // mismatches at every position and pieces ending inside the chain.
+  class test_path extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      string chain = "";
+      imd_segment seg;
+      bring_up();
+      for (int i = 0; i < 64; i++) chain = {chain, string'(8'("!" + i))};
+      set = imd_ref_set_new();
+      env.add_pattern(set, chain, 301);
+      env.add_pattern(set, chain.substr(0, 0), 302);
+      env.add_pattern(set, chain.substr(0, 35), 303);
+      env.add_pattern(set, chain.substr(0, 36), 304);
+      env.add_pattern(set, chain.substr(20, 45), 305);   // explicit failure targets
+      env.add_pattern(set, chain.substr(40, 40), 306);   // a depth-1 failure target
+      env.add_pattern(set, chain.substr(50, 52), 307);
+      env.build(set);
+      tenant(0, set);
+
+      // a mismatch at every position of the chain
+      for (int i = 0; i < 64; i++) begin
+        seg = env.text(0, 1 + i % 8, i < 8, 0, {chain.substr(0, i), "~"});
+        env.send(seg);
+      end
+
+      // the chain across three segments, pieces ending inside it
+      env.send(env.text(0, 20, 1, 0, {"~~", chain.substr(0, 9)}));
+      env.send(env.text(0, 20, 0, 0, chain.substr(10, 40)));
+      env.send(env.text(0, 20, 0, 0, {chain.substr(41, 63), chain.substr(0, 30)}));
+      env.send(env.text(0, 20, 0, 1, {chain.substr(31, 63), "~"}));
+
+      // 63 bytes deep and a byte no state continues with
+      env.send(env.text(0, 21, 1, 0, {chain.substr(0, 62), "~", chain.substr(40, 40)}));
+
+      // the full chain ending on the first owned byte of scan piece 1
+      seg = env.make(0, 22, 1, 1, 1500, 4);
+      for (int i = 0; i < 64; i++) seg.data[449 + i] = chain[i];
+      env.send(seg);
+      seg = env.make(0, 23, 1, 1, 1500, 4);
+      for (int i = 0; i < 64; i++) seg.data[448 + i] = chain[i];
+      env.send(seg);
+      for (int i = 0; i < 40; i++) begin
+        seg = env.make(0, 30 + i % 4, i < 4, 0, rand_range(1, 600), 4);
+        for (int j = 0; j < seg.data.size(); j++) if (chance(50)) seg.data[j] = chain[$urandom % 64];
+        env.send(seg);
+      end
+    endtask
+  endclass
+
+  // PER-TENANT COUNTERS AFTER REFUSALS, TRUNCATION, RING AND IMAGE ERRORS
+  class test_counters extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      int bad, n;
+      imd_segment trig;
+      bring_up();
+      set = random_set(25, 401, 8, 3);
+      for (int t = 0; t < 3; t++) tenant(t, set);
+      c.trunc = 1;
+      c.ring_log2 = 4;
+      tenant(3, set, c);
+      bad = random_set(25, 402, 8, 3);
+      n = imd_ref_set_corrupt(bad, BadKind, 7);
+      trig = new(4, 1, 1, 0);
+      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      tenant(4, bad);
+      env.drain_delay_max = 1000;
+
+      env.axi.wr_err_lo = env.sb.ring[2].base;
+      env.axi.wr_err_hi = env.sb.ring[2].base + 16 * env.sb.ring[2].size();
+      env.axi.wr_err_count = 1;
+      if (n > 0) env.send(trig);
+      for (int i = 0; i < 300; i++) begin
+        int t = $urandom % 5;
+        int flow = 50 * t + $urandom % 5;
+        imd_segment seg = env.make(t, flow, i < 25 || chance(5), chance(5), chance(3) ? 9300 : rand_range(0, 300), 3);
+        seg.bad_keep = seg.data.size() > 0 && chance(3);
+        env.send(seg);
+      end
+      env.wait_done();
+      env.idle(100);
+      for (int t = 0; t < 5; t++) env.check_counters(t);
+      if (!env.sb.ring[2].err) tb_error("counters: the ring error was never injected");
+      if (!imd_model_stopped(4)) tb_error("counters: the malformed image was never reached");
+    endtask
+  endclass
+
+  // INTERRUPT CAUSES
+  // Each cause is raised by its event, seen on irq_o only while enabled,
+  // and cleared by writing one.
+  class test_irq extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task expect_cause(int cause, string what);
+      logic [31:0] status;
+      env.idle(4);
+      env.apb.read(RegIrqStatus, status);
+      if (!status[cause]) tb_error($sformatf("irq: %s did not raise cause %0d, status 0x%0x", what, cause, status));
+      if (env.vif.irq) tb_error($sformatf("irq: irq_o high with every cause masked after %s", what));
+      env.apb.write(RegIrqEnable, 32'(1) << cause);
+      env.idle(2);
+      if (!env.vif.irq) tb_error($sformatf("irq: irq_o low with cause %0d enabled after %s", cause, what));
+      env.apb.write(RegIrqStatus, 32'(1) << cause);
+      env.idle(2);
+      env.apb.read(RegIrqStatus, status);
+      if (status[cause]) tb_error($sformatf("irq: cause %0d still set after its write of one", cause));
+      if (env.vif.irq) tb_error($sformatf("irq: irq_o high after cause %0d was cleared", cause));
+      env.apb.write(RegIrqEnable, 0);
+      env.apb.write(RegIrqStatus, 32'hF);
+    endtask
+
+    task body();
+      int bad, set1, n;
+      logic [31:0] status;
+      imd_segment trig;
+      bring_up();
+      env.apb.read(RegIrqStatus, status);
+      if (status != 0) tb_error($sformatf("irq: RegIrqStatus 0x%0x after reset", status));
+      set = random_set(20, 501);
+      set1 = random_set(20, 502);
+
+      // command done
+      tenant(0, set);
+      expect_cause(IrqCmdDone, "a load");
+
+      // tenant stopped
+      bad = random_set(25, 503);
+      n = imd_ref_set_corrupt(bad, BadFailDeeper, 9);
+      trig = new(1, 1, 1, 0);
+      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      tenant(1, bad);
+      env.apb.write(RegIrqStatus, 32'hF);
+      env.send(trig);
+      env.wait_done();
+      expect_cause(IrqStopped, "a malformed image");
+
+      // ring error
+      env.axi.wr_err_lo = env.sb.ring[0].base;
+      env.axi.wr_err_hi = env.sb.ring[0].base + 16 * env.sb.ring[0].size();
+      env.axi.wr_err_count = 1;
+      for (int i = 0; i < 20 && !env.sb.ring[0].err; i++) begin
+        env.send(env.make(0, 2, i == 0, 0, 200, 4));
+        env.wait_done();
+      end
+      expect_cause(IrqRingErr, "a ring write error");
+
+      // slot freed: the old slot has no pinned flow when the new one activates
+      env.load(2, 0, set, alloc(env.set_lines[set]));
+      env.activate(2, 0);
+      env.load(2, 1, set1, alloc(env.set_lines[set1]));
+      env.apb.write(RegIrqStatus, 32'hF);
+      env.activate(2, 1);
+      expect_cause(IrqSlotFree, "an activate");
+    endtask
+  endclass
+
   task automatic run_test(virtual imd_tb_if vif);
     string name;
     imd_env env;
@@ -622,6 +1625,21 @@ package imd_tb_tests_pkg;
       "long": begin test_long t = new(env); test = t; end
       "random": begin test_random t = new(env); test = t; end
       "full_smoke": begin test_full_smoke t = new(env); test = t; end
+      "perf": begin test_perf t = new(env); test = t; end
+      "swap": begin test_swap t = new(env); test = t; end
+      "bridge_block": begin test_bridge_block t = new(env); test = t; end
+      "bridge_slot": begin test_bridge_slot t = new(env); test = t; end
+      "epoch_random": begin test_epoch_random t = new(env); test = t; end
+      "attach": begin test_attach t = new(env); test = t; end
+      "drain": begin test_drain t = new(env); test = t; end
+      "epoch_wrap": begin test_epoch_wrap t = new(env); test = t; end
+      "migrate_err": begin test_migrate_err t = new(env); test = t; end
+      "trunc": begin test_trunc t = new(env); test = t; end
+      "stall_many": begin test_stall_many t = new(env); test = t; end
+      "overload": begin test_overload t = new(env); test = t; end
+      "path": begin test_path t = new(env); test = t; end
+      "counters": begin test_counters t = new(env); test = t; end
+      "irq": begin test_irq t = new(env); test = t; end
       default: begin
         $display("unknown test %s", name);
         $display("TEST FAILED");

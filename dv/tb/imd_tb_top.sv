@@ -7,7 +7,7 @@ module imd_tb_top;
   imd_tb_if tb_if (.clk(clk));
 
   imd_top #(
-    .Cfg(ImdCfg)
+    .Cfg(imd_tb_pkg::TbCfg)
   ) u_dut (
     .clk_i      (clk),
     .rst_ni     (tb_if.rst_n),

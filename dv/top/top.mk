@@ -7,11 +7,11 @@ TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
 # The C files build as C++ under Verilator, and imd_image.c needs -fpermissive there.
 TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -fpermissive
 
-# build name, file list
+# build name, file list, extra Verilator arguments
 define topbuild
 $(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VSIM_FLAGS) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) -f $(2) $(TOP_SRC) \
+	$(VERILATOR) $(VSIM_FLAGS) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
@@ -22,6 +22,7 @@ endef
 
 $(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
 $(eval $(call topbuild,top_build_full,$(RTL_FULL)))
+$(eval $(call topbuild,top_build_narrow,$(RTL_SMALL),+define+IMD_TB_NARROW))
 
 $(eval $(call toptest,top_single,top_build_small,1,+TEST=single))
 $(eval $(call toptest,top_interleave,top_build_small,2,+TEST=interleave))
@@ -44,3 +45,30 @@ $(eval $(call toptest,top_random_1,top_build_small,101,+TEST=random))
 $(eval $(call toptest,top_random_2,top_build_small,202,+TEST=random))
 $(eval $(call toptest,top_random_3,top_build_small,303,+TEST=random))
 $(eval $(call toptest,top_full_smoke,top_build_full,17,+TEST=full_smoke))
+
+# Image update
+$(eval $(call toptest,top_swap,top_build_small,21,+TEST=swap))
+$(eval $(call toptest,top_bridge_block,top_build_small,22,+TEST=bridge_block))
+$(eval $(call toptest,top_bridge_slot,top_build_small,23,+TEST=bridge_slot))
+$(eval $(call toptest,top_epoch_random,top_build_small,24,+TEST=epoch_random))
+$(eval $(call toptest,top_attach,top_build_small,25,+TEST=attach))
+$(eval $(call toptest,top_drain,top_build_small,26,+TEST=drain))
+$(eval $(call toptest,top_migrate_err,top_build_small,27,+TEST=migrate_err))
+$(eval $(call toptest,top_epoch_wrap,top_build_narrow,28,+TEST=epoch_wrap))
+
+# Report path, admission, path-compressed nodes, counters and interrupts
+$(eval $(call toptest,top_trunc,top_build_small,31,+TEST=trunc))
+$(eval $(call toptest,top_stall_many,top_build_small,32,+TEST=stall_many))
+$(eval $(call toptest,top_overload,top_build_small,33,+TEST=overload))
+$(eval $(call toptest,top_path,top_build_small,34,+TEST=path))
+$(eval $(call toptest,top_counters,top_build_small,35,+TEST=counters))
+$(eval $(call toptest,top_irq,top_build_small,36,+TEST=irq))
+
+# Performance at full size, each judged against its target
+$(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughput))
+$(eval $(call toptest,top_isolation_reads,top_build_full,42,+TEST=perf +PERF=isolation +ADVERSARY=reads))
+$(eval $(call toptest,top_isolation_reads_unequal,top_build_full,43,+TEST=perf +PERF=isolation +ADVERSARY=reads +UNEQUAL))
+$(eval $(call toptest,top_isolation_matches,top_build_full,44,+TEST=perf +PERF=isolation +ADVERSARY=matches))
+$(eval $(call toptest,top_isolation_matches_unequal,top_build_full,45,+TEST=perf +PERF=isolation +ADVERSARY=matches +UNEQUAL))
+$(eval $(call toptest,top_latency,top_build_full,46,+TEST=perf +PERF=latency))
+$(eval $(call toptest,top_latency_adversary,top_build_full,47,+TEST=perf +PERF=latency +ADVERSARY=reads))
