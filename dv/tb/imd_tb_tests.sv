@@ -29,6 +29,24 @@ package imd_tb_tests_pkg;
       return s;
     endfunction
 
+    // Damage a built set and return the bytes that reach the damage, as a
+    // segment that opens flow 1 of tenant t
+    function imd_segment corrupt(int s, int kind, int seed, int t);
+      int n = imd_ref_set_corrupt(s, kind, seed);
+      imd_segment trig = new(t, 1, 1, 0);
+      if (n <= 0) tb_error($sformatf("corrupt image kind %0d could not be built", kind));
+      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      return trig;
+    endfunction
+
+    // A set of the given patterns, rule IDs counting up from first_rule
+    function int fixed_set(string patterns[], int first_rule);
+      int s = imd_ref_set_new();
+      foreach (patterns[i]) env.add_pattern(s, patterns[i], first_rule + i);
+      env.build(s);
+      return s;
+    endfunction
+
     function imd_tenant_cfg default_cfg();
       imd_tenant_cfg c = new();
       return c;
@@ -942,17 +960,8 @@ package imd_tb_tests_pkg;
       imd_segment seg;
       string fill = "efgh";
       bring_up();
-      set = imd_ref_set_new();
-      env.add_pattern(set, "abcdefgh", 71);
-      env.add_pattern(set, "gh", 72);
-      env.add_pattern(set, "mnop", 73);
-      env.build(set);
-      set_new = imd_ref_set_new();
-      env.add_pattern(set_new, "abcdefgh", 81);
-      env.add_pattern(set_new, "gh", 82);
-      env.add_pattern(set_new, "mnop", 83);
-      env.add_pattern(set_new, "xyz", 84);
-      env.build(set_new);
+      set = fixed_set('{"abcdefgh", "gh", "mnop"}, 71);
+      set_new = fixed_set('{"abcdefgh", "gh", "mnop", "xyz"}, 81);
       tenant(0, set);
       env.sb.ring[0].drain = 1;
 
@@ -1028,13 +1037,8 @@ package imd_tb_tests_pkg;
       int set_new, set_other, old_base;
       imd_segment seg;
       bring_up();
-      set = imd_ref_set_new();
-      env.add_pattern(set, "qrst", 91);
-      env.build(set);
-      set_new = imd_ref_set_new();
-      env.add_pattern(set_new, "a", 92);
-      env.add_pattern(set_new, "zzz", 93);
-      env.build(set_new);
+      set = fixed_set('{"qrst"}, 91);
+      set_new = fixed_set('{"a", "zzz"}, 92);
       set_other = random_set(10, 62);
       c.ring_log2 = 4;
       old_base = next_base;
@@ -1183,14 +1187,8 @@ package imd_tb_tests_pkg;
     task body();
       int set_new;
       bring_up();
-      set = imd_ref_set_new();
-      env.add_pattern(set, "split", 101);
-      env.add_pattern(set, "it", 102);
-      env.build(set);
-      set_new = imd_ref_set_new();
-      env.add_pattern(set_new, "split", 111);
-      env.add_pattern(set_new, "it", 112);
-      env.build(set_new);
+      set = fixed_set('{"split", "it"}, 101);
+      set_new = fixed_set('{"split", "it"}, 111);
       tenant(0, set);
       for (int f = 1; f <= 6; f++) env.send(env.text(0, f, 1, 0, "xxspl"));
       env.wait_done();
@@ -1229,14 +1227,8 @@ package imd_tb_tests_pkg;
       int sets[2];
       int bases[2];
       bring_up();
-      sets[0] = imd_ref_set_new();
-      env.add_pattern(sets[0], "wrap", 121);
-      env.add_pattern(sets[0], "ra", 122);
-      env.build(sets[0]);
-      sets[1] = imd_ref_set_new();
-      env.add_pattern(sets[1], "wrap", 131);
-      env.add_pattern(sets[1], "ap", 132);
-      env.build(sets[1]);
+      sets[0] = fixed_set('{"wrap", "ra"}, 121);
+      sets[1] = fixed_set('{"wrap", "ap"}, 131);
       bases[0] = alloc(env.set_lines[sets[0]]);
       bases[1] = alloc(env.set_lines[sets[1]]);
       env.tenant_setup(0, default_cfg());
@@ -1271,13 +1263,9 @@ package imd_tb_tests_pkg;
       imd_segment trig, seg;
       bring_up();
       bad = random_set(30, 141);
-      n = imd_ref_set_corrupt(bad, BadKind, 5);
-      if (n < 0) begin
-        tb_error("corrupt image could not be built");
-        return;
-      end
-      trig = new(0, 1, 0, 0);
-      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      trig = corrupt(bad, BadKind, 5, 0);
+      n = trig.data.size();
+      if (n == 0) return;
       good = random_set(30, 142);
       other = random_set(20, 143);
       tenant(0, bad);
@@ -1324,11 +1312,7 @@ package imd_tb_tests_pkg;
       imd_tenant_cfg c = new();
       int others[3];
       bring_up();
-      set = imd_ref_set_new();
-      env.add_pattern(set, "a", 201);
-      env.add_pattern(set, "ab", 202);
-      env.add_pattern(set, "bba", 203);
-      env.build(set);
+      set = fixed_set('{"a", "ab", "bba"}, 201);
       c.trunc = 1;
       c.ring_log2 = 4;
       tenant(0, set, c);
@@ -1360,9 +1344,7 @@ package imd_tb_tests_pkg;
     task body();
       imd_tenant_cfg c = new();
       bring_up();
-      set = imd_ref_set_new();
-      env.add_pattern(set, "a", 221);
-      env.build(set);
+      set = fixed_set('{"a"}, 221);
       c.ring_log2 = 4;
       tenant(0, set, c);
       for (int t = 1; t < Tenants && t < 8; t++) tenant(t, random_set(15, 220 + t));
@@ -1391,9 +1373,7 @@ package imd_tb_tests_pkg;
       imd_tenant_cfg c = new();
       int set1;
       bring_up();
-      set = imd_ref_set_new();
-      env.add_pattern(set, "a", 231);
-      env.build(set);
+      set = fixed_set('{"a"}, 231);
       set1 = random_set(20, 232);
       c.ring_log2 = 4;
       c.rec_floor = 4;
@@ -1495,7 +1475,7 @@ package imd_tb_tests_pkg;
 
     task body();
       imd_tenant_cfg c = new();
-      int bad, n;
+      int bad;
       imd_segment trig;
       bring_up();
       set = random_set(25, 401, 8, 3);
@@ -1504,16 +1484,14 @@ package imd_tb_tests_pkg;
       c.ring_log2 = 4;
       tenant(3, set, c);
       bad = random_set(25, 402, 8, 3);
-      n = imd_ref_set_corrupt(bad, BadKind, 7);
-      trig = new(4, 1, 1, 0);
-      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      trig = corrupt(bad, BadKind, 7, 4);
       tenant(4, bad);
       env.drain_delay_max = 1000;
 
       env.axi.wr_err_lo = env.sb.ring[2].base;
       env.axi.wr_err_hi = env.sb.ring[2].base + 16 * env.sb.ring[2].size();
       env.axi.wr_err_count = 1;
-      if (n > 0) env.send(trig);
+      if (trig.data.size() > 0) env.send(trig);
       for (int i = 0; i < 300; i++) begin
         int t = $urandom % 5;
         int flow = 50 * t + $urandom % 5;
@@ -1556,7 +1534,7 @@ package imd_tb_tests_pkg;
     endtask
 
     task body();
-      int bad, set1, n;
+      int bad, set1;
       logic [31:0] status;
       imd_segment trig;
       bring_up();
@@ -1571,9 +1549,7 @@ package imd_tb_tests_pkg;
 
       // tenant stopped
       bad = random_set(25, 503);
-      n = imd_ref_set_corrupt(bad, BadFailDeeper, 9);
-      trig = new(1, 1, 1, 0);
-      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      trig = corrupt(bad, BadFailDeeper, 9, 1);
       tenant(1, bad);
       env.apb.write(RegIrqStatus, 32'hF);
       env.send(trig);
