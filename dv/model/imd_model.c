@@ -327,6 +327,7 @@ static int walk(const slot_t *slot, uint32_t seg_off, const uint8_t *data, int f
   imd_walk(&region, *state, data + first, last - first, own - first, last - first, add_report,
            &origin, &result);
   *state = result.final_state;
+  m.out.reads += result.reads;
   return !result.malformed;
 }
 
@@ -386,22 +387,20 @@ static void pin(tenant_t *t, flow_t *f) {
   t->slot[f->slot].count++;
 }
 
+static imd_state_t root_state(void) {
+  imd_state_t root = {ROOT_LINE, 0, 0};
+  return root;
+}
+
 // Bridge piece of a migrating segment: bytes [0, 63) on the old image from
 // the saved state, owning the same end offsets. Scan piece 0 then owns only
 // end offsets from 63, so the reports it made below are taken back.
-static int bridge(tenant_t *t, flow_t *f, const uint8_t *data, int first_new) {
-  walk_t w;
-  int line = f->line;
-  int depth = f->depth;
-  int kept = first_new;
-  for (int i = first_new; i < m.out.n_reports; i++)
+static int bridge(tenant_t *t, imd_state_t saved, const uint8_t *data) {
+  int kept = 0;
+  for (int i = 0; i < m.out.n_reports; i++)
     if (m.reports[i].offset - m.out.seg_off >= OVERLAP_BYTES) m.reports[kept++] = m.reports[i];
   m.out.n_reports = kept;
-  memset(&w, 0, sizeof(w));
-  w.tenant = t;
-  w.slot = &t->slot[m.out.old_slot];
-  w.seg_off = m.out.seg_off;
-  return walk(&w, data, 0, OVERLAP_BYTES, 0, &line, &depth);
+  return walk(&t->slot[m.out.old_slot], m.out.seg_off, data, 0, OVERLAP_BYTES, 0, &saved);
 }
 
 // Scan an accepted segment piece by piece. Returns 0 on a malformed image.
@@ -517,8 +516,7 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   int migrate = 0;
   if (f->drained) {
     pin(t, f);
-    f->line = ROOT_LINE;
-    f->depth = 0;
+    f->state = root_state();
     f->gap = 1;
   } else if (f->slot != t->cur_slot && len >= LINE_BYTES) {
     migrate = 1;
@@ -536,31 +534,18 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   t->slot[f->slot].count++;
 
   if (len > 0) {
-    int saved_line = f->line;
-    int saved_depth = f->depth;
+    imd_state_t saved = f->state;
     int ok;
     if (f->gap) o->flags |= IMD_FLAG_GAP;
     f->gap = 0;
-    if (migrate) {
-      f->line = ROOT_LINE;
-      f->depth = 0;
-    }
+    if (migrate) f->state = root_state();
     ok = scan(t, f, data, len);
-    if (ok && migrate) {
-      int final_line = f->line;
-      int final_depth = f->depth;
-      f->line = saved_line;
-      f->depth = saved_depth;
-      ok = bridge(t, f, data, 0);
-      f->line = final_line;
-      f->depth = final_depth;
-    }
+    if (ok && migrate) ok = bridge(t, saved, data);
     if (!ok) {
       t->stopped = 1;
       o->status = IMD_ST_IMAGE_ERR;
       o->exact = 0;
-      f->line = ROOT_LINE;
-      f->depth = 0;
+      f->state = root_state();
       f->gap = 1;
     }
   }

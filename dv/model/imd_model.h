@@ -79,6 +79,7 @@ typedef struct {
   int instance;     // counts the opens of the flow
   int n_reports;
   imd_report_t *reports;
+  uint32_t reads;   // node and list lines the segment's pieces read
 } imd_outcome_t;
 
 // MODEL CONFIGURATION

@@ -51,6 +51,8 @@ int imd_ref_set_new(void) {
   return n_sets++;
 }
 
+int imd_ref_set_paths(int set, int on) { return imd_image_set_paths(sets[set].image, on); }
+
 int imd_ref_set_add(int set, int len, int rule) {
   int r = imd_image_add(sets[set].image, stage, len, (uint32_t)rule);
   if (r != IMD_OK) return r;
@@ -266,6 +268,8 @@ void imd_ref_outcome(int *seq, int *status, int *flags, int *unrec, int *exact, 
   *n_reports = outcome->n_reports;
   *mismatch = naive_mismatch;
 }
+
+int imd_ref_reads(void) { return (int)outcome->reads; }
 
 void imd_ref_report(int index, int *rule, int *offset) {
   *rule = (int)outcome->reports[index].rule;

@@ -36,6 +36,8 @@ package imd_tb_pkg;
                                                 output int opens, output int n_reports,
                                                 output int mismatch);
   import "DPI-C" function void imd_ref_report(int index, output int rule, output int offset);
+  import "DPI-C" function int imd_ref_reads();
+  import "DPI-C" function int imd_ref_set_paths(int set, int on);
   import "DPI-C" function int imd_ref_naive_count();
   import "DPI-C" function void imd_ref_naive_report(int index, output int rule, output int offset);
   import "DPI-C" function void imd_ref_host_read(longint addr, output bit [127:0] data);
@@ -50,6 +52,7 @@ package imd_tb_pkg;
   localparam int BadCont = 4;
   localparam int BadKind = 5;
   localparam int BadRange = 6;
+  localparam int BadPathLoop = 7;
 
   // The narrow build gives the generation and epoch two bits each, so
   // they wrap within a short test.
@@ -138,6 +141,7 @@ package imd_tb_pkg;
     int seg_off;
     int opens;
     int n_reports;
+    int reads;
     int blocks;       // admission charged to the tenant while the record is open
     int pieces;
     longint last_beat;  // time of the segment's last beat and of its record
@@ -612,6 +616,7 @@ package imd_tb_pkg;
     int loose_refused[64];   // StNoBuffer records and segments without a record seen
     longint drops[64];       // dropped reports counted in records
     longint model_reports[64];
+    longint model_reads[64];
     bit inexact[64];         // a malformed image made some report counts an upper bound
 
     function new();
@@ -645,6 +650,7 @@ package imd_tb_pkg;
       out_pieces = '{default: 0};
       drops = '{default: 0};
       model_reports = '{default: 0};
+      model_reads = '{default: 0};
       inexact = '{default: 0};
     endfunction
 
@@ -797,6 +803,7 @@ package imd_tb_pkg;
         if (int'(b0.status) == StNoBuffer && r.status == StOk) begin
           r.status = StNoBuffer;
           r.n_reports = 0;
+          r.reads = 0;
           loose_refused[t]++;
           foreach (seq_keys[seq_key(t, r.seq)][i]) exp_report.delete(seq_keys[seq_key(t, r.seq)][i]);
           seq_keys[seq_key(t, r.seq)].delete();
@@ -827,6 +834,7 @@ package imd_tb_pkg;
       drops[t] += b1.n_drops;
       if (r.exact) model_reports[t] += r.n_reports;
       else inexact[t] = 1;
+      model_reads[t] += r.reads;
       if (int'(b1.n_reports) != written)
         tb_error($sformatf("record %s: %0d reports and %0d drops counted, %0d written to the ring before the record, model %0d",
                            id, b1.n_reports, b1.n_drops, written, r.n_reports));
@@ -922,6 +930,7 @@ package imd_tb_pkg;
     int rec_shared = ImdCfg.NumRecords / 2;
     int piece_shared = ImdCfg.NumPieces / 2;
     bit check_rm_reads = 1;
+    bit paths = $test$plusargs("PATHS");  // pattern sets with path-compressed nodes
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -1157,8 +1166,14 @@ package imd_tb_pkg;
     endtask
 
     // PATTERN SETS
-    function int pattern_set(int count, int min_len, int max_len, int alphabet, int first_rule, int seed);
+    function int new_set();
       int set = imd_ref_set_new();
+      if (paths) void'(imd_ref_set_paths(set, 1));
+      return set;
+    endfunction
+
+    function int pattern_set(int count, int min_len, int max_len, int alphabet, int first_rule, int seed);
+      int set = new_set();
       if (imd_ref_set_random(set, count, min_len, max_len, alphabet, first_rule, seed) != 0)
         tb_error("pattern set: builder refused a pattern");
       return set;
@@ -1200,6 +1215,7 @@ package imd_tb_pkg;
         imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.old_slot, r.old_vld,
                         r.seg_off, r.opens, r.n_reports, mismatch);
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
+        r.reads = imd_ref_reads();
         sb.expect_segment(r);
         s.rec = r;
         if (verbose)
@@ -1240,6 +1256,9 @@ package imd_tb_pkg;
       if (reads != 32'(rm_reads[t]))
         tb_error($sformatf("counter: tenant %0d RegTCntReads %0d, %0d reads granted at the rule memory", t, reads,
                            rm_reads[t]));
+      if (!sb.inexact[t] && reads != 32'(sb.model_reads[t]))
+        tb_error($sformatf("counter: tenant %0d RegTCntReads %0d, the model's walk reads %0d lines", t, reads,
+                           sb.model_reads[t]));
     endtask
 
     task wait_done();

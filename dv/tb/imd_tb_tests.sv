@@ -41,7 +41,7 @@ package imd_tb_tests_pkg;
 
     // A set of the given patterns, rule IDs counting up from first_rule
     function int fixed_set(string patterns[], int first_rule);
-      int s = imd_ref_set_new();
+      int s = env.new_set();
       foreach (patterns[i]) env.add_pattern(s, patterns[i], first_rule + i);
       env.build(s);
       return s;
@@ -111,7 +111,7 @@ package imd_tb_tests_pkg;
 
     task body();
       bring_up();
-      set = imd_ref_set_new();
+      set = env.new_set();
       env.add_pattern(set, "split", 11);
       env.add_pattern(set, "threeparts", 12);
       env.add_pattern(set, "lit", 13);
@@ -144,7 +144,7 @@ package imd_tb_tests_pkg;
       string deep = "";
       bring_up();
       for (int i = 0; i < 64; i++) deep = {deep, string'(8'("a" + (i * 7) % 23))};
-      set = imd_ref_set_new();
+      set = env.new_set();
       env.add_pattern(set, deep, 21);
       env.add_pattern(set, deep.substr(40, 63), 22);
       env.add_pattern(set, "zz", 23);
@@ -173,7 +173,7 @@ package imd_tb_tests_pkg;
       imd_segment s;
       int gap_wait;
       bring_up();
-      set = imd_ref_set_new();
+      set = env.new_set();
       env.add_pattern(set, "a", 31);
       env.add_pattern(set, "mnop", 32);
       env.add_pattern(set, "qqm", 33);
@@ -225,7 +225,7 @@ package imd_tb_tests_pkg;
     task body();
       logic [31:0] data;
       bring_up();
-      set = imd_ref_set_new();
+      set = env.new_set();
       env.add_pattern(set, "abcd", 41);
       env.add_pattern(set, "bc", 42);
       env.build(set);
@@ -280,7 +280,7 @@ package imd_tb_tests_pkg;
       imd_tenant_cfg c = new();
       int set1;
       bring_up();
-      set = imd_ref_set_new();
+      set = env.new_set();
       env.add_pattern(set, "a", 51);
       env.add_pattern(set, "aa", 52);
       env.build(set);
@@ -305,21 +305,17 @@ package imd_tb_tests_pkg;
   class test_malformed extends imd_top_test;
     int kind_a = BadKind;
     int kind_b = BadFailDeeper;
+    int max_len = 12;
+    int alphabet = 4;
 
     function new(imd_env env);
       super.new(env);
     endfunction
 
     task corrupt_tenant(int t, int kind);
-      int s = random_set(30, 100 + t);
-      int n = imd_ref_set_corrupt(s, kind, 3 + t);
-      imd_segment trig;
-      if (n < 0) begin
-        tb_error($sformatf("corrupt image kind %0d could not be built", kind));
-        return;
-      end
-      trig = new(t, 1, 1, 0);
-      for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
+      int s = random_set(30, 100 + t, max_len, alphabet);
+      imd_segment trig = corrupt(s, kind, 3 + t, t);
+      if (trig.data.size() == 0) return;
       tenant(t, s);
 
       // bytes outside the pattern alphabet stay at the root
@@ -359,6 +355,18 @@ package imd_tb_tests_pkg;
     endfunction
   endclass
 
+  // LOOPS THROUGH THE EXPLICIT FAILURE POINTERS OF PATH NODES
+  class test_path_loops extends test_malformed;
+    function new(imd_env env);
+      super.new(env);
+      kind_a = BadPathLoop;
+      kind_b = BadFailLoop;
+      max_len = 40;
+      alphabet = 12;
+      env.paths = 1;
+    endfunction
+  endclass
+
   // AXI ERRORS ON A RING WRITE AND AN IMAGE READ
   class test_axi_err extends imd_top_test;
     function new(imd_env env);
@@ -369,7 +377,7 @@ package imd_tb_tests_pkg;
       int set1;
       int base;
       bring_up();
-      set = imd_ref_set_new();
+      set = env.new_set();
       env.add_pattern(set, "ab", 61);
       env.add_pattern(set, "b", 62);
       env.build(set);
@@ -631,7 +639,7 @@ package imd_tb_tests_pkg;
     int adv = -1;
     int weight[64];
     bit single_byte[256];         // byte values that are whole patterns
-    int big[2];
+    int big;
     int adv_set;
     bit stop;
     int min_len = 256;
@@ -652,7 +660,8 @@ package imd_tb_tests_pkg;
 
     // 2,000 patterns of 1 to 64 random bytes
     function int big_set(int first_rule);
-      int s = imd_ref_set_new();
+      int s = env.new_set();
+      $display("perf: building 2,000 patterns of 1 to 64 bytes");
       for (int i = 0; i < 2000; i++) begin
         int len = rand_range(1, 64);
         for (int j = 0; j < len; j++) imd_ref_stage(j, $urandom % 256);
@@ -666,7 +675,7 @@ package imd_tb_tests_pkg;
     // Patterns a^k b make a failure chain 63 deep on the hot lines of the
     // chain. Four IDs on "a" make four reports on every byte of "aaa...".
     function int adversary_set();
-      int s = imd_ref_set_new();
+      int s = env.new_set();
       if (adversary == "reads") begin
         string a = "a";
         for (int k = 1; k < 64; k++) begin
@@ -739,22 +748,16 @@ package imd_tb_tests_pkg;
       env.global_setup();
     endtask
 
-    // Images: two 2,000-pattern sets loaded once and attached to the others
+    // One 2,000-pattern image with path nodes, loaded by tenant 0 and
+    // attached by the others, because two such images exceed the rule memory
     task setup_images();
-      int base[2];
-      for (int i = 0; i < 2; i++) begin
-        big[i] = big_set(100000 * (i + 1));
-        base[i] = alloc(env.set_lines[big[i]]);
-      end
+      env.paths = 1;
+      big = big_set(100000);
       if (adversary != "none") adv_set = adversary_set();
       for (int t = 0; t < tenants_used; t++) begin
-        if (t == adv) begin
-          env.load(t, 0, adv_set, alloc(env.set_lines[adv_set]));
-        end else if (t < 2) begin
-          env.load(t, 0, big[t], base[t]);
-        end else begin
-          env.attach(t, 0, t % 2, 0);
-        end
+        if (t == adv) env.load(t, 0, adv_set, alloc(env.set_lines[adv_set]));
+        else if (t == 0) env.load(t, 0, big, alloc(env.set_lines[big]));
+        else env.attach(t, 0, 0, 0);
         env.activate(t, 0);
       end
     endtask
@@ -1424,9 +1427,10 @@ package imd_tb_tests_pkg;
     task body();
       string chain = "";
       imd_segment seg;
+      env.paths = 1;
       bring_up();
       for (int i = 0; i < 64; i++) chain = {chain, string'(8'("!" + i))};
-      set = imd_ref_set_new();
+      set = env.new_set();
       env.add_pattern(set, chain, 301);
       env.add_pattern(set, chain.substr(0, 0), 302);
       env.add_pattern(set, chain.substr(0, 35), 303);
@@ -1593,6 +1597,7 @@ package imd_tb_tests_pkg;
       "stall": begin test_stall t = new(env); test = t; end
       "malformed": begin test_malformed t = new(env); test = t; end
       "loops": begin test_loops t = new(env); test = t; end
+      "path_loops": begin test_path_loops t = new(env); test = t; end
       "axi_err": begin test_axi_err t = new(env); test = t; end
       "rec_cap": begin test_rec_cap t = new(env); test = t; end
       "overlap": begin test_overlap t = new(env); test = t; end
