@@ -66,6 +66,21 @@ package imd_tb_pkg;
 
   localparam imd_cfg_t TbCfg = tb_cfg(ImdCfg);
   localparam int Tenants = ImdCfg.NumTenants;
+
+  // Counter page of the specification: counter k of tenant t at
+  // CntPage + CntStride t + k, 64 bits, low word first
+  localparam logic [15:0] CntPage = 16'h4000;
+  localparam int CntStride = 'h100;
+  localparam int CntSegs = 'h00;
+  localparam int CntReads = 'h10;
+  localparam int CntReports = 'h18;
+  localparam int CntNoRecord = 'h20;
+  localparam int CntBytes = 'h28;
+  localparam int CntWritten = 'h30;
+  localparam int CntDropped = 'h38;
+  localparam int CntStatus0 = 'h40;
+  localparam int CntLoads = 'h98;
+  localparam int CntLoadErrs = 'hA0;
   localparam logic [7:0] FlagsPredicted = 8'(1 << FlagOpen | 1 << FlagClose | 1 << FlagGap | 1 << FlagMigrate);
   localparam int RmLines = ImdCfg.NumBanks * 512;
   localparam int SegLimit = ImdCfg.MaxSegBytes;
@@ -266,6 +281,13 @@ package imd_tb_pkg;
       bit err;
       transfer(0, addr, 0, data, err);
       if (err) tb_error($sformatf("APB: read 0x%04x PSLVERR", addr));
+    endtask
+
+    task read_counter(int tenant, int offset, output longint value);
+      logic [31:0] lo, hi;
+      read(CntPage + 16'(tenant * CntStride + offset), lo);
+      read(CntPage + 16'(tenant * CntStride + offset + 4), hi);
+      value = {hi, lo};
     endtask
 
     function logic [15:0] treg(int tenant, logic [6:0] offset);
@@ -618,6 +640,10 @@ package imd_tb_pkg;
     longint model_reports[64];
     longint model_reads[64];
     bit inexact[64];         // a malformed image made some report counts an upper bound
+    longint written[64];     // per tenant, summed over its records
+    longint unrec[64];
+    longint bytes_ok[64];
+    longint status_count[64][10];
 
     function new();
       for (int t = 0; t < 64; t++) ring[t] = new();
@@ -652,6 +678,10 @@ package imd_tb_pkg;
       model_reports = '{default: 0};
       model_reads = '{default: 0};
       inexact = '{default: 0};
+      written = '{default: 0};
+      unrec = '{default: 0};
+      bytes_ok = '{default: 0};
+      status_count = '{default: '{default: 0}};
     endfunction
 
     // Expected outcome of a segment just given to the model
@@ -832,6 +862,10 @@ package imd_tb_pkg;
       written = seq_written[sk];
       model_total = r.n_reports;
       drops[t] += b1.n_drops;
+      written[t] += b1.n_reports;
+      unrec[t] += b0.unrec;
+      if (b0.status < 10) status_count[t][b0.status]++;
+      if (b0.status == StOk) bytes_ok[t] += b1.len;
       if (r.exact) model_reports[t] += r.n_reports;
       else inexact[t] = 1;
       model_reads[t] += r.reads;
@@ -931,6 +965,8 @@ package imd_tb_pkg;
     int piece_shared = ImdCfg.NumPieces / 2;
     bit check_rm_reads = 1;
     bit paths = $test$plusargs("PATHS");  // pattern sets with path-compressed nodes
+    int loads_ok[64];
+    int loads_err[64];
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -1118,6 +1154,8 @@ package imd_tb_pkg;
       command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdLoad}, result);
       axi.rd_err_count = 0;
       if (result != expected) tb_error($sformatf("load tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+      if (result == CmdOk) loads_ok[t]++;
+      else loads_err[t]++;
       if (expected == CmdOk) begin
         region_vld[t][slot] = 1;
         region_base[t][slot] = base;
@@ -1237,28 +1275,34 @@ package imd_tb_pkg;
       return s;
     endfunction
 
-    // Per-tenant counters once traffic has stopped: segments against the
-    // model, drops against the records, reports written and dropped against
-    // the model's reports, reads against the grants at the rule memory
+    // Per-tenant counters once traffic has stopped, against the model, the
+    // records seen, the load results and the grants at the rule memory
     task check_counters(int t);
-      logic [31:0] segs, reports, drops, reads;
-      apb.read(apb.treg(t, RegTCntSegs), segs);
-      apb.read(apb.treg(t, RegTCntReports), reports);
-      apb.read(apb.treg(t, RegTCntDrops), drops);
-      apb.read(apb.treg(t, RegTCntReads), reads);
-      if (segs != imd_model_segments(t))
-        tb_error($sformatf("counter: tenant %0d RegTCntSegs %0d, model %0d", t, segs, imd_model_segments(t)));
-      if (drops != 32'(sb.drops[t]))
-        tb_error($sformatf("counter: tenant %0d RegTCntDrops %0d, records count %0d", t, drops, sb.drops[t]));
-      if (!sb.inexact[t] && reports + drops != 32'(sb.model_reports[t]))
-        tb_error($sformatf("counter: tenant %0d RegTCntReports %0d and RegTCntDrops %0d, model %0d reports", t, reports,
-                           drops, sb.model_reports[t]));
-      if (reads != 32'(rm_reads[t]))
-        tb_error($sformatf("counter: tenant %0d RegTCntReads %0d, %0d reads granted at the rule memory", t, reads,
-                           rm_reads[t]));
-      if (!sb.inexact[t] && reads != 32'(sb.model_reads[t]))
-        tb_error($sformatf("counter: tenant %0d RegTCntReads %0d, the model's walk reads %0d lines", t, reads,
-                           sb.model_reads[t]));
+      longint value;
+      string names[8] = '{"segments", "reads", "segments refused without a record", "bytes", "reports written",
+                          "reports dropped", "loads", "failed loads"};
+      int offsets[8] = '{CntSegs, CntReads, CntNoRecord, CntBytes, CntWritten, CntDropped, CntLoads, CntLoadErrs};
+      longint want[8];
+      want = '{longint'(imd_model_segments(t)), rm_reads[t], sb.unrec[t], sb.bytes_ok[t], sb.written[t], sb.drops[t],
+               longint'(loads_ok[t]), longint'(loads_err[t])};
+      foreach (names[i]) begin
+        apb.read_counter(t, offsets[i], value);
+        if (value != want[i]) tb_error($sformatf("counter: tenant %0d %s %0d, expected %0d", t, names[i], value, want[i]));
+      end
+      for (int st = 0; st < 10; st++) begin
+        apb.read_counter(t, CntStatus0 + 8 * st, value);
+        if (value != sb.status_count[t][st])
+          tb_error($sformatf("counter: tenant %0d records with status %0d %0d, seen %0d", t, st, value, sb.status_count[t][st]));
+      end
+      if (!sb.inexact[t] && sb.written[t] + sb.drops[t] != sb.model_reports[t])
+        tb_error($sformatf("counter: tenant %0d %0d reports written and %0d dropped, model %0d", t, sb.written[t], sb.drops[t],
+                           sb.model_reports[t]));
+      apb.read_counter(t, CntReads, value);
+      if (!sb.inexact[t] && value != sb.model_reads[t])
+        tb_error($sformatf("counter: tenant %0d reads %0d, the model's walk reads %0d lines", t, value, sb.model_reads[t]));
+      apb.read_counter(t, CntReports, value);
+      if (!sb.ring[t].trunc && !sb.ring[t].err && value != sb.written[t])
+        tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode", t, value, sb.written[t]));
     endtask
 
     task wait_done();

@@ -649,7 +649,7 @@ package imd_tb_tests_pkg;
     longint cyc_start, cyc_end;
     longint rm_start[64], rm_end[64];
     longint bytes_start, bytes_end;
-    logic [31:0] cnt_start[64], cnt_end[64];
+    longint cnt_start[64], cnt_end[64];
 
     function new(imd_env env);
       super.new(env);
@@ -772,20 +772,20 @@ package imd_tb_tests_pkg;
       end
     endtask
 
-    // A counter read includes every read two cycles before its setup phase,
-    // so the port count is taken next to each read.
-    task sample(ref longint cyc, ref longint rm[64], ref logic [31:0] cnt[64], ref longint bytes);
+    // A counter read includes every read three cycles before its setup
+    // phase, so the port count is taken next to each read.
+    task sample(ref longint cyc, ref longint rm[64], ref longint cnt[64], ref longint bytes);
       cyc = env.cycle;
       bytes = 0;
       for (int t = 0; t < tenants_used; t++) if (t != adv) bytes += env.seg.tenant_bytes[t];
       for (int t = 0; t < tenants_used; t++) begin
         rm[t] = rm_reads[t];
-        env.apb.read(env.apb.treg(t, RegTCntReads), cnt[t]);
+        env.apb.read_counter(t, CntReads, cnt[t]);
       end
     endtask
 
     function real reads(int t);
-      return real'(32'(cnt_end[t] - cnt_start[t]));
+      return real'(cnt_end[t] - cnt_start[t]);
     endfunction
 
     task report_throughput();
