@@ -640,7 +640,7 @@ package imd_tb_pkg;
     longint model_reports[64];
     longint model_reads[64];
     bit inexact[64];         // a malformed image made some report counts an upper bound
-    longint written[64];     // per tenant, summed over its records
+    longint reports_written[64];  // per tenant, summed over its records
     longint unrec[64];
     longint bytes_ok[64];
     longint status_count[64][10];
@@ -678,7 +678,7 @@ package imd_tb_pkg;
       model_reports = '{default: 0};
       model_reads = '{default: 0};
       inexact = '{default: 0};
-      written = '{default: 0};
+      reports_written = '{default: 0};
       unrec = '{default: 0};
       bytes_ok = '{default: 0};
       status_count = '{default: '{default: 0}};
@@ -862,7 +862,7 @@ package imd_tb_pkg;
       written = seq_written[sk];
       model_total = r.n_reports;
       drops[t] += b1.n_drops;
-      written[t] += b1.n_reports;
+      reports_written[t] += b1.n_reports;
       unrec[t] += b0.unrec;
       if (b0.status < 10) status_count[t][b0.status]++;
       if (b0.status == StOk) bytes_ok[t] += b1.len;
@@ -1283,8 +1283,8 @@ package imd_tb_pkg;
                           "reports dropped", "loads", "failed loads"};
       int offsets[8] = '{CntSegs, CntReads, CntNoRecord, CntBytes, CntWritten, CntDropped, CntLoads, CntLoadErrs};
       longint want[8];
-      want = '{longint'(imd_model_segments(t)), rm_reads[t], sb.unrec[t], sb.bytes_ok[t], sb.written[t], sb.drops[t],
-               longint'(loads_ok[t]), longint'(loads_err[t])};
+      want = '{longint'(imd_model_segments(t)), rm_reads[t], sb.unrec[t], sb.bytes_ok[t], sb.reports_written[t],
+               sb.drops[t], longint'(loads_ok[t]), longint'(loads_err[t])};
       foreach (names[i]) begin
         apb.read_counter(t, offsets[i], value);
         if (value != want[i]) tb_error($sformatf("counter: tenant %0d %s %0d, expected %0d", t, names[i], value, want[i]));
@@ -1294,15 +1294,15 @@ package imd_tb_pkg;
         if (value != sb.status_count[t][st])
           tb_error($sformatf("counter: tenant %0d records with status %0d %0d, seen %0d", t, st, value, sb.status_count[t][st]));
       end
-      if (!sb.inexact[t] && sb.written[t] + sb.drops[t] != sb.model_reports[t])
-        tb_error($sformatf("counter: tenant %0d %0d reports written and %0d dropped, model %0d", t, sb.written[t], sb.drops[t],
-                           sb.model_reports[t]));
+      if (!sb.inexact[t] && sb.reports_written[t] + sb.drops[t] != sb.model_reports[t])
+        tb_error($sformatf("counter: tenant %0d %0d reports written and %0d dropped, model %0d", t,
+                           sb.reports_written[t], sb.drops[t], sb.model_reports[t]));
       apb.read_counter(t, CntReads, value);
       if (!sb.inexact[t] && value != sb.model_reads[t])
         tb_error($sformatf("counter: tenant %0d reads %0d, the model's walk reads %0d lines", t, value, sb.model_reads[t]));
       apb.read_counter(t, CntReports, value);
-      if (!sb.ring[t].trunc && !sb.ring[t].err && value != sb.written[t])
-        tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode", t, value, sb.written[t]));
+      if (!sb.ring[t].trunc && !sb.ring[t].err && value != sb.reports_written[t])
+        tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode", t, value, sb.reports_written[t]));
     endtask
 
     task wait_done();
