@@ -887,7 +887,7 @@ package imd_tb_tests_pkg;
       void'($value$plusargs("WINDOW=%d", window));
       void'($value$plusargs("SEGMENTS=%d", segments));
       if (mode == "isolation") tenants_used = 8;
-      if (mode == "throughput") min_len = 64;
+      if (mode == "throughput") max_len = 1500;
       if (adversary != "none") adv = tenants_used - 1;
       if (mode == "latency") begin
         tenants_used = 8;
