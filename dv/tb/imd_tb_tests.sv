@@ -204,9 +204,13 @@ package imd_tb_tests_pkg;
       foreach (s.data[i]) s.data[i] = "x";
       env.send(s, StNoBuffer);
 
-      // The refused blocks are freed at once, so S4 may follow straight on.
-      // top_gap_settled waits here to separate the gap from that timing.
-      if ($value$plusargs("GAP_WAIT=%d", gap_wait)) env.idle(gap_wait);
+      // S3's four blocks are back in the allotment at most 24 + 4 x
+      // (NumLanes + 1) cycles after its last beat, and S4 follows at that
+      // bound. top_gap_settled waits longer to separate the gap from it.
+      gap_wait = 24 + 4 * (ImdCfg.NumLanes + 1);
+      void'($value$plusargs("GAP_WAIT=%d", gap_wait));
+      while (env.seg.pending() > 0) @(posedge env.vif.clk);
+      env.idle(gap_wait);
 
       // S4 starts from the root, so "mnop" across the gap is not reported
       env.send(env.text(0, 2, 0, 0, "opqqmnop"));
