@@ -662,11 +662,11 @@ package imd_tb_tests_pkg;
       unequal = $test$plusargs("UNEQUAL");
     endfunction
 
-    // 2,000 patterns of 1 to 64 random bytes
-    function int big_set(int first_rule);
+    // Patterns of 1 to 64 random bytes
+    function int big_set(int first_rule, int count);
       int s = env.new_set();
-      $display("perf: building 2,000 patterns of 1 to 64 bytes");
-      for (int i = 0; i < 2000; i++) begin
+      $display("perf: building %0d patterns of 1 to 64 bytes", count);
+      for (int i = 0; i < count; i++) begin
         int len = rand_range(1, 64);
         for (int j = 0; j < len; j++) imd_ref_stage(j, $urandom % 256);
         if (len == 1) single_byte[imd_ref_stage_get(0)] = 1;
@@ -752,15 +752,17 @@ package imd_tb_tests_pkg;
       env.global_setup();
     endtask
 
-    // One 2,000-pattern image with path nodes, loaded by tenant 0 and
-    // attached by the others, because two such images exceed the rule memory
+    // Throughput runs on one 2,000-pattern image with path nodes, loaded by
+    // tenant 0 and attached by the others, because two such images exceed
+    // the rule memory. Isolation and latency give every tenant its own copy
+    // of a 300-pattern image, so that they do not depend on attach.
     task setup_images();
       env.paths = 1;
-      big = big_set(100000);
+      big = big_set(100000, mode == "throughput" ? 2000 : 300);
       if (adversary != "none") adv_set = adversary_set();
       for (int t = 0; t < tenants_used; t++) begin
         if (t == adv) env.load(t, 0, adv_set, alloc(env.set_lines[adv_set]));
-        else if (t == 0) env.load(t, 0, big, alloc(env.set_lines[big]));
+        else if (t == 0 || mode != "throughput") env.load(t, 0, big, alloc(env.set_lines[big]));
         else env.attach(t, 0, 0, 0);
         env.activate(t, 0);
       end
