@@ -1239,7 +1239,9 @@ package imd_tb_pkg;
       // an unpacked last beat counts the bytes its TKEEP marks
       r.len = s.bad_keep ? 16 * ((len - 1) / 16) + 1 : len;
       r.blocks = len == 0 ? 1 : (len + 63) / 64;
-      r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold);
+      // scan pieces, the state piece, and the bridge piece that every segment
+      // of 64 bytes and more takes a record for
+      r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold) + (len >= 64);
       if (throttle && s.tenant < Tenants && !sb.loose[s.tenant])
         while (sb.out_records[s.tenant] > 0 &&
                (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||

@@ -938,6 +938,18 @@ package imd_tb_tests_pkg;
         tb_error($sformatf("%s: tenant %0d slot %0d state %0d, expected %0d", what, t, slot, data[2:0], state));
     endtask
 
+    // A drained slot is freed after a pass of the flow store's sweep, so
+    // the state is polled up to a bound that covers several passes.
+    task wait_slot_free(int t, int slot, string what);
+      logic [31:0] data;
+      for (int i = 0; i < 4000; i++) begin
+        env.apb.read(env.apb.treg(t, slot ? RegTSlot1 : RegTSlot0), data);
+        if (data[2:0] == SlotFree) return;
+        env.idle(20);
+      end
+      tb_error($sformatf("%s: tenant %0d slot %0d not free after 100,000 cycles, state %0d", what, t, slot, data[2:0]));
+    endtask
+
     // Slot-freed cause raised, then cleared by a write of one
     task check_slot_irq(string what);
       logic [31:0] data;
@@ -996,7 +1008,7 @@ package imd_tb_tests_pkg;
       env.send(env.make(0, 2, 0, 1, 80, 8));
       env.wait_done();
       env.idle(200);
-      check_slot(0, 0, SlotFree, "swap");
+      wait_slot_free(0, 0, "swap");
       check_slot(0, 1, SlotActive, "swap");
       check_slot_irq("swap");
     endtask
@@ -1031,7 +1043,7 @@ package imd_tb_tests_pkg;
       for (int i = 0; i < 40; i++) env.send(env.make(1, 2 + i % 4, i < 4, 0, rand_range(64, 400)));
       env.wait_done();
       env.idle(200);
-      check_slot(0, 0, SlotFree, "bridge block");
+      wait_slot_free(0, 0, "bridge block");
     endtask
   endclass
 
@@ -1077,7 +1089,7 @@ package imd_tb_tests_pkg;
       env.sb.ring[0].drain = 1;
       env.wait_done();
       env.idle(200);
-      check_slot(0, 0, SlotFree, "bridge slot");
+      wait_slot_free(0, 0, "bridge slot");
       check_slot_irq("bridge slot");
       env.load(1, 0, set_other, old_base);
       env.activate(1, 0);
@@ -1134,7 +1146,7 @@ package imd_tb_tests_pkg;
           quiet_port();
           env.drain(0, slot);
           env.wait_tenant(0);
-          env.idle(100);
+          wait_slot_free(0, slot, "epoch random");
         end
         env.load(0, slot, sets[slot], bases[slot]);
         traffic(0, 20, open0);
@@ -1182,7 +1194,7 @@ package imd_tb_tests_pkg;
       end
       env.wait_done();
       env.idle(200);
-      check_slot(2, 0, SlotFree, "attach");
+      wait_slot_free(2, 0, "attach");
       check_slot(0, 0, SlotActive, "attach");
     endtask
   endclass
@@ -1211,7 +1223,7 @@ package imd_tb_tests_pkg;
       if (env.vif.irq) tb_error("drain: irq_o high before the slot is freed");
       env.drain(0, 0);
       env.idle(200);
-      check_slot(0, 0, SlotFree, "drain");
+      wait_slot_free(0, 0, "drain");
       if (!env.vif.irq) tb_error("drain: irq_o low with the slot-freed cause enabled");
       check_slot_irq("drain");
       env.idle(2);
@@ -1253,7 +1265,7 @@ package imd_tb_tests_pkg;
         env.drain(0, 1 - slot);
         env.wait_done();
         env.idle(50);
-        check_slot(0, 1 - slot, SlotFree, "epoch wrap");
+        wait_slot_free(0, 1 - slot, "epoch wrap");
       end
 
       // every idle flow restarts from the root, none sees its old state
