@@ -1163,21 +1163,22 @@ package imd_tb_pkg;
       end
     endtask
 
-    task activate(int t, int slot);
-      int expected = imd_model_activate(t, slot);
+    // A command on one slot, its result against the model's
+    task slot_command(logic [2:0] op, int t, int slot, int expected, string what, logic [31:0] source = 0);
       int result;
-      command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdActivate}, result);
-      if (result != expected) tb_error($sformatf("activate tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+      command(source | {15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, op}, result);
+      if (result != expected) tb_error($sformatf("%s tenant %0d slot %0d: result %0d, model %0d", what, t, slot, result, expected));
+    endtask
+
+    task activate(int t, int slot);
+      slot_command(CmdActivate, t, slot, imd_model_activate(t, slot), "activate");
     endtask
 
     // Attach a free slot to another tenant's ready or active slot
     task attach(int t, int slot, int src_t, int src_slot);
       int expected = imd_ref_attach(t, slot, src_t, src_slot);
-      int result;
-      command({1'b0, 1'(src_slot), 6'(src_t), 7'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdAttach}, result);
-      if (result != expected)
-        tb_error($sformatf("attach tenant %0d slot %0d to tenant %0d slot %0d: result %0d, model %0d", t, slot, src_t,
-                           src_slot, result, expected));
+      slot_command(CmdAttach, t, slot, expected, $sformatf("attach to tenant %0d slot %0d,", src_t, src_slot),
+                   {1'b0, 1'(src_slot), 6'(src_t), 24'h0});
       if (expected == CmdOk) begin
         region_vld[t][slot] = 1;
         region_base[t][slot] = region_base[src_t][src_slot];
@@ -1186,10 +1187,7 @@ package imd_tb_pkg;
     endtask
 
     task drain(int t, int slot);
-      int expected = imd_model_drain(t, slot);
-      int result;
-      command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdDrain}, result);
-      if (result != expected) tb_error($sformatf("drain tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+      slot_command(CmdDrain, t, slot, imd_model_drain(t, slot), "drain");
     endtask
 
     task tenant_reset(int t);
