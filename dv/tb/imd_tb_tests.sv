@@ -853,8 +853,11 @@ package imd_tb_tests_pkg;
 
     // 1,500-byte segments paced to 70% of 16 bytes per cycle over the
     // measured tenants, beside an adversary at full rate if one is set
+    // Segments are due on a fixed schedule from the first one, so a wait
+    // for budget is caught up and the load stays at 70%.
     task run_latency(int segments);
-      int gap = int'(1500.0 / (0.7 * 16.0));
+      real gap = 1500.0 / (0.7 * 16.0);
+      longint first = env.cycle;
       if (adv >= 0) fork
         backlog(adv);
       join_none
@@ -863,7 +866,7 @@ package imd_tb_tests_pkg;
         int k = n / (tenants_used - 1);
         int flow = t * 64 + k % flows_per_tenant;
         imd_segment seg = random_text(t, flow, k < flows_per_tenant, 1500);
-        longint due = env.cycle + gap;
+        longint due = first + longint'(gap * real'(n + 1));
         if (n == segments / 10) sample(cyc_start, rm_start, cnt_start, bytes_start);
         env.send(seg);
         if (n >= segments / 10) measured.push_back(seg);
