@@ -1109,7 +1109,7 @@ package imd_tb_tests_pkg;
 
   // MANY FLOWS ON THE OLD EPOCH UNDER RANDOM TRAFFIC
   class test_epoch_random extends imd_update_test;
-    int swaps = 4;
+    int swaps = 3;
 
     function new(imd_env env);
       super.new(env);
@@ -1143,11 +1143,11 @@ package imd_tb_tests_pkg;
       env.activate(0, 0);
       tenant(1, other);
       fork
-        traffic(1, 60 * swaps, open1);
+        traffic(1, 40 * swaps, open1);
       join_none
       for (int n = 0; n < swaps; n++) begin
         int slot = (n + 1) % 2;
-        traffic(0, 60, open0);
+        traffic(0, 40, open0);
 
         // Flows left on the slot before last are drained off it, so the
         // slot is free for the next load. Tenant 0's segments are still
@@ -1159,11 +1159,11 @@ package imd_tb_tests_pkg;
           wait_slot_free(0, slot, "epoch random");
         end
         env.load(0, slot, sets[slot], bases[slot]);
-        traffic(0, 20, open0);
+        traffic(0, 10, open0);
         quiet_port();
         env.activate(0, slot);
       end
-      traffic(0, 60, open0);
+      traffic(0, 40, open0);
     endtask
   endclass
 

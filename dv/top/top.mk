@@ -15,9 +15,9 @@ $(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h) 
 	  > $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
-# test name, build name, seed, run arguments
+# test name, build name, seed, run arguments, wall-clock limit in seconds
 define toptest
-$(eval $(call vrun,$(1),$(2),Vimd_tb_top,600,$(3),$(4)))
+$(eval $(call vrun,$(1),$(2),Vimd_tb_top,$(if $(5),$(5),600),$(3),$(4)))
 endef
 
 $(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
@@ -75,5 +75,6 @@ $(eval $(call toptest,top_isolation_reads,top_build_full,42,+TEST=perf +PERF=iso
 $(eval $(call toptest,top_isolation_reads_unequal,top_build_full,43,+TEST=perf +PERF=isolation +ADVERSARY=reads +UNEQUAL))
 $(eval $(call toptest,top_isolation_matches,top_build_full,44,+TEST=perf +PERF=isolation +ADVERSARY=matches))
 $(eval $(call toptest,top_isolation_matches_unequal,top_build_full,45,+TEST=perf +PERF=isolation +ADVERSARY=matches +UNEQUAL))
-$(eval $(call toptest,top_latency,top_build_full,46,+TEST=perf +PERF=latency))
-$(eval $(call toptest,top_latency_adversary,top_build_full,47,+TEST=perf +PERF=latency +ADVERSARY=reads))
+# About 170,000 cycles each, because the 99th percentile needs 1,100 samples
+$(eval $(call toptest,top_latency,top_build_full,46,+TEST=perf +PERF=latency,1200))
+$(eval $(call toptest,top_latency_adversary,top_build_full,47,+TEST=perf +PERF=latency +ADVERSARY=reads,1200))
