@@ -19,17 +19,25 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_ref_load(int tenant, int slot, int set, longint host_addr, int base,
                                             int limit, int dma_err);
   import "DPI-C" function int imd_model_activate(int tenant, int slot);
+  import "DPI-C" function int imd_ref_attach(int tenant, int slot, int src_tenant, int src_slot);
+  import "DPI-C" function int imd_model_drain(int tenant, int slot);
+  import "DPI-C" function void imd_model_epoch_width(int width);
+  import "DPI-C" function int unsigned imd_model_segments(int tenant);
   import "DPI-C" function void imd_model_reset_tenant(int tenant);
   import "DPI-C" function int imd_model_stopped(int tenant);
-  import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld);
+  import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot,
+                                                 int old_vld);
   import "DPI-C" function int imd_ref_segment(int tenant, int flow, int open, int close, int len,
                                                int forced_status);
   import "DPI-C" function void imd_ref_outcome(output int seq, output int status, output int flags,
                                                 output int unrec, output int exact, output int slot,
-                                                output int slot_vld, output int seg_off,
+                                                output int slot_vld, output int old_slot,
+                                                output int old_vld, output int seg_off,
                                                 output int opens, output int n_reports,
                                                 output int mismatch);
   import "DPI-C" function void imd_ref_report(int index, output int rule, output int offset);
+  import "DPI-C" function int imd_ref_reads();
+  import "DPI-C" function int imd_ref_set_paths(int set, int on);
   import "DPI-C" function int imd_ref_naive_count();
   import "DPI-C" function void imd_ref_naive_report(int index, output int rule, output int offset);
   import "DPI-C" function void imd_ref_host_read(longint addr, output bit [127:0] data);
@@ -44,8 +52,36 @@ package imd_tb_pkg;
   localparam int BadCont = 4;
   localparam int BadKind = 5;
   localparam int BadRange = 6;
+  localparam int BadPathLoop = 7;
 
+  // The narrow build gives the generation and epoch two bits each, so
+  // they wrap within a short test.
+  function automatic imd_cfg_t tb_cfg(imd_cfg_t cfg);
+`ifdef IMD_TB_NARROW
+    cfg.GenW = 2;
+    cfg.EpochW = 2;
+`endif
+    return cfg;
+  endfunction
+
+  localparam imd_cfg_t TbCfg = tb_cfg(ImdCfg);
   localparam int Tenants = ImdCfg.NumTenants;
+
+  // Counter page of the specification: counter k of tenant t at
+  // CntPage + CntStride t + k, 64 bits, low word first
+  localparam logic [15:0] CntPage = 16'h4000;
+  localparam int CntStride = 'h100;
+  localparam int CntSegs = 'h00;
+  localparam int CntReads = 'h10;
+  localparam int CntReports = 'h18;
+  localparam int CntNoRecord = 'h20;
+  localparam int CntBytes = 'h28;
+  localparam int CntWritten = 'h30;
+  localparam int CntDropped = 'h38;
+  localparam int CntStatus0 = 'h40;
+  localparam int CntLoads = 'h98;
+  localparam int CntLoadErrs = 'hA0;
+  localparam logic [7:0] FlagsPredicted = 8'(1 << FlagOpen | 1 << FlagClose | 1 << FlagGap | 1 << FlagMigrate);
   localparam int RmLines = ImdCfg.NumBanks * 512;
   localparam int SegLimit = ImdCfg.MaxSegBytes;
   localparam longint ImageHostBase = 64'h1000_0000;
@@ -54,6 +90,7 @@ package imd_tb_pkg;
   // ERRORS AND SHARED STATE
   int errors;
   int rm_grants;
+  longint rm_reads[64];  // granted reads inside the region, per tenant
   bit release_next;  // reset ends at the next edge, ports act in the first cycle after it
   bit check_reset_ports;  // port levels while in reset, checked by the reset test
   bit verbose = $test$plusargs("VERBOSE");
@@ -82,6 +119,8 @@ package imd_tb_pkg;
     return ($urandom % 100) < percent;
   endfunction
 
+  typedef class imd_record;
+
   // SEGMENT
   class imd_segment;
     int tenant;
@@ -90,6 +129,7 @@ package imd_tb_pkg;
     bit close;
     byte unsigned data[$];
     bit bad_keep;  // send the last beat with an unpacked TKEEP
+    imd_record rec;  // expected record, null when none
 
     function new(int tenant, int flow, bit open, bit close);
       this.tenant = tenant;
@@ -111,11 +151,16 @@ package imd_tb_pkg;
     int exact;
     int slot;
     int slot_vld;
+    int old_slot;     // a migrating segment also counts on its old slot
+    int old_vld;
     int seg_off;
     int opens;
     int n_reports;
+    int reads;
     int blocks;       // admission charged to the tenant while the record is open
     int pieces;
+    longint last_beat;  // time of the segment's last beat and of its record
+    longint done;
   endclass
 
   // SEGMENT STREAM DRIVER
@@ -126,6 +171,7 @@ package imd_tb_pkg;
     int seg_gap_max = 4;    // idle cycles between segments
     int busy;
     int sent;
+    longint tenant_bytes[64];
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -181,6 +227,8 @@ package imd_tb_pkg;
           end
         end while (!(vif.seg_rsp.tready && vif.rst_n));
       end
+      if (seg.rec != null) seg.rec.last_beat = $time;
+      if (seg.tenant < 64) tenant_bytes[seg.tenant] += len;
       vif.seg_req.tvalid <= 1'b0;
     endtask
   endclass
@@ -233,6 +281,13 @@ package imd_tb_pkg;
       bit err;
       transfer(0, addr, 0, data, err);
       if (err) tb_error($sformatf("APB: read 0x%04x PSLVERR", addr));
+    endtask
+
+    task read_counter(int tenant, int offset, output longint value);
+      logic [31:0] lo, hi;
+      read(CntPage + 16'(tenant * CntStride + offset), lo);
+      read(CntPage + 16'(tenant * CntStride + offset + 4), hi);
+      value = {hi, lo};
     endtask
 
     function logic [15:0] treg(int tenant, logic [6:0] offset);
@@ -579,6 +634,16 @@ package imd_tb_pkg;
     int out_pieces[64];
     longint last_progress;
     longint cycle;
+    bit loose[64];           // admission refusals of the tenant are not predicted
+    int loose_refused[64];   // StNoBuffer records and segments without a record seen
+    longint drops[64];       // dropped reports counted in records
+    longint model_reports[64];
+    longint model_reads[64];
+    bit inexact[64];         // a malformed image made some report counts an upper bound
+    longint reports_written[64];  // per tenant, summed over its records
+    longint unrec[64];
+    longint bytes_ok[64];
+    longint status_count[64][10];
 
     function new();
       for (int t = 0; t < 64; t++) ring[t] = new();
@@ -609,6 +674,14 @@ package imd_tb_pkg;
       out_records = '{default: 0};
       out_blocks = '{default: 0};
       out_pieces = '{default: 0};
+      drops = '{default: 0};
+      model_reports = '{default: 0};
+      model_reads = '{default: 0};
+      inexact = '{default: 0};
+      reports_written = '{default: 0};
+      unrec = '{default: 0};
+      bytes_ok = '{default: 0};
+      status_count = '{default: '{default: 0}};
     endfunction
 
     // Expected outcome of a segment just given to the model
@@ -712,6 +785,19 @@ package imd_tb_pkg;
       end
     endfunction
 
+    // An expected segment that the design refused for lack of room
+    function void discard(imd_record r);
+      bit [21:0] sk = seq_key(r.tenant, r.seq);
+      foreach (seq_keys[sk][i]) exp_report.delete(seq_keys[sk][i]);
+      seq_keys.delete(sk);
+      pending--;
+      out_records[r.tenant]--;
+      out_blocks[r.tenant] -= r.blocks;
+      out_pieces[r.tenant] -= r.pieces;
+      loose_refused[r.tenant]++;
+      imd_model_retire(r.tenant, r.slot, r.slot_vld, r.old_slot, r.old_vld);
+    endfunction
+
     // A completion record from the stream
     function void record(bit [127:0] raw, longint now, output imd_record r);
       cpl_beat0_t b0 = raw[63:0];
@@ -729,7 +815,30 @@ package imd_tb_pkg;
         tb_error($sformatf("record %s: not expected (status %0d)", id, b0.status));
         return;
       end
+      // Segments of a loose tenant may be refused without a record, so
+      // the record's unrec count tells how many were skipped.
+      if (loose[t]) begin
+        int skipped = 0;
+        while (expected[t].size() > 1 && int'(b0.seq) != expected[t][0].seq) begin
+          discard(expected[t].pop_front());
+          skipped++;
+        end
+        if (int'(b0.unrec) != skipped)
+          tb_error($sformatf("record %s: unrec %0d, %0d segments skipped since the last record", id, b0.unrec, skipped));
+      end
       r = expected[t].pop_front();
+      r.done = $time;
+      if (loose[t]) begin
+        r.unrec = int'(b0.unrec);
+        if (int'(b0.status) == StNoBuffer && r.status == StOk) begin
+          r.status = StNoBuffer;
+          r.n_reports = 0;
+          r.reads = 0;
+          loose_refused[t]++;
+          foreach (seq_keys[seq_key(t, r.seq)][i]) exp_report.delete(seq_keys[seq_key(t, r.seq)][i]);
+          seq_keys[seq_key(t, r.seq)].delete();
+        end
+      end
       pending--;
       out_records[t]--;
       out_blocks[t] -= r.blocks;
@@ -745,12 +854,21 @@ package imd_tb_pkg;
       if (int'(b0.status) != r.status) tb_error($sformatf("record %s: status %0d, expected %0d", id, b0.status, r.status));
       if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
       if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
-      if ((b0.flags & 8'h07) != r.flags) tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap 0x%02x", id, b0.flags, r.flags));
+      if ((b0.flags & FlagsPredicted) != r.flags)
+        tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap/migrate 0x%02x", id, b0.flags, r.flags));
       if (b0.flags[7:6] != 0) tb_error($sformatf("record %s: reserved flags 0x%02x", id, b0.flags));
 
       sk = seq_key(t, r.seq);
       written = seq_written[sk];
       model_total = r.n_reports;
+      drops[t] += b1.n_drops;
+      reports_written[t] += b1.n_reports;
+      unrec[t] += b0.unrec;
+      if (b0.status < 10) status_count[t][b0.status]++;
+      if (b0.status == StOk) bytes_ok[t] += b1.len;
+      if (r.exact) model_reports[t] += r.n_reports;
+      else inexact[t] = 1;
+      model_reads[t] += r.reads;
       if (int'(b1.n_reports) != written)
         tb_error($sformatf("record %s: %0d reports and %0d drops counted, %0d written to the ring before the record, model %0d",
                            id, b1.n_reports, b1.n_drops, written, r.n_reports));
@@ -791,7 +909,7 @@ package imd_tb_pkg;
         end
       end
       seq_keys.delete(sk);
-      imd_model_retire(t, r.slot, r.slot_vld);
+      imd_model_retire(t, r.slot, r.slot_vld, r.old_slot, r.old_vld);
     endfunction
 
     function void final_check();
@@ -846,6 +964,9 @@ package imd_tb_pkg;
     int rec_shared = ImdCfg.NumRecords / 2;
     int piece_shared = ImdCfg.NumPieces / 2;
     bit check_rm_reads = 1;
+    bit paths = $test$plusargs("PATHS");  // pattern sets with path-compressed nodes
+    int loads_ok[64];
+    int loads_err[64];
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -864,6 +985,7 @@ package imd_tb_pkg;
       vif.rst_n = 1'b0;
       vif.apb_req <= '0;
       imd_ref_init(Tenants, ImdCfg.NumFlows, ImdCfg.NumRecords, RmLines, SegLimit);
+      imd_model_epoch_width(TbCfg.EpochW);
       fork
         seg.run();
         axi.run();
@@ -936,6 +1058,7 @@ package imd_tb_pkg;
       while (cpl.records.try_get(raw)) ;
       sb.clear();
       imd_ref_init(Tenants, ImdCfg.NumFlows, ImdCfg.NumRecords, RmLines, SegLimit);
+      imd_model_epoch_width(TbCfg.EpochW);
       @(posedge vif.clk);
       for (int t = 0; t < 64; t++) region_vld[t] = '{0, 0};
     endtask
@@ -1031,6 +1154,8 @@ package imd_tb_pkg;
       command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdLoad}, result);
       axi.rd_err_count = 0;
       if (result != expected) tb_error($sformatf("load tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+      if (result == CmdOk) loads_ok[t]++;
+      else loads_err[t]++;
       if (expected == CmdOk) begin
         region_vld[t][slot] = 1;
         region_base[t][slot] = base;
@@ -1038,11 +1163,31 @@ package imd_tb_pkg;
       end
     endtask
 
-    task activate(int t, int slot);
-      int expected = imd_model_activate(t, slot);
+    // A command on one slot, its result against the model's
+    task slot_command(logic [2:0] op, int t, int slot, int expected, string what, logic [31:0] source = 0);
       int result;
-      command({15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, CmdActivate}, result);
-      if (result != expected) tb_error($sformatf("activate tenant %0d slot %0d: result %0d, model %0d", t, slot, result, expected));
+      command(source | {15'h0, 1'(slot), 2'h0, 6'(t), 5'h0, op}, result);
+      if (result != expected) tb_error($sformatf("%s tenant %0d slot %0d: result %0d, model %0d", what, t, slot, result, expected));
+    endtask
+
+    task activate(int t, int slot);
+      slot_command(CmdActivate, t, slot, imd_model_activate(t, slot), "activate");
+    endtask
+
+    // Attach a free slot to another tenant's ready or active slot
+    task attach(int t, int slot, int src_t, int src_slot);
+      int expected = imd_ref_attach(t, slot, src_t, src_slot);
+      slot_command(CmdAttach, t, slot, expected, $sformatf("attach to tenant %0d slot %0d,", src_t, src_slot),
+                   {1'b0, 1'(src_slot), 6'(src_t), 24'h0});
+      if (expected == CmdOk) begin
+        region_vld[t][slot] = 1;
+        region_base[t][slot] = region_base[src_t][src_slot];
+        region_limit[t][slot] = region_limit[src_t][src_slot];
+      end
+    endtask
+
+    task drain(int t, int slot);
+      slot_command(CmdDrain, t, slot, imd_model_drain(t, slot), "drain");
     endtask
 
     task tenant_reset(int t);
@@ -1057,8 +1202,14 @@ package imd_tb_pkg;
     endtask
 
     // PATTERN SETS
-    function int pattern_set(int count, int min_len, int max_len, int alphabet, int first_rule, int seed);
+    function int new_set();
       int set = imd_ref_set_new();
+      if (paths) void'(imd_ref_set_paths(set, 1));
+      return set;
+    endfunction
+
+    function int pattern_set(int count, int min_len, int max_len, int alphabet, int first_rule, int seed);
+      int set = new_set();
       if (imd_ref_set_random(set, count, min_len, max_len, alphabet, first_rule, seed) != 0)
         tb_error("pattern set: builder refused a pattern");
       return set;
@@ -1083,10 +1234,13 @@ package imd_tb_pkg;
       if (s.bad_keep) forced_status = StBadKeep;
       r.tenant = s.tenant;
       r.flow = s.flow;
-      r.len = len;
+      // an unpacked last beat counts the bytes its TKEEP marks
+      r.len = s.bad_keep ? 16 * ((len - 1) / 16) + 1 : len;
       r.blocks = len == 0 ? 1 : (len + 63) / 64;
-      r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold);
-      if (throttle && s.tenant < Tenants)
+      // scan pieces, the state piece, and the bridge piece that every segment
+      // of 64 bytes and more takes a record for
+      r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold) + (len >= 64);
+      if (throttle && s.tenant < Tenants && !sb.loose[s.tenant])
         while (sb.out_records[s.tenant] > 0 &&
                (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
                 sb.out_blocks[s.tenant] + r.blocks > blk_budget[s.tenant] ||
@@ -1095,11 +1249,13 @@ package imd_tb_pkg;
       // Stage the bytes only now, because other threads share the model's
       // staging buffer while this one waits for its budget.
       foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
-      if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, len, forced_status)) begin
-        imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.seg_off, r.opens,
-                        r.n_reports, mismatch);
+      if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, r.len, forced_status)) begin
+        imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.old_slot, r.old_vld,
+                        r.seg_off, r.opens, r.n_reports, mismatch);
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
+        r.reads = imd_ref_reads();
         sb.expect_segment(r);
+        s.rec = r;
         if (verbose)
           $display("[%0t] segment tenant %0d flow %0d seq %0d len %0d open %0d close %0d: status %0d flags 0x%02x reports %0d",
                    $time, s.tenant, s.flow, r.seq, len, s.open, s.close, r.status, r.flags, r.n_reports);
@@ -1118,6 +1274,36 @@ package imd_tb_pkg;
       for (int i = 0; i < bytes.len(); i++) s.data.push_back(bytes[i]);
       return s;
     endfunction
+
+    // Per-tenant counters once traffic has stopped, against the model, the
+    // records seen, the load results and the grants at the rule memory
+    task check_counters(int t);
+      longint value;
+      string names[8] = '{"segments", "reads", "segments refused without a record", "bytes", "reports written",
+                          "reports dropped", "loads", "failed loads"};
+      int offsets[8] = '{CntSegs, CntReads, CntNoRecord, CntBytes, CntWritten, CntDropped, CntLoads, CntLoadErrs};
+      longint want[8];
+      want = '{longint'(imd_model_segments(t)), rm_reads[t], sb.unrec[t], sb.bytes_ok[t], sb.reports_written[t],
+               sb.drops[t], longint'(loads_ok[t]), longint'(loads_err[t])};
+      foreach (names[i]) begin
+        apb.read_counter(t, offsets[i], value);
+        if (value != want[i]) tb_error($sformatf("counter: tenant %0d %s %0d, expected %0d", t, names[i], value, want[i]));
+      end
+      for (int st = 0; st < 10; st++) begin
+        apb.read_counter(t, CntStatus0 + 8 * st, value);
+        if (value != sb.status_count[t][st])
+          tb_error($sformatf("counter: tenant %0d records with status %0d %0d, seen %0d", t, st, value, sb.status_count[t][st]));
+      end
+      if (!sb.inexact[t] && sb.reports_written[t] + sb.drops[t] != sb.model_reports[t])
+        tb_error($sformatf("counter: tenant %0d %0d reports written and %0d dropped, model %0d", t,
+                           sb.reports_written[t], sb.drops[t], sb.model_reports[t]));
+      apb.read_counter(t, CntReads, value);
+      if (!sb.inexact[t] && value != sb.model_reads[t])
+        tb_error($sformatf("counter: tenant %0d reads %0d, the model's walk reads %0d lines", t, value, sb.model_reads[t]));
+      apb.read_counter(t, CntReports, value);
+      if (!sb.ring[t].trunc && !sb.ring[t].err && value != sb.reports_written[t])
+        tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode", t, value, sb.reports_written[t]));
+    endtask
 
     task wait_done();
       while (seg.pending() > 0 || sb.pending > 0) @(posedge vif.clk);
