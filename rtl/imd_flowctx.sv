@@ -41,7 +41,11 @@ module imd_flowctx
     output logic pin_valid_o,
     output tenant_t pin_tenant_o,
     output logic pin_slot_o,
-    output logic pin_inc_o  // 1 pins, 0 unpins
+    output logic pin_inc_o,  // 1 pins, 0 unpins
+    // segment counts to image update, never behind the pin events of its frame
+    output logic seg_cnt_valid_o,
+    output tenant_t seg_cnt_tenant_o,
+    output logic seg_cnt_slot_o
 );
 
   localparam int unsigned NumFlows = Cfg.NumFlows;
@@ -51,12 +55,7 @@ module imd_flowctx
   localparam int unsigned LaneIdxW = clog2_min1(NumLanes);
   localparam int unsigned TenIdxW = clog2_min1(NumTenants);
   localparam int unsigned FlowCntW = 15;
-  // Tenant generation width. Tests narrow it to make the numbers wrap.
-`ifdef IMD_FLOW_GEN_W
-  localparam int unsigned GenW = `IMD_FLOW_GEN_W;
-`else
-  localparam int unsigned GenW = 8;
-`endif
+  localparam int unsigned GenW = Cfg.GenW;
   localparam int unsigned PinEvents = 4;
 
   typedef logic [GenW-1:0] gen_t;
@@ -774,6 +773,25 @@ module imd_flowctx
     end
   end
 
+  // SEGMENT COUNTS
+  // An accepted segment counts on its slot in the same cycle as the first pin
+  // event of its frame. Counting it later, at record creation, lets a closing
+  // segment unpin a draining slot to zero and free it under its own pieces.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_cnt_valid_o <= 1'b0;
+    end else begin
+      seg_cnt_valid_o <= (phase_q == PhSideRead) && a_valid_q && a_accept && a_hdr_q.rec_vld;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_q == PhSideRead) begin
+      seg_cnt_tenant_o <= a_tenant;
+      seg_cnt_slot_o   <= a_next.slot;
+    end
+  end
+
   logic [FlowW-1:0] unused_fs_flow;
   assign unused_fs_flow = b_fs_q.flow;
 
@@ -854,6 +872,9 @@ module imd_flowctx
   pin_no_overwrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q == PhSideRead) && a_valid_q |-> ((pin_v_q & ~pin_pick & 4'b0111) == '0));
+  seg_cnt_with_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_cnt_valid_o |-> (phase_q == PhHdrWrite) && rc_push && rc_data.slot_vld);
   no_ops_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     init_busy_q |-> !hdr_ready_o && !side_take_fstate);

@@ -143,6 +143,10 @@ module imd_top
   logic        seg_pin_valid;
   tenant_t     seg_pin_tenant;
   logic        seg_pin_slot;
+  // Segment counts come from the flow store, ahead of its unpin events
+  logic        unused_cpl_seg_valid;
+  tenant_t     unused_cpl_seg_tenant;
+  logic        unused_cpl_seg_slot;
   logic        retire_valid;
   tenant_t     retire_tenant;
   logic        retire_slot;
@@ -280,7 +284,10 @@ module imd_top
     .pin_valid_o    (pin_valid),
     .pin_tenant_o   (pin_tenant),
     .pin_slot_o     (pin_slot),
-    .pin_inc_o      (pin_inc)
+    .pin_inc_o      (pin_inc),
+    .seg_cnt_valid_o (seg_pin_valid),
+    .seg_cnt_tenant_o(seg_pin_tenant),
+    .seg_cnt_slot_o  (seg_pin_slot)
   );
 
   // TENANT SCHEDULER
@@ -490,9 +497,9 @@ module imd_top
     .rec_free_valid_o    (rec_free_valid),
     .rec_free_rec_o      (rec_free_rec),
     .rec_free_tenant_o   (rec_free_tenant),
-    .seg_pin_valid_o     (seg_pin_valid),
-    .seg_pin_tenant_o    (seg_pin_tenant),
-    .seg_pin_slot_o      (seg_pin_slot),
+    .seg_pin_valid_o     (unused_cpl_seg_valid),
+    .seg_pin_tenant_o    (unused_cpl_seg_tenant),
+    .seg_pin_slot_o      (unused_cpl_seg_slot),
     .retire_valid_o      (retire_valid),
     .retire_tenant_o     (retire_tenant),
     .retire_slot_o       (retire_slot),

@@ -13,15 +13,26 @@ CFG_slots    := -e 's/NREC:    3/NREC:    2/' -e 's/RESETS: true/RESETS: false/'
 # The generation window switched off must bring a stale flow back to life.
 CFG_nowindow := $(CFG_gen) -e 's/GEN_WINDOW: true/GEN_WINDOW: false/'
 
-PASS_RUNS := chain gen slots
-FAIL_RUNS := nowindow
+# Runs of frame.m, the store's read-modify-write frame cycle by cycle. In
+# frame the store counts each record on its slot itself. In late the count
+# travels through the completion unit, behind the closing unpin, and a
+# draining slot is freed under the segment's pieces.
+CFG_frame := -e 's/NREC:     3/NREC:     2/' -e 's/SEG_LATE: true/SEG_LATE: false/'
+CFG_late  := -e 's/NREC:     3/NREC:     2/'
+
+PASS_RUNS := chain gen slots frame
+FAIL_RUNS := nowindow late
 
 .PHONY: all $(PASS_RUNS) $(FAIL_RUNS)
 all: $(PASS_RUNS) $(FAIL_RUNS)
 
-$(OUT)/%.m: chain.m Makefile
+SRC_frame := frame.m
+SRC_late  := frame.m
+
+.SECONDEXPANSION:
+$(OUT)/%.m: $$(or $$(SRC_$$*),chain.m) Makefile
 	@mkdir -p $(OUT)
-	sed $(CFG_$*) chain.m > $@
+	sed $(CFG_$*) $< > $@
 
 $(OUT)/%: $(OUT)/%.m
 	$(RUMUR) --threads $(THREADS) --output $@.c $<

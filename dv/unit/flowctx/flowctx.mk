@@ -7,7 +7,7 @@ FLOWCTX_CC := -CFLAGS -O0
 
 $(eval $(call vtest,flowctx_random,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC) +define+IMD_SMALL,11,+mode=random))
 $(eval $(call vtest,flowctx_directed,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC) +define+IMD_SMALL,12,+mode=directed))
-$(eval $(call vtest,flowctx_gen2,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC) +define+IMD_SMALL +define+IMD_FLOW_GEN_W=2,13,+mode=random))
-$(eval $(call vtest,flowctx_gen2_directed,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC) +define+IMD_SMALL +define+IMD_FLOW_GEN_W=2,14,+mode=directed))
+$(eval $(call vtest,flowctx_gen2,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC) +define+IMD_SMALL -GGenW=2,13,+mode=random))
+$(eval $(call vtest,flowctx_gen2_directed,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC) +define+IMD_SMALL -GGenW=2,14,+mode=directed))
 $(eval $(call vtest,flowctx_full,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC),15,+mode=random +segs=1500))
 $(eval $(call vtest,flowctx_rate,tb_flowctx,$(FLOWCTX_SRC),$(FLOWCTX_CC) +define+IMD_SMALL,16,+mode=rate))

@@ -36,6 +36,9 @@ interface flowctx_if;
   tenant_t                           pin_tenant;
   logic                              pin_slot;
   logic                              pin_inc;
+  logic                              seg_cnt_valid;
+  tenant_t                           seg_cnt_tenant;
+  logic                              seg_cnt_slot;
 endinterface
 
 package tb_flowctx_pkg;
@@ -404,13 +407,31 @@ package tb_flowctx_pkg;
   endclass
 endpackage
 
-module tb_flowctx;
+module tb_flowctx
   import imd_pkg::*;
   import tb_flowctx_pkg::*;
+#(
+    parameter int unsigned GenW = ImdCfg.GenW
+);
+
+  // Narrow-counter runs set GenW from the command line
+  function automatic imd_cfg_t bench_cfg();
+    imd_cfg_t cfg = Cfg;
+    cfg.GenW = GenW;
+    return cfg;
+  endfunction
+
+  localparam imd_cfg_t DutCfg = bench_cfg();
 
   flowctx_if vif ();
   env e;
   int pin_count[NumTenants][2];
+  int seg_count[NumTenants][2];  // segment counts taken and not yet retired
+  int seg_events[NumTenants][2];  // segment counts taken since reset
+  int seg_records[NumTenants][2];  // records created on a slot since reset
+  bit rec_counted[NumRecs];
+  bit rec_cslot[NumRecs];
+  int unsigned rec_ctenant[NumRecs];
   bit in_reset;
 
   int unsigned blocked_cycles;
@@ -420,7 +441,7 @@ module tb_flowctx;
   always #1 vif.clk = ~vif.clk;
 
   imd_flowctx #(
-      .Cfg(Cfg)
+      .Cfg(DutCfg)
   ) dut (
       .clk_i         (vif.clk),
       .rst_ni        (vif.rst_n),
@@ -454,7 +475,10 @@ module tb_flowctx;
       .pin_valid_o   (vif.pin_valid),
       .pin_tenant_o  (vif.pin_tenant),
       .pin_slot_o    (vif.pin_slot),
-      .pin_inc_o     (vif.pin_inc)
+      .pin_inc_o     (vif.pin_inc),
+      .seg_cnt_valid_o (vif.seg_cnt_valid),
+      .seg_cnt_tenant_o(vif.seg_cnt_tenant),
+      .seg_cnt_slot_o  (vif.seg_cnt_slot)
   );
 
   // MONITORS AND RESPONDERS
@@ -468,6 +492,19 @@ module tb_flowctx;
   rec_t sdone_s;
   tenant_t pin_tenant_s;
   logic pin_slot_s, pin_inc_s;
+  bit seg_cnt_fire;
+  tenant_t seg_cnt_tenant_s;
+  logic seg_cnt_slot_s;
+
+  // A slot must hold a count while any piece of an accepted segment on it is
+  // waiting or running, or a draining slot could be freed under the piece.
+  function automatic void check_slot_held(piece_t p, string where);
+    if (e.recs[p.rec].accepted) begin
+      e.check(pin_count[p.tenant][p.slot] + seg_count[p.tenant][p.slot] > 0, $sformatf(
+              "%s piece of rec %0d on tenant %0d slot %0d, which holds no count", where, p.rec,
+              p.tenant, p.slot));
+    end
+  endfunction
 
   function automatic void release_parked(sched_piece_t sp, state_go_t g);
     e.check(g.tenant == sp.piece.tenant, "hand-off tenant");
@@ -493,6 +530,9 @@ module tb_flowctx;
     pin_tenant_s = vif.pin_tenant;
     pin_slot_s = vif.pin_slot;
     pin_inc_s = vif.pin_inc;
+    seg_cnt_fire = vif.seg_cnt_valid;
+    seg_cnt_tenant_s = vif.seg_cnt_tenant;
+    seg_cnt_slot_s = vif.seg_cnt_slot;
     for (int unsigned l = 0; l < NumLanes; l++)
       fs_fire[l] = vif.fstate_valid[l] && vif.fstate_ready[l];
     @(negedge vif.clk);
@@ -540,6 +580,14 @@ module tb_flowctx;
           e.check(!got.flags[FlagGap], "gap flag on a segment without a dependent piece");
         end
         e.recs[got.rec].rc_seen = 1;
+        if (got.slot_vld) begin
+          seg_records[got.tenant][got.slot]++;
+          e.check(seg_records[got.tenant][got.slot] <= seg_events[got.tenant][got.slot],
+                  $sformatf("rec %0d created before its slot count", got.rec));
+          rec_counted[got.rec] = 1;
+          rec_cslot[got.rec] = got.slot;
+          rec_ctenant[got.rec] = got.tenant;
+        end
       end
     end
 
@@ -609,10 +657,16 @@ module tb_flowctx;
       e.recs[r].sdone_seen = 1;
     end
 
+    if (seg_cnt_fire) begin
+      seg_count[seg_cnt_tenant_s][seg_cnt_slot_s]++;
+      seg_events[seg_cnt_tenant_s][seg_cnt_slot_s]++;
+    end
     if (pin_fire) begin
       if (pin_inc_s) pin_count[pin_tenant_s][pin_slot_s]++;
       else pin_count[pin_tenant_s][pin_slot_s]--;
     end
+    foreach (e.running[i]) check_slot_held(e.running[i], "running");
+    foreach (e.parked[r]) check_slot_held(e.parked[r].piece, "parked");
 
     // lanes
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -640,6 +694,12 @@ module tb_flowctx;
       end
     end
     e.retire();
+    foreach (rec_counted[r]) begin
+      if (rec_counted[r] && !e.rec_busy[r]) begin
+        seg_count[rec_ctenant[r]][rec_cslot[r]]--;
+        rec_counted[r] = 0;
+      end
+    end
   endtask
 
   task automatic drive();
@@ -732,7 +792,14 @@ module tb_flowctx;
     foreach (pin_count[t]) begin
       pin_count[t][0] = 0;
       pin_count[t][1] = 0;
+      seg_count[t][0] = 0;
+      seg_count[t][1] = 0;
+      seg_events[t][0] = 0;
+      seg_events[t][1] = 0;
+      seg_records[t][0] = 0;
+      seg_records[t][1] = 0;
     end
+    rec_counted = '{default: 0};
     vif.rst_n = 1'b1;
   endtask
 
