@@ -195,6 +195,23 @@ Front end
   forwarding between the two, so frames never overlap. The sweep closes and
   unpins contexts of retired generations, and a tenant reset waits while the
   next generation number could still be held by a context.
+- The flow store counts every accepted segment on its image slot in the
+  cycle of its frame's first pin event, ahead of any unpin the segment makes.
+  The completion unit only releases the count at retirement. A count taken
+  at record creation instead would arrive behind a closing segment's unpin,
+  and a draining slot whose last flow closes would be freed under that
+  segment's own pieces.
+- The store's frame is modelled cycle by cycle in Murphi
+  (``dv/model/murphi/frame.m``, ``make model``), with one flow, two records
+  and two slots. It has the context RAM with its registered read, the header
+  op and side op of each frame with the forwarding between them, the
+  successor table with its bypass, the sweep, pinning, activation, drain and
+  migration with the old slot held by the segment. It leaves out tenant
+  resets and generations (the message-level model ``chain.m`` has them),
+  epoch numbers, several flows and tenants, FIFO back-pressure, the delay of
+  pin events in their staging entries, and buffer blocks. The ``late`` run
+  moves the segment count to the completion unit and must find the freed
+  slot.
 
 Back end
 --------

@@ -108,9 +108,9 @@ Second reading
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption
      - A migrating segment counts on both slots until its bridge piece ends or is discarded
-     - Rule in doc/interface.rst and the ``make model`` slots run. Migration is not built in RTL, so the test is in the test plan only.
+     - Rule in doc/interface.rst and the ``make model`` slots and frame runs. Migration is not built in RTL, so the test is in the test plan only. The frame run's ``late`` variant found the same hazard without migration (a closing segment's count reached the slot behind its unpin), now fixed and checked on every cycle by ``flowctx_directed`` and ``flowctx_random``.
    * - S5
      - A generation or epoch number wraps after 256 tenant resets or drains and brings an idle stale flow context back to life.
      - isolation breach, stale state
      - A background sweep invalidates contexts of retired numbers, and no number is reused before a full sweep
-     - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation, ``make model`` gen and nowindow runs
+     - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation set through the configuration struct, ``make model`` gen and nowindow runs. The epoch half is not built, epochs are not yet held in flow contexts.

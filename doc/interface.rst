@@ -1086,7 +1086,9 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
 
 A successful load gives the slot the tenant's next epoch number, counted
 from 0 after reset. A slot counts the flows pinned to it and its unretired
-segments. A draining
+segments. A segment is counted before any unpin that it causes reaches the
+slot, so a segment that closes the last flow of a draining slot keeps the
+slot until its record retires. A draining
 slot whose count reaches zero becomes free and sets ``RegIrqStatus`` bit 3. A
 migrating segment counts on both its old and its new slot until its bridge
 piece has ended or been discarded, so the old image stays in place while the
