@@ -36,7 +36,7 @@ Units
    * - ``imd_segbuf``
      - eight single-port banks interleaved by 32-byte chunk, free-block list, reference counts, lane fetch and release ports
    * - ``imd_flowctx``
-     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning
+     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (piece stamping in ``imd_flowctx_stamp``)
    * - ``imd_sched``
      - per-tenant piece queues, parked dependent pieces, context minimum and maximum, least-loaded dispatch, read charges
    * - ``imd_lane``
@@ -50,7 +50,7 @@ Units
    * - ``imd_dma``
      - AXI4 master for ring bursts and image reads
    * - ``imd_image``
-     - image slots, load, activate, tenant stop and reset
+     - image slots, load, activate, attach, drain, slot counts, tenant stop and reset
    * - ``imd_cpl``
      - segment records in per-tenant arrival order, completion stream
    * - ``imd_regs``
@@ -98,7 +98,10 @@ What passes between units
      - ring bursts, piece ends with the snapshot (``piece_end_t``), acknowledged counts
    * - completion unit
      - ingress, image update
-     - record release, segment counts per slot
+     - record release, segment count release per slot, old-slot hold release of a migrated segment
+   * - flow store
+     - image update
+     - pin events, segment counts per slot
 
 Scan loop
 ---------
@@ -201,17 +204,38 @@ Front end
   at record creation instead would arrive behind a closing segment's unpin,
   and a draining slot whose last flow closes would be freed under that
   segment's own pieces.
+- Image update keeps two slots per tenant. A flow records the epoch of the
+  image its saved state belongs to. When the tenant has activated a new image,
+  the flow's next segment of 64 bytes or more migrates. Ingress cuts every such
+  segment with a bridge piece and one extra reference on block 0, because only
+  the flow store knows whether the segment migrates. The flow store then gives
+  the bridge piece the old slot and the saved state, starts scan piece 0 from
+  the root on the new slot, and moves the flow's pin to the new slot. The old
+  pin stays in place as the segment's count on the old slot and is released
+  by the completion unit when the record retires, so the old image can never
+  be freed under the bridge piece. A segment that does not migrate gets its
+  bridge piece emptied, and the lane releases block 0 at dispatch. The cost is
+  one piece record and one dispatch per segment of 64 bytes or more.
+- The drain command marks a slot retired. The sweep clears the pin of every
+  idle flow on a retired slot, so the slot is freed one sweep pass after its
+  last segment retires, and the flow's next segment takes a gap on the active
+  image. Epochs are compared only while a flow holds its pin, and a new image
+  never takes the epoch of the tenant's other live slot, so narrow epoch
+  fields cannot alias. Attach copies another slot's region and counts on the
+  source slot, which cannot be freed or loaded over until every slot attached
+  to it is free.
 - The store's frame is modelled cycle by cycle in Murphi
   (``dv/model/murphi/frame.m``, ``make model``), with one flow, two records
   and two slots. It has the context RAM with its registered read, the header
   op and side op of each frame with the forwarding between them, the
-  successor table with its bypass, the sweep, pinning, activation, drain and
-  migration with the old slot held by the segment. It leaves out tenant
-  resets and generations (the message-level model ``chain.m`` has them),
-  epoch numbers, several flows and tenants, FIFO back-pressure, the delay of
-  pin events in their staging entries, and buffer blocks. The ``late`` run
-  moves the segment count to the completion unit and must find the freed
-  slot.
+  successor table with its bypass, pinning, activation, drain, migration with
+  the old slot held by the segment, and the sweep's unpinning of idle flows on
+  a retired slot. It leaves out tenant resets and generations (the
+  message-level model ``chain.m`` has them), epoch numbers (a slot index
+  stands for the epoch), several flows and tenants, FIFO back-pressure, the
+  delay of pin events in their staging entries, piece stamping and buffer
+  blocks. The ``late`` run moves the segment count to the completion unit and
+  must find a slot freed under a piece.
 
 Back end
 --------

@@ -93,7 +93,7 @@ Second reading
      - Block 0 of a migrating segment is read by the bridge piece, but its reference count covers only the scan piece. Scan piece 0 runs at once on the new image, frees the block, and the block is reused by another tenant before the bridge piece reads it.
      - data corruption
      - Every segment of 64 bytes or more takes one extra reference on block 0 at cutting, dropped by the flow store when the segment does not migrate
-     - Rule in doc/interface.rst. Migration is not built, so the test is in the test plan only, and the block-0 reference is not taken yet.
+     - Built: ``imd_ingress_cut`` takes the reference and cuts the bridge piece, ``imd_flowctx_stamp`` passes or empties it. ``flowctx_migrate`` and ``flowctx_random`` check that the bridge piece of every segment of 64 bytes or more is either sent on the old slot or emptied. No test yet reuses block 0 from another tenant under a parked bridge piece, the top-level test is planned in the top-level test list.
    * - S2
      - One tenant reads a single hot line from many contexts of each lane. With four candidates per lane taken oldest first, its contexts fill the candidate slots and another tenant gets 2 to 3 reads per cycle against a share of 7.
      - isolation breach
@@ -108,9 +108,9 @@ Second reading
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption
      - A migrating segment counts on both slots until its bridge piece ends or is discarded
-     - Rule in doc/interface.rst and the ``make model`` slots and frame runs. Migration is not built in RTL, so the test is in the test plan only. The frame run's ``late`` variant found the same hazard without migration (a closing segment's count reached the slot behind its unpin), now fixed and checked on every cycle by ``flowctx_directed`` and ``flowctx_random``.
+     - Built: the flow's pin on the old slot becomes the segment's count there and the completion unit releases it at retirement. ``make model`` slots and frame runs, ``flowctx_migrate`` and ``flowctx_random`` (every waiting or running piece is on a slot that holds a count, checked each cycle), ``image_small`` and ``image_full`` (hold releases, no slot freed with a count). The frame run's ``late`` variant found the same hazard without migration (a closing segment's count reached the slot behind its unpin), now fixed and checked by ``flowctx_directed``. The top-level test with a load into the old region is planned in the top-level test list.
    * - S5
      - A generation or epoch number wraps after 256 tenant resets or drains and brings an idle stale flow context back to life.
      - isolation breach, stale state
      - A background sweep invalidates contexts of retired numbers, and no number is reused before a full sweep
-     - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation set through the configuration struct, ``make model`` gen and nowindow runs. The epoch half is not built, epochs are not yet held in flow contexts.
+     - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation set through the configuration struct, ``make model`` gen and nowindow runs. Epochs: ``flowctx_epoch1``, ``flowctx_epoch1_directed`` and ``flowctx_epoch1_migrate`` with a 1-bit epoch, and the epoch checks of ``image_small`` and ``image_full``. An epoch is compared only while the flow holds its pin, and a new image skips the number of the tenant's other live slot.

@@ -288,7 +288,8 @@ Flows
 -----
 
 A flow context holds its owner tenant, whether it is open, the owner's
-generation, the pinned image slot, the saved automaton state, the next flow
+generation, the pinned image slot and whether the pin is held, the epoch of
+the image its saved state belongs to, the saved automaton state, the next flow
 offset and the chain fields. A flow is open from an accepted segment with
 ``open`` up to and including the next accepted segment with ``close``.
 
@@ -302,6 +303,24 @@ offset and the chain fields. A flow is open from an accepted segment with
 - ``close`` takes effect after the segment that carries it. A later segment
   without ``open`` is refused with ``StNotOpen``.
 - A tenant reset closes every flow of the tenant at once.
+
+An open flow stays on the image it was opened on until one of its segments
+moves it. The flow store compares the flow's epoch with the epoch of the
+tenant's active slot when it accepts a segment (other than an ``open``):
+
+- Same epoch: the segment runs on that image.
+- The flow's slot is draining after an activation, and the segment has
+  pieces and at least 64 bytes: the segment migrates. Its bridge piece runs
+  on the old image from the saved state, its other pieces run on the active
+  image, the flow is pinned to the active slot and its record carries
+  ``FlagMigrate``.
+- The flow's slot is draining after an activation, and the segment is
+  shorter than 64 bytes or has no piece: the segment runs on the old image
+  and the flow stays there.
+- The flow's slot was retired by the drain command, or the sweep has unpinned
+  the flow: the segment takes a gap. It starts from the root on the active
+  image, its record carries ``FlagGap``, and the flow is pinned to the active
+  slot.
 
 Chain and gaps
 ~~~~~~~~~~~~~~
@@ -350,6 +369,15 @@ offset of a match is the segment index of its last byte.
      - [0, 63)
      - [0, 63)
      - the flow's state on the old image
+
+In a migrating segment scan piece 0 starts from the root on the active image
+and owns end offsets from 63, so the bridge piece reports matches that end
+on bytes 0 to 62 from the old image and every later match comes from the
+active image. The segment's final state comes from the active image, from its
+state piece or last scan piece as usual. Every segment of at least 64 bytes is
+cut with a bridge piece, which takes a piece record. When the segment does not
+migrate, the flow store empties the bridge piece, and it ends at dispatch
+without a read, which releases block 0 and the record.
 
 A match is reported only by the piece that owns its end offset. A 64-byte
 match that ends on the first owned byte of scan piece k starts on that
@@ -757,7 +785,7 @@ Reserved bits are zero.
      - the ring was disabled by a write error
    * - 5
      - ``FlagMigrate``
-     - the flow moved to the active image with this segment
+     - the segment migrated, its bridge piece ran on the old image
 
 Records of one tenant leave in arrival order, refused ones included. Between
 tenants the order is free. A segment's record leaves when every piece has
@@ -968,7 +996,7 @@ means the configured total divided by ``NumTenants``.
      - ``RegTSlot0``, ``RegTSlot1``
      - RO
      - 0
-     - [2:0] slot state, [15:8] epoch, [31:16] pinned flows and unretired segments
+     - [2:0] slot state, [15:8] epoch, [31:16] pinned flows, unretired segments and attached slots
    * - 0x40, 0x44
      - ``RegTSlotRegion0``, ``RegTSlotRegion1``
      - RO
@@ -1045,10 +1073,10 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - makes a ready slot the tenant's active image, the previous active slot drains
    * - 3
      - attach
-     - gives a free slot the region of a ready or active slot, without writing it
+     - gives a free or failed slot the region of a ready or active slot of any tenant (the attach source of ``RegCmd``), without writing it, and makes it ready
    * - 4
      - drain
-     - retires a slot at once, flows pinned to it take a gap at their next segment
+     - retires a ready, active or draining slot at once, flows pinned to it take a gap at their next segment
    * - 5
      - tenant reset
      - closes the tenant's flows, clears its stop and ring error, empties its report queue, sets its head to zero and restarts its sequence numbers at 0
@@ -1079,25 +1107,58 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - the header check failed, the slot is failed
    * - 6
      - ``CmdNotReady``
-     - activate or attach of a slot that is not ready
+     - activate of a slot that is not ready, attach from a slot that is not ready or active, drain of a slot that is not ready, active or draining
    * - 7
      - ``CmdBadOp``
-     - unknown op or tenant out of range
+     - unknown op, or tenant or attach source tenant out of range
 
-A successful load gives the slot the tenant's next epoch number, counted
-from 0 after reset. A slot counts the flows pinned to it and its unretired
-segments. A segment is counted before any unpin that it causes reaches the
+A successful load or attach gives the slot the tenant's next epoch number,
+counted from 0 after reset and skipping the number of the tenant's other slot
+while that slot is not free or failed. A slot counts the flows pinned to it,
+its unretired segments and the slots attached to it, and it is freed only at
+a count of zero, so an attach source stays in place, and its region cannot be
+loaded, while an attached slot is not free. Attached slots share one region,
+which is the only case where two live slots overlap. At most one slot is freed
+per cycle. A segment is counted before any unpin that it causes reaches the
 slot, so a segment that closes the last flow of a draining slot keeps the
 slot until its record retires. A draining
 slot whose count reaches zero becomes free and sets ``RegIrqStatus`` bit 3. A
-migrating segment counts on both its old and its new slot until its bridge
-piece has ended or been discarded, so the old image stays in place while the
-bridge piece reads it.
+migrating segment counts on both its old and its new slot until its record
+retires, which follows the end of its bridge piece, so the old image stays in
+place while the bridge piece reads it. The flow's pin on the old slot becomes
+the segment's count there, so the old slot's count never drops to zero in
+between.
 
-Generation numbers of tenant reset and epoch numbers of the slots are never
-reused while a flow context still holds them. A background sweep of the flow
-store invalidates contexts of retired generations and epochs, and a number is
-not reused until a full sweep has passed since its retirement.
+The drain command takes effect at once. Segments already accepted on the slot
+run to their end, and the flow store's background sweep unpins every idle flow
+pinned to the slot, so the slot becomes free after its last segment retires
+and one sweep pass, without waiting for traffic on its flows.
+
+Generation numbers of tenant reset are never reused while a flow context
+still holds them. A background sweep of the flow store invalidates contexts of
+retired generations, and a number is not reused until a full sweep has passed
+since its retirement. An epoch is compared only while the flow holds its pin,
+and a pinned slot cannot be freed or loaded again, so a pinned flow's epoch
+always names a live slot of its tenant. The sweep retires epochs by unpinning
+idle flows of drained slots, and two live slots of a tenant never share an
+epoch number. The generation and epoch widths are the ``GenW`` and ``EpochW``
+fields of the configuration (8 bits each).
+
+The outcome of each event that can meet a migration:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - tenant reset while a migrating segment runs
+     - the segment's pieces run to their end on both images, its record leaves and releases both slot counts, the flow is closed and its next ``open`` pins the active slot
+   * - tenant stopped while a bridge piece is parked or running
+     - the bridge piece is discarded or ends with ``StImageErr`` like every piece of the tenant, and the record releases both slot counts when it leaves
+   * - malformed line of the old image read by a bridge piece
+     - the tenant stops as for any malformed image, the segment's record carries ``StImageErr``
+   * - drain of the old slot while a bridge piece runs
+     - the piece runs to its end, the slot is freed after the record retires
 
 Errors
 ------

@@ -31,6 +31,7 @@ module imd_cpl
     output logic                             retire_valid_o,
     output tenant_t                          retire_tenant_o,
     output logic                             retire_slot_o,
+    output logic                             retire_hold_o,  // migrated, releases the other slot
     output logic                             drop_count_valid_o,                   // counters
     output tenant_t                          drop_count_tenant_o,
     output count_t                           drop_count_o
@@ -554,6 +555,7 @@ module imd_cpl
       retire_valid_o      <= 1'b0;
       retire_tenant_o     <= '0;
       retire_slot_o       <= 1'b0;
+      retire_hold_o       <= 1'b0;
       drop_count_valid_o  <= 1'b0;
       drop_count_tenant_o <= '0;
       drop_count_o        <= '0;
@@ -567,6 +569,7 @@ module imd_cpl
       retire_valid_o      <= beat_fire && beat_sel_q && out_rec.slot_vld;
       retire_tenant_o     <= out_rec.tenant;
       retire_slot_o       <= out_rec.slot;
+      retire_hold_o       <= out_rec.beat0.flags[FlagMigrate];
       drop_count_valid_o  <= beat_fire && beat_sel_q && (out_rec.beat1.n_drops != '0);
       drop_count_tenant_o <= out_rec.tenant;
       drop_count_o        <= out_rec.beat1.n_drops;

@@ -12,6 +12,8 @@ module imd_flowctx
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,
     input logic [Cfg.NumTenants-1:0] cur_valid_i,  // tenant has an active image
     input logic [Cfg.NumTenants-1:0] cur_slot_i,  // its slot
+    input slot_info_t slot_info_i[Cfg.NumTenants][2],
+    input logic [Cfg.NumTenants-1:0][1:0] slot_retired_i,  // drained by command
     // from ingress
     input logic hdr_valid_i,
     input seg_hdr_t hdr_i,
@@ -56,9 +58,11 @@ module imd_flowctx
   localparam int unsigned TenIdxW = clog2_min1(NumTenants);
   localparam int unsigned FlowCntW = 15;
   localparam int unsigned GenW = Cfg.GenW;
+  localparam int unsigned EpochW = Cfg.EpochW;
   localparam int unsigned PinEvents = 4;
 
   typedef logic [GenW-1:0] gen_t;
+  typedef logic [EpochW-1:0] epoch_t;
   typedef logic [FlowIdxW-1:0] flow_idx_t;
   typedef logic [TenIdxW-1:0] ten_idx_t;
 
@@ -66,7 +70,9 @@ module imd_flowctx
     logic      open;
     tenant_t   owner;
     gen_t      gen;
+    logic      pinned;  // counts on slot, cleared when the sweep leaves a drained slot
     logic      slot;
+    epoch_t    epoch;   // image of the saved state
     ac_state_t state;
     logic      state_valid;
     logic      gap;
@@ -76,17 +82,6 @@ module imd_flowctx
   } ctx_t;
 
   localparam int unsigned CtxBits = $bits(ctx_t);
-
-  // Piece fields that the header's pass through the pipeline decides
-  typedef struct packed {
-    logic       refused;   // store refused the segment, its pieces are emptied
-    logic       slot;
-    off_t       seg_off;
-    ac_state_t  start;
-    logic       gap;
-    logic       park;
-    logic [4:0] n_pieces;
-  } stamp_t;
 
   typedef struct packed {
     tenant_t tenant;
@@ -169,28 +164,20 @@ module imd_flowctx
 
   // OUTPUT QUEUES
   logic         [1:0] unused_rc_count;
-  logic         [2:0] unused_stamp_count;
   logic         [1:0] unused_sgo_count;
   logic         [1:0] unused_sdone_count;
-  logic         [1:0] unused_sp_count;
   logic               rc_push;
   rec_create_t        rc_data;
   logic               rc_in_ready;
   logic               stamp_push;
-  stamp_t             stamp_data;
+  seg_stamp_t         stamp_data;
   logic               stamp_in_ready;
-  logic               stamp_valid;
-  stamp_t             stamp_head;
-  logic               stamp_pop;
   logic               sgo_push;
   state_go_t          sgo_data;
   logic               sgo_in_ready;
   logic               sdone_push;
   rec_t               sdone_data;
   logic               sdone_in_ready;
-  logic               sp_push;
-  sched_piece_t       sp_data;
-  logic               sp_in_ready;
 
   imd_fifo #(
       .data_t(rec_create_t),
@@ -206,22 +193,6 @@ module imd_flowctx
       .out_ready_i(rc_ready_i),
       .out_data_o (rc_o),
       .count_o    (unused_rc_count)
-  );
-
-  imd_fifo #(
-      .data_t(stamp_t),
-      .Depth (4)
-  ) u_stamp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (stamp_push),
-      .in_ready_o (stamp_in_ready),
-      .in_data_i  (stamp_data),
-      .out_valid_o(stamp_valid),
-      .out_ready_i(stamp_pop),
-      .out_data_o (stamp_head),
-      .count_o    (unused_stamp_count)
   );
 
   imd_fifo #(
@@ -256,20 +227,18 @@ module imd_flowctx
       .count_o    (unused_sdone_count)
   );
 
-  imd_fifo #(
-      .data_t(sched_piece_t),
-      .Depth (2)
-  ) u_sp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sp_push),
-      .in_ready_o (sp_in_ready),
-      .in_data_i  (sp_data),
-      .out_valid_o(sp_valid_o),
-      .out_ready_i(sp_ready_i),
-      .out_data_o (sp_o),
-      .count_o    (unused_sp_count)
+  imd_flowctx_stamp u_stamp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stamp_valid_i(stamp_push),
+      .stamp_i      (stamp_data),
+      .stamp_ready_o(stamp_in_ready),
+      .piece_valid_i(piece_valid_i),
+      .piece_i      (piece_i),
+      .piece_ready_o(piece_ready_o),
+      .sp_valid_o   (sp_valid_o),
+      .sp_o         (sp_o),
+      .sp_ready_i   (sp_ready_i)
   );
 
   // ISSUE
@@ -406,9 +375,27 @@ module imd_flowctx
   logic      [2:0] a_pin_v;
   logic            a_flow_inc;
   logic            a_flow_dec;
+  logic            a_cur_slot;
+  epoch_t          a_cur_epoch;
+  logic            a_on_old;
+  logic            a_old_live;
+  logic            a_move;
+  logic            a_migrate;
 
   assign a_cur    = ram_rdata;
   assign a_tenant = a_hdr_q.tenant;
+
+  // EPOCHS
+  // A flow on the old image of its tenant migrates with a segment of 64
+  // bytes or more while that image drains. A drained or unpinned flow moves
+  // to the current image with a gap. Shorter segments stay on the old image.
+  assign a_cur_slot  = cur_slot_i[ten_idx_t'(a_tenant)];
+  assign a_cur_epoch = epoch_t'(slot_info_i[ten_idx_t'(a_tenant)][a_cur_slot].epoch);
+  assign a_on_old    = a_cur.pinned && (a_cur.epoch != a_cur_epoch);
+  assign a_old_live  = (slot_info_i[ten_idx_t'(a_tenant)][a_cur.slot].state == SlotDraining)
+                       && !slot_retired_i[ten_idx_t'(a_tenant)][a_cur.slot]
+                       && (epoch_t'(slot_info_i[ten_idx_t'(a_tenant)][a_cur.slot].epoch)
+                           == a_cur.epoch);
 
   always_comb begin
     a_live       = a_cur.open && (a_cur.gen == cur_gen_q[ten_idx_t'(a_cur.owner)]);
@@ -429,6 +416,8 @@ module imd_flowctx
     a_pin_v      = '0;
     a_flow_inc   = 1'b0;
     a_flow_dec   = 1'b0;
+    a_move       = 1'b0;
+    a_migrate    = 1'b0;
     for (int unsigned i = 0; i < 3; i++) begin
       a_pins[i] = '0;
     end
@@ -470,7 +459,7 @@ module imd_flowctx
 
     // open
     if (a_reopen) begin
-      if (a_cur.open) begin
+      if (a_cur.open && a_cur.pinned) begin
         a_pin_v[0]       = 1'b1;
         a_pins[0].tenant = a_cur.owner;
         a_pins[0].slot   = a_cur.slot;
@@ -484,13 +473,42 @@ module imd_flowctx
       a_next.open        = 1'b1;
       a_next.owner       = a_tenant;
       a_next.gen         = cur_gen_q[ten_idx_t'(a_tenant)];
-      a_next.slot        = cur_slot_i[ten_idx_t'(a_tenant)];
+      a_next.pinned      = 1'b1;
+      a_next.slot        = a_cur_slot;
+      a_next.epoch       = a_cur_epoch;
       a_next.state       = RootState;
       a_next.state_valid = 1'b1;
       a_next.gap         = 1'b0;
       a_next.pend_valid  = 1'b0;
       a_next.next_off    = '0;
     end
+
+    // move to the current image
+    if (a_accept && !a_reopen) begin
+      a_move    = !a_cur.pinned || (a_on_old && !a_old_live);
+      a_migrate = !a_move && a_on_old && a_has_pieces && (a_hdr_q.len >= len_t'(BridgeMin));
+    end
+    if (a_move) begin
+      if (a_cur.pinned) begin
+        a_pin_v[0]       = 1'b1;
+        a_pins[0].tenant = a_tenant;
+        a_pins[0].slot   = a_cur.slot;
+        a_pins[0].inc    = 1'b0;
+      end
+      // chain restarts from the root with a gap
+      a_next.state = RootState;
+      {a_next.state_valid, a_next.gap, a_next.pend_valid} = 3'b110;
+    end
+    if (a_move || a_migrate) begin
+      a_pin_v[1]         = 1'b1;
+      a_pins[1].tenant   = a_tenant;
+      a_pins[1].slot     = a_cur_slot;
+      a_pins[1].inc      = 1'b1;
+      a_next.pinned      = 1'b1;
+      a_next.slot        = a_cur_slot;
+      a_next.epoch       = a_cur_epoch;
+    end
+    a_flags[FlagMigrate] = a_migrate;
 
     // chain member
     if (a_accept) begin
@@ -533,6 +551,7 @@ module imd_flowctx
   logic      b_live;
   logic      b_save;
   logic      b_stale;
+  logic      b_leave;
   ac_state_t b_state;
 
   assign b_fwd   = a_done_q && (flow_idx_t'(a_hdr_q.flow) == b_flow_q);
@@ -547,6 +566,8 @@ module imd_flowctx
                  && (b_cur.owner == b_fs_q.tenant) && b_cur.pend_valid
                  && (b_cur.pend == b_fs_q.rec);
     b_stale = (b_kind_q == SideSweep) && b_cur.open && (b_cur.gen != cur_gen_q[ten_idx_t'(b_cur.owner)]);
+    b_leave = (b_kind_q == SideSweep) && b_live && b_cur.pinned && b_cur.state_valid
+              && slot_retired_i[ten_idx_t'(b_cur.owner)][b_cur.slot];
     b_next = b_cur;
     if (b_save) begin
       b_next.state       = b_state;
@@ -556,6 +577,9 @@ module imd_flowctx
     end
     if (b_stale) begin
       b_next.open = 1'b0;
+    end
+    if (b_leave) begin
+      b_next.pinned = 1'b0;
     end
   end
 
@@ -590,7 +614,7 @@ module imd_flowctx
         end
         PhHdrWrite: begin
           b_done_q <= (b_kind_q != SideNone);
-          b_we_q   <= b_save || b_stale;
+          b_we_q   <= b_save || b_stale || b_leave;
         end
         default: begin
           a_done_q <= 1'b0;
@@ -624,7 +648,7 @@ module imd_flowctx
   // HEADER RESULTS
   // Pushed in the write cycle from the values held since the compute cycle.
   rec_create_t a_rc_q;
-  stamp_t      a_stamp_q;
+  seg_stamp_t  a_stamp_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_q == PhSideRead) begin
@@ -641,6 +665,8 @@ module imd_flowctx
       a_rc_q.slot        <= a_accept ? a_next.slot : 1'b0;
       a_rc_q.slot_vld    <= a_accept;
       a_stamp_q.refused  <= !a_accept;
+      a_stamp_q.migrate  <= a_migrate;
+      a_stamp_q.old_slot <= a_cur.slot;
       a_stamp_q.slot     <= a_next.slot;
       a_stamp_q.seg_off  <= a_seg_off;
       a_stamp_q.start    <= a_start;
@@ -740,7 +766,7 @@ module imd_flowctx
           end
         end
       end
-      if ((phase_q == PhHdrWrite) && b_stale) begin
+      if ((phase_q == PhHdrWrite) && ((b_stale && b_cur.pinned) || b_leave)) begin
         pin_v_q[3] <= 1'b1;
       end
     end
@@ -752,7 +778,7 @@ module imd_flowctx
         pin_q[i] <= a_pins[i];
       end
     end
-    if ((phase_q == PhHdrWrite) && b_stale) begin
+    if ((phase_q == PhHdrWrite) && (b_stale || b_leave)) begin
       pin_q[3].tenant <= b_cur.owner;
       pin_q[3].slot   <= b_cur.slot;
       pin_q[3].inc    <= 1'b0;
@@ -795,43 +821,6 @@ module imd_flowctx
   logic [FlowW-1:0] unused_fs_flow;
   assign unused_fs_flow = b_fs_q.flow;
 
-  // PIECE STAMPING
-  logic [4:0] piece_cnt_q;
-  logic       piece_last;
-
-  assign piece_ready_o = stamp_valid && sp_in_ready;
-  assign sp_push       = piece_valid_i && piece_ready_o;
-  assign piece_last    = (piece_cnt_q + 5'd1 == stamp_head.n_pieces);
-  assign stamp_pop     = sp_push && piece_last;
-
-  always_comb begin
-    sp_data               = '0;
-    sp_data.piece         = piece_i;
-    sp_data.piece.slot    = stamp_head.slot;
-    sp_data.piece.seg_off = stamp_head.seg_off;
-    sp_data.piece.start   = RootState;
-    sp_data.piece.gap     = 1'b0;
-    if (stamp_head.refused) begin
-      // Emptied piece, the lane only releases its blocks
-      sp_data.piece.last     = piece_i.first;
-      sp_data.piece.own      = piece_i.first;
-      sp_data.piece.dep      = 1'b0;
-      sp_data.piece.final_st = 1'b0;
-    end else if (piece_i.dep) begin
-      sp_data.piece.start = stamp_head.start;
-      sp_data.piece.gap   = stamp_head.gap;
-      sp_data.park        = stamp_head.park;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      piece_cnt_q <= '0;
-    end else if (sp_push) begin
-      piece_cnt_q <= piece_last ? '0 : piece_cnt_q + 5'd1;
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   hdr_hold :
@@ -839,14 +828,6 @@ module imd_flowctx
     hdr_valid_i && !hdr_ready_o |=> hdr_valid_i && $stable(
       hdr_i
   ));
-  piece_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    piece_valid_i && !piece_ready_o |=> piece_valid_i && $stable(
-      piece_i
-  ));
-  piece_rec_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sp_push |-> (piece_i.rec == sp_data.piece.rec));
   park_has_pred :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q == PhSideRead) && a_valid_q && a_park |-> a_cur.pend_valid)
@@ -863,8 +844,6 @@ module imd_flowctx
     side_take_fstate |-> (32'(fstate_i[fs_idx].flow) < NumFlows));
   rc_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rc_push |-> rc_in_ready);
-  stamp_no_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stamp_push |-> stamp_in_ready);
   sgo_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sgo_push |-> sgo_in_ready);
   sdone_no_drop :
@@ -872,6 +851,17 @@ module imd_flowctx
   pin_no_overwrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q == PhSideRead) && a_valid_q |-> ((pin_v_q & ~pin_pick & 4'b0111) == '0));
+  move_is_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q && (a_move || a_migrate) |-> a_accept && !(a_move && a_migrate));
+  epoch_names_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q && a_own && a_cur.pinned && cur_valid_i[ten_idx_t'(a_tenant)]
+      |-> ((a_cur.epoch == a_cur_epoch) == (a_cur.slot == a_cur_slot)))
+  else $error("imd_flowctx: epoch and slot of a pinned flow disagree");
+  accepted_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q && a_accept |-> a_next.pinned);
   seg_cnt_with_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_cnt_valid_o |-> (phase_q == PhHdrWrite) && rc_push && rc_data.slot_vld);

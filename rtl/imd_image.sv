@@ -1,4 +1,4 @@
-// Image slots per tenant: load, activate, reset, slot counts and tenant stop.
+// Image slots per tenant: commands, slot counts and tenant stop.
 module imd_image
   import imd_pkg::*;
 #(
@@ -12,6 +12,7 @@ module imd_image
   output logic        cmd_done_o,                    // one-cycle pulse
   output cmd_result_e cmd_result_o,
   output slot_info_t  slot_info_o [Cfg.NumTenants][2],
+  output logic [Cfg.NumTenants-1:0][1:0] slot_retired_o,  // drained by command
   output logic [Cfg.NumTenants-1:0] cur_valid_o,
   output logic [Cfg.NumTenants-1:0] cur_slot_o,
   output logic [Cfg.NumTenants-1:0] tenant_stop_o,
@@ -37,6 +38,7 @@ module imd_image
   input  logic        retire_valid_i,                // segment record retired
   input  tenant_t     retire_tenant_i,
   input  logic        retire_slot_i,
+  input  logic        retire_hold_i,                 // also releases the other slot's hold
   output logic        irq_stopped_o,                 // pulses
   output logic        irq_slot_free_o
 );
@@ -52,9 +54,14 @@ module imd_image
   localparam int unsigned FlowCntW = $clog2(Cfg.NumFlows + 1);
   localparam int unsigned SegCntW = $clog2(Cfg.NumRecords + 1);
 
-  // Count sources: the flow store's pins, record creation and retirement.
-  // Migration adds sources to this list.
-  localparam int unsigned NumCountSrc = 3;
+  // Count sources: the flow store's pins, record creation, retirement and
+  // the old-slot hold of a migrated segment, released at its retirement.
+  localparam int unsigned NumCountSrc = 4;
+  localparam int unsigned EpochW = Cfg.EpochW;
+  localparam int unsigned SlotIdxW = TenantIdxW + 1;
+  localparam int unsigned LinkW = SlotIdxW + 1;
+
+  typedef logic [EpochW-1:0] epoch_t;
 
   typedef enum logic [2:0] {
     SeqIdle,
@@ -76,12 +83,16 @@ module imd_image
   // Kept in flops, field by field, because every slot is compared at once
   // by the overlap scan and read in parallel by the scheduler.
   slot_state_e state_q[NumTenants][2];
-  logic [7:0] epoch_q[NumTenants][2];
+  epoch_t epoch_q[NumTenants][2];
   line_t base_q[NumTenants][2];
   line_t limit_q[NumTenants][2];
   logic [FlowCntW-1:0] flows_q[NumTenants][2];
   logic [SegCntW-1:0] segs_q[NumTenants][2];
-  logic [7:0] next_epoch_q[NumTenants];
+  logic [LinkW-1:0] links_q[NumTenants][2];  // attached slots that share this region
+  logic retired_q[NumTenants][2];
+  logic attached_q[NumTenants][2];
+  logic [SlotIdxW-1:0] source_q[NumTenants][2];  // attach source, {tenant, slot}
+  epoch_t next_epoch_q[NumTenants];
   logic [NumTenants-1:0] stop_q;
   logic [NumTenants-1:0] reset_pulse_q;
 
@@ -103,6 +114,11 @@ module imd_image
   logic op_load;
   logic op_activate;
   logic op_reset;
+  logic op_attach;
+  logic op_drain;
+  logic src_ok;
+  logic [TenantIdxW-1:0] src_tenant;
+  slot_state_e src_state;
 
   assign tenant_ok    = 32'(cmd_q.tenant) < NumTenants;
   assign cmd_tenant   = TenantIdxW'(cmd_q.tenant);
@@ -112,11 +128,11 @@ module imd_image
   assign op_load      = (cmd_q.op == CmdLoad);
   assign op_activate  = (cmd_q.op == CmdActivate);
   assign op_reset     = (cmd_q.op == CmdReset);
-
-  // Attach sources are not used by load, activate and reset.
-  logic unused_attach;
-
-  assign unused_attach = ^{cmd_q.src_tenant, cmd_q.src_slot};
+  assign op_attach    = (cmd_q.op == CmdAttach);
+  assign op_drain     = (cmd_q.op == CmdDrain);
+  assign src_ok       = 32'(cmd_q.src_tenant) < NumTenants;
+  assign src_tenant   = TenantIdxW'(cmd_q.src_tenant);
+  assign src_state    = src_ok ? state_q[src_tenant][cmd_q.src_slot] : SlotFree;
 
   // OVERLAP SCAN
   // ScanWidth slots per cycle. Free and failed slots hold no live image, so
@@ -181,10 +197,20 @@ module imd_image
   // COMMAND SEQUENCE
   logic activate_now;
   logic reset_now;
+  logic attach_now;
+  logic drain_now;
+  logic target_open;
+  logic src_live;
 
+  assign target_open  = (target_state == SlotFree) || (target_state == SlotFailed);
+  assign src_live     = (src_state == SlotReady) || (src_state == SlotActive);
   assign activate_now = (cmd_state_q == SeqDecode) && tenant_ok && op_activate &&
                         (target_state == SlotReady);
   assign reset_now = (cmd_state_q == SeqDecode) && tenant_ok && op_reset;
+  assign attach_now = (cmd_state_q == SeqDecode) && tenant_ok && src_ok && op_attach &&
+                      target_open && src_live;
+  assign drain_now = (cmd_state_q == SeqDecode) && tenant_ok && op_drain &&
+                     (target_state inside {SlotReady, SlotActive, SlotDraining});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,12 +237,17 @@ module imd_image
           overlap_q   <= 1'b0;
           cmd_state_q <= SeqDone;
           result_q    <= CmdOk;
-          if (!tenant_ok || !(op_load || op_activate || op_reset)) begin
+          if (!tenant_ok || !(op_load || op_activate || op_reset || op_attach || op_drain) ||
+              (op_attach && !src_ok)) begin
             result_q <= CmdBadOp;
           end else if (op_activate && (target_state != SlotReady)) begin
             result_q <= CmdNotReady;
-          end else if (op_load && (target_state != SlotFree) && (target_state != SlotFailed)) begin
+          end else if ((op_load || op_attach) && !target_open) begin
             result_q <= CmdSlotBusy;
+          end else if (op_attach && !src_live) begin
+            result_q <= CmdNotReady;
+          end else if (op_drain && !(target_state inside {SlotReady, SlotActive, SlotDraining})) begin
+            result_q <= CmdNotReady;
           end else if (op_load && region_bad) begin
             result_q <= CmdBadRegion;
           end else if (op_load) begin
@@ -292,13 +323,49 @@ module imd_image
           inc: 1'b0,
           pinned: 1'b0
       };
+      upd_q[3] <= '{
+          valid: retire_valid_i && retire_hold_i,
+          tenant: retire_tenant_i,
+          slot: !retire_slot_i,
+          inc: 1'b0,
+          pinned: 1'b1
+      };
     end
   end
 
   // SLOT STATE AND COUNTS
+  // At most one slot is freed per cycle, so an attach source loses at most
+  // one link per cycle.
+  logic [NumSlots-1:0] free_ready;
+  logic [NumSlots-1:0] free_pick;
   logic [NumTenants-1:0][1:0] slot_freed;
+  logic link_dec;
+  logic [SlotIdxW-1:0] link_dec_slot;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        slot_freed[t][s] = free_pick[2*t+s];
+      end
+    end
+  end
+
+  assign free_pick = free_ready & (~free_ready + 1'b1);
+
+  always_comb begin
+    link_dec      = 1'b0;
+    link_dec_slot = '0;
+    for (int unsigned i = 0; i < NumSlots; i++) begin
+      if (free_pick[i] && attached_q[i/2][i%2]) begin
+        link_dec      = 1'b1;
+        link_dec_slot = source_q[i/2][i%2];
+      end
+    end
+  end
+
   logic [NumTenants-1:0] stop_set;
   logic [NumTenants-1:0][1:0] count_inc;
+  epoch_t new_epoch[NumTenants];
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_tenant
     for (genvar s = 0; s < 2; s++) begin : g_slot
@@ -308,7 +375,12 @@ module imd_image
       logic [FlowCntW-1:0] flows_next;
       logic [SegCntW-1:0] segs_next;
 
+      logic src_hit;
+      logic link_hit;
+
       assign cmd_hit = (32'(cmd_q.tenant) == t) && (cmd_q.slot == 1'(s));
+      assign src_hit = (32'(cmd_q.src_tenant) == t) && (cmd_q.src_slot == 1'(s));
+      assign link_hit = link_dec && (link_dec_slot == SlotIdxW'(2 * t + s));
 
       always_comb begin
         flow_delta      = '0;
@@ -347,8 +419,9 @@ module imd_image
         end
       end
 
-      assign slot_freed[t][s] = (state_q[t][s] == SlotDraining) && (flows_q[t][s] == '0) &&
-                                (segs_q[t][s] == '0) && !count_inc[t][s];
+      assign free_ready[2*t+s] = (state_q[t][s] == SlotDraining) && (flows_q[t][s] == '0) &&
+                                 (segs_q[t][s] == '0) && (links_q[t][s] == '0) &&
+                                 !count_inc[t][s] && !(attach_now && src_hit);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -358,12 +431,32 @@ module imd_image
           limit_q[t][s] <= '0;
           flows_q[t][s] <= '0;
           segs_q[t][s]  <= '0;
+          links_q[t][s] <= '0;
+          retired_q[t][s] <= 1'b0;
+          attached_q[t][s] <= 1'b0;
+          source_q[t][s] <= '0;
         end else begin
           flows_q[t][s] <= flows_next;
           segs_q[t][s]  <= segs_next;
+          links_q[t][s] <= links_q[t][s] + LinkW'(attach_now && src_hit) - LinkW'(link_hit);
 
           if (slot_freed[t][s]) begin
-            state_q[t][s] <= SlotFree;
+            state_q[t][s]    <= SlotFree;
+            retired_q[t][s]  <= 1'b0;
+            attached_q[t][s] <= 1'b0;
+          end
+
+          if (cmd_hit && attach_now) begin
+            state_q[t][s]    <= SlotReady;
+            base_q[t][s]     <= base_q[src_tenant][cmd_q.src_slot];
+            limit_q[t][s]    <= limit_q[src_tenant][cmd_q.src_slot];
+            epoch_q[t][s]    <= new_epoch[t];
+            attached_q[t][s] <= 1'b1;
+            source_q[t][s]   <= {src_tenant, cmd_q.src_slot};
+          end
+          if (cmd_hit && drain_now) begin
+            state_q[t][s]   <= SlotDraining;
+            retired_q[t][s] <= 1'b1;
           end
 
           if (cmd_hit && load_start) begin
@@ -374,7 +467,7 @@ module imd_image
           if (cmd_hit && load_done) begin
             state_q[t][s] <= (load_result == CmdOk) ? SlotReady : SlotFailed;
             if (load_result == CmdOk) begin
-              epoch_q[t][s] <= next_epoch_q[t];
+              epoch_q[t][s] <= new_epoch[t];
             end
           end
           if (cmd_hit && activate_now) begin
@@ -387,10 +480,11 @@ module imd_image
         end
       end
 
+      assign slot_retired_o[t][s] = retired_q[t][s];
       assign slot_info_o[t][s] = '{
               state: state_q[t][s],
-              epoch: epoch_q[t][s],
-              count: 16'(flows_q[t][s]) + 16'(segs_q[t][s]),
+              epoch: 8'(epoch_q[t][s]),
+              count: 16'(flows_q[t][s]) + 16'(segs_q[t][s]) + 16'(links_q[t][s]),
               base: base_q[t][s],
               limit: limit_q[t][s]
           };
@@ -411,6 +505,15 @@ module imd_image
 
     assign reset_hit   = reset_now && (32'(cmd_q.tenant) == t);
 
+    // A new epoch skips the number of the tenant's other live slot, so a
+    // narrow epoch never names two live images of one tenant.
+    logic other_live;
+
+    assign other_live = (state_q[t][!cmd_q.slot] != SlotFree) &&
+                        (state_q[t][!cmd_q.slot] != SlotFailed);
+    assign new_epoch[t] = (other_live && (epoch_q[t][!cmd_q.slot] == next_epoch_q[t])) ?
+                          next_epoch_q[t] + 1'b1 : next_epoch_q[t];
+
     // A malformed report in the cycle of a reset wins. The tenant stays
     // stopped and the interrupt is raised again.
     assign stop_set[t] = malformed_hit && (!stop_q[t] || reset_hit);
@@ -421,8 +524,8 @@ module imd_image
         stop_q[t]        <= 1'b0;
         reset_pulse_q[t] <= 1'b0;
       end else begin
-        if (load_done && (load_result == CmdOk) && (32'(cmd_q.tenant) == t)) begin
-          next_epoch_q[t] <= next_epoch_q[t] + 1'b1;
+        if (((load_done && (load_result == CmdOk)) || attach_now) && (32'(cmd_q.tenant) == t)) begin
+          next_epoch_q[t] <= new_epoch[t] + 1'b1;
         end
         if (malformed_hit) begin
           stop_q[t] <= 1'b1;
@@ -472,12 +575,17 @@ module imd_image
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         (g_tenant[t].g_slot[s].seg_delta < 0) |->
         (segs_q[t][s] >= SegCntW'(-g_tenant[t].g_slot[s].seg_delta)));
+      no_link_underflow :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_tenant[t].g_slot[s].link_hit |-> (links_q[t][s] != '0));
       live_region_ok :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         (state_q[t][s] inside {SlotLoading, SlotReady, SlotActive, SlotDraining}) |->
         (limit_q[t][s] != '0) && ((32'(base_q[t][s]) + 32'(limit_q[t][s])) <= RuleLines));
     end
   end
+  one_free_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(free_pick));
   load_only_when_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_busy |-> (cmd_state_q == SeqLoad));
   done_in_load :

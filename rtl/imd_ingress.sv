@@ -91,7 +91,7 @@ module imd_ingress
   // PIECE RULES
   function automatic logic [PieceCntW-1:0] piece_count(len_t n);
     return PieceCntW'(({1'b0, n} + (LenW + 1)'(PieceBytes - 1)) >> 9)
-         + PieceCntW'(n > len_t'(StateThreshold));
+         + PieceCntW'(n > len_t'(StateThreshold)) + PieceCntW'(n >= len_t'(BridgeMin));
   endfunction
 
   // INIT AND RECORD LIST

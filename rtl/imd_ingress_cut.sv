@@ -50,6 +50,11 @@ module imd_ingress_cut
     if ((n > len_t'(StateThreshold)) && (i >= state_first)) begin
       refs += 2'd1;
     end
+    // Block 0 keeps a reference for the bridge piece until the flow store
+    // knows whether the segment migrates.
+    if ((i == '0) && (n >= len_t'(BridgeMin))) begin
+      refs += 2'd1;
+    end
     return refs;
   endfunction
 
@@ -98,6 +103,18 @@ module imd_ingress_cut
     return result;
   endfunction
 
+  // Bridge piece over the first 63 bytes, on the old image
+  function automatic piece_t bridge_piece(block_t block0);
+    piece_t result;
+    result           = '0;
+    result.kind      = PieceBridge;
+    result.dep       = 1'b1;
+    result.last      = len_t'(OverlapBytes);
+    result.n_blocks  = 4'd1;
+    result.blocks[0] = block0;
+    return result;
+  endfunction
+
   // BLOCK RING
   logic   [  RingW:0] ring_wr_q;  // one wrap bit above the entry
   logic   [  RingW:0] ring_base_q;
@@ -142,11 +159,12 @@ module imd_ingress_cut
   // state piece. Windows of scan pieces k >= 1 are read from the ring before
   // each of them.
   typedef enum logic [2:0] {
-    OutRefs  = 3'd0,
-    OutHdr   = 3'd1,
-    OutState = 3'd2,
-    OutScan  = 3'd3,
-    OutLoad  = 3'd4
+    OutRefs   = 3'd0,
+    OutHdr    = 3'd1,
+    OutState  = 3'd2,
+    OutScan   = 3'd3,
+    OutLoad   = 3'd4,
+    OutBridge = 3'd5
   } out_state_e;
 
   typedef logic [SegBlocksW-1:0] seg_block_t;
@@ -170,6 +188,7 @@ module imd_ingress_cut
   len_t                            head_len;
   logic       [               4:0] scan_count;
   logic                            has_state;
+  logic                            has_bridge;
   seg_block_t                      state_first;
   seg_block_t                      next_first;
   seg_block_t                      next_end;
@@ -180,6 +199,7 @@ module imd_ingress_cut
   assign head_len      = seg_hdr_i.len;
   assign scan_count    = 5'(({1'b0, head_len} + (LenW + 1)'(PieceBytes - 1)) >> 9);
   assign has_state     = head_len > len_t'(StateThreshold);
+  assign has_bridge    = head_len >= len_t'(BridgeMin);
   assign state_first   = seg_block_t'((head_len - len_t'(BlockBytes)) >> 6);
 
   // Block walk over the ring, one read per cycle
@@ -197,13 +217,16 @@ module imd_ingress_cut
   // Header and pieces
   assign hdr_valid_o   = seg_valid_i && (out_state_q == OutHdr);
   assign hdr_o         = seg_hdr_i;
-  assign piece_valid_o = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan));
+  assign piece_valid_o = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan) ||
+                                         (out_state_q == OutBridge));
   assign hdr_done      = hdr_valid_o && hdr_ready_i;
   assign piece_done    = piece_valid_o && piece_ready_i;
 
   always_comb begin
     if (out_state_q == OutState) begin
       piece_o = state_piece(head_len, state_window_q);
+    end else if (out_state_q == OutBridge) begin
+      piece_o = bridge_piece(first_window_q[0]);
     end else begin
       piece_o = scan_piece(head_len, scan_idx_q, (scan_idx_q == '0) ? first_window_q : window_q);
     end
@@ -218,7 +241,9 @@ module imd_ingress_cut
                       seg_block_t'({scan_idx_q + 1'b1, 3'b000}) + 8 : seg_n_blocks_i;
 
   assign seg_pop_o = (hdr_done && (seg_hdr_i.n_pieces == '0))
-                 || (piece_done && (out_state_q == OutScan) && (scan_idx_q + 1'b1 == scan_count));
+                 || (piece_done && (out_state_q == OutScan) && (scan_idx_q + 1'b1 == scan_count)
+                     && !has_bridge)
+                 || (piece_done && (out_state_q == OutBridge));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,6 +281,9 @@ module imd_ingress_cut
           end
         end
         OutScan: begin
+          if (piece_done && (scan_idx_q + 1'b1 == scan_count) && has_bridge) begin
+            out_state_q <= OutBridge;
+          end
           if (piece_done && (scan_idx_q + 1'b1 != scan_count)) begin
             out_state_q <= OutLoad;
             scan_idx_q  <= scan_idx_q + 1'b1;
@@ -268,6 +296,9 @@ module imd_ingress_cut
           if (walk_done) begin
             out_state_q <= OutScan;
           end
+        end
+        OutBridge: begin
+          // left through seg_pop_o once the piece is taken
         end
         default: begin
           out_state_q <= OutRefs;
@@ -304,7 +335,8 @@ module imd_ingress_cut
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_push_i |-> (32'(ring_used_o) < RingDepth));
   piece_count_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_pop_o && !hdr_done |-> (5'(scan_count) + 5'(has_state) == seg_hdr_i.n_pieces));
+    seg_pop_o && !hdr_done
+      |-> (5'(scan_count) + 5'(has_state) + 5'(has_bridge) == seg_hdr_i.n_pieces));
   hdr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(

@@ -82,6 +82,7 @@ package imd_pkg;
   localparam int unsigned PieceBytes    = 512;
   localparam int unsigned OverlapBytes  = 63;
   localparam int unsigned StateThreshold = 1024;  // segments longer than this get a state piece
+  localparam int unsigned BridgeMin     = 64;    // shortest segment with a bridge piece
   localparam int unsigned MaxPieceBlocks = 9;
   localparam int unsigned MaxDepth      = 64;
   localparam int unsigned IdsPerLine    = 8;
@@ -241,6 +242,19 @@ package imd_pkg;
     piece_t  piece;
     logic    park;      // wait for the state hand-off of rec
   } sched_piece_t;
+
+  // Piece fields the flow store decides for a segment, header op to stamping
+  typedef struct packed {
+    logic             refused;   // store refused the segment, its pieces are emptied
+    logic             migrate;   // bridge piece on old_slot, scan piece 0 from the root
+    logic [SlotW-1:0] old_slot;
+    logic [SlotW-1:0] slot;
+    off_t             seg_off;
+    ac_state_t        start;
+    logic             gap;
+    logic             park;
+    logic [4:0]       n_pieces;
+  } seg_stamp_t;
 
   // Final-state hand-off, flow store to scheduler
   typedef struct packed {

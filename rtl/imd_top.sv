@@ -150,6 +150,8 @@ module imd_top
   logic        retire_valid;
   tenant_t     retire_tenant;
   logic        retire_slot;
+  logic        retire_hold;
+  logic [NumTenants-1:0][1:0] slot_retired;
   logic        cmd_valid;
   cmd_t        cmd;
   logic        cmd_ready;
@@ -260,6 +262,8 @@ module imd_top
     .tenant_reset_i (tenant_reset),
     .cur_valid_i    (cur_valid),
     .cur_slot_i     (cur_slot),
+    .slot_info_i    (slot_info),
+    .slot_retired_i (slot_retired),
     .hdr_valid_i    (hdr_valid),
     .hdr_i          (hdr),
     .hdr_ready_o    (hdr_ready),
@@ -443,6 +447,7 @@ module imd_top
     .cmd_done_o         (cmd_done),
     .cmd_result_o       (cmd_result),
     .slot_info_o        (slot_info),
+    .slot_retired_o     (slot_retired),
     .cur_valid_o        (cur_valid),
     .cur_slot_o         (cur_slot),
     .tenant_stop_o      (tenant_stop),
@@ -468,6 +473,7 @@ module imd_top
     .retire_valid_i     (retire_valid),
     .retire_tenant_i    (retire_tenant),
     .retire_slot_i      (retire_slot),
+    .retire_hold_i      (retire_hold),
     .irq_stopped_o      (irq_stopped),
     .irq_slot_free_o    (irq_slot_free)
   );
@@ -503,6 +509,7 @@ module imd_top
     .retire_valid_o      (retire_valid),
     .retire_tenant_o     (retire_tenant),
     .retire_slot_o       (retire_slot),
+    .retire_hold_o       (retire_hold),
     .drop_count_valid_o  (drop_count_valid),
     .drop_count_tenant_o (drop_count_tenant),
     .drop_count_o        (drop_count)

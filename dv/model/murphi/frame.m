@@ -22,6 +22,7 @@ type
 
   ctx_t: record
     open: boolean;
+    pinned: boolean;   -- cleared by the sweep on a retired slot
     slot: slot_t;
     sv:   boolean;     -- saved state valid
     st:   val_t;
@@ -255,8 +256,11 @@ begin
     if slotst[cur] != SActive then
       if c.open then make_gap(c); endif;
     else
-      if c.open then unpin(c.slot); endif;
+      if c.open then
+        if c.pinned then unpin(c.slot); endif;
+      endif;
       c.open := true;
+      c.pinned := true;
       c.slot := cur;
       pin(cur);
       c.sv := true;
@@ -283,9 +287,10 @@ begin
 
   if accept & pieces then
     old := c.slot;
-    if old != cur & slotst[old] = SRetired then
+    if !c.pinned | (old != cur & slotst[old] = SRetired) then
       -- a retired image is left at once, the chain restarts from the root
-      unpin(old);
+      if c.pinned then unpin(old); endif;
+      c.pinned := true;
       c.slot := cur;
       pin(cur);
       make_gap(c);
@@ -338,6 +343,13 @@ begin
   endif;
 
   if accept & k = KZero then
+    if !c.pinned | (c.slot != cur & slotst[c.slot] = SRetired) then
+      if c.pinned then unpin(c.slot); endif;
+      c.pinned := true;
+      c.slot := cur;
+      pin(cur);
+      make_gap(c);
+    endif;
     recs[r].cslot := c.slot;
     if SEG_LATE then
       recs[r].cpend := true;
@@ -350,6 +362,7 @@ begin
   if accept & a_hdr.cl then
     c.open := false;
     unpin(c.slot);
+    undefine c.pinned;
     undefine c.slot;
     undefine c.sv;
     undefine c.st;
@@ -362,6 +375,20 @@ begin
   endif;
 
   a_ctx := c;
+end;
+
+-- Successor valid bit set after the side op sampled it, then the side read
+procedure end_cycle1();
+begin
+  if a_valid & a_park then
+    assert !succv[a_pred] "predecessor already has a successor";
+    succv[a_pred] := true;
+  endif;
+  rdata := ram;
+  a_done := a_valid;
+  a_valid := false;
+  if !a_done then clear_a(); endif;
+  phase := 2;
 end;
 
 -- Side op: a final state taken from a lane, or the sweep.
@@ -378,15 +405,7 @@ begin
   undefine recs[p].fmok;
   b_succv := succv[p];
   if succv[p] then srd := succ[p]; else undefine srd; endif;
-  if a_valid & a_park then
-    assert !succv[a_pred] "predecessor already has a successor";
-    succv[a_pred] := true;
-  endif;
-  rdata := ram;
-  a_done := a_valid;
-  a_valid := false;
-  if !a_done then clear_a(); endif;
-  phase := 2;
+  end_cycle1();
 end;
 endruleset;
 
@@ -400,15 +419,7 @@ begin
   undefine b_ok;
   undefine b_succv;
   undefine srd;
-  if a_valid & a_park then
-    assert !succv[a_pred] "predecessor already has a successor";
-    succv[a_pred] := true;
-  endif;
-  rdata := ram;
-  a_done := a_valid;
-  a_valid := false;
-  if !a_done then clear_a(); endif;
-  phase := 2;
+  end_cycle1();
 end;
 
 -- CYCLE 2: HEADER WRITE, SIDE COMPUTE
@@ -447,17 +458,14 @@ begin
   else
     move := false;
     if c.open then
-      move := c.sv & c.slot != cur & slotst[c.slot] = SRetired;
+      if c.pinned then
+        move := c.sv & slotst[c.slot] = SRetired;
+      endif;
     endif;
     if move then
       -- idle flow on a retired image, its next member takes a gap
       unpin(c.slot);
-      c.slot := cur;
-      pin(cur);
-      c.st := 0;
-      c.gap := true;
-      glast := 0;
-      glgap := true;
+      c.pinned := false;
       b_we := true;
     endif;
   endif;
@@ -622,7 +630,7 @@ invariant "store and reference agree on the open flow"
 invariant "pins follow the open bit"
   phase = 0 ->
     forall s: slot_t do
-      pins[s] = (ram.open ? (ram.slot = s ? 1 : 0) : 0)
+      pins[s] = (ram.open ? ((ram.pinned & ram.slot = s) ? 1 : 0) : 0)
     endforall;
 
 -- DATA

@@ -11,6 +11,8 @@ interface flowctx_if;
   logic         [Cfg.NumTenants-1:0] tenant_reset;
   logic         [Cfg.NumTenants-1:0] cur_valid;
   logic         [Cfg.NumTenants-1:0] cur_slot;
+  slot_info_t                        slot_info    [Cfg.NumTenants][2];
+  logic [Cfg.NumTenants-1:0][1:0]    slot_retired;
   logic                              hdr_valid;
   seg_hdr_t                          hdr;
   logic                              hdr_ready;
@@ -77,6 +79,8 @@ package tb_flowctx_pkg;
     logic [31:0] seg_off;
     bit          accepted;
     bit          slot;
+    bit          migrate;
+    bit          old_slot;
     int unsigned n_pieces;
     int unsigned ended;
     bit          need_state;
@@ -84,6 +88,14 @@ package tb_flowctx_pkg;
     bit          sdone_seen;
     int unsigned serial;
   } rec_state_t;
+
+  // Bench view of a tenant's image slots
+  typedef struct {
+    bit          draining[2];
+    bit          retired[2];
+    int unsigned epoch[2];
+    int unsigned next_epoch;
+  } ref_slots_t;
 
   typedef struct {
     bit        ok;
@@ -104,6 +116,10 @@ package tb_flowctx_pkg;
     final_t finals[int];  // by serial
     rec_create_t rc_exp[$];
     int pins[NumTenants][2];
+    ref_slots_t slots[NumTenants];
+    int unsigned epoch_mask;
+    int unsigned n_migrate;
+    int unsigned n_move;
     bit rec_busy[NumRecs];
 
     // stimulus
@@ -149,6 +165,9 @@ package tb_flowctx_pkg;
             pred: -1,
             pred_gap: 0
         };
+      end
+      foreach (slots[t]) begin
+        slots[t] = '{draining: '{0, 0}, retired: '{0, 0}, epoch: '{0, 0}, next_epoch: 1};
       end
       foreach (ten_gen[t]) begin
         ten_gen[t]   = 0;
@@ -223,6 +242,9 @@ package tb_flowctx_pkg;
                              last,
                              512 * k
                              ));
+        end
+        if (len >= BridgeMin) begin
+          s.pieces.push_back(make_piece(s, PieceBridge, 0, 1, 0, 0, OverlapBytes, 0));
         end
       end
       s.hdr.n_pieces = 5'(s.pieces.size());
@@ -301,8 +323,29 @@ package tb_flowctx_pkg;
       e.flags[FlagOpen]  = s.hdr.open;
       e.flags[FlagClose] = s.hdr.close;
 
+      // image move: migrate while the old image drains, else take a gap
+      if (accept && !s.hdr.open && flows[f].slot != vif.cur_slot[t]) begin
+        int unsigned old = flows[f].slot;
+        if (slots[t].retired[old] || !slots[t].draining[old]) begin
+          pins[t][old]--;
+          flows[f].slot = vif.cur_slot[t];
+          pins[t][flows[f].slot]++;
+          flows[f].pred = -1;
+          flows[f].pred_gap = 1;
+          n_move++;
+        end else if (s.pieces.size() > 0 && s.hdr.len >= BridgeMin) begin
+          pins[t][old]--;
+          flows[f].slot = vif.cur_slot[t];
+          pins[t][flows[f].slot]++;
+          e.flags[FlagMigrate] = 1;
+          n_migrate++;
+        end
+      end
+
       if (s.hdr.rec_vld) begin
         recs[r] = '{default: 0};
+        recs[r].migrate = e.flags[FlagMigrate];
+        recs[r].old_slot = 1'b1 - flows[f].slot;
         recs[r].serial = s.serial;
         recs[r].accepted = accept;
         recs[r].n_pieces = s.pieces.size();
@@ -392,7 +435,7 @@ package tb_flowctx_pkg;
       int unsigned n = 0;
       foreach (flows[f]) begin
         if (flows[f].open && flows[f].gen == ten_gen[flows[f].owner] && flows[f].owner == t
-            && flows[f].slot == s)
+            && flows[f].slot == s && !slots[t].retired[s])
           n++;
       end
       return n;
@@ -411,13 +454,15 @@ module tb_flowctx
   import imd_pkg::*;
   import tb_flowctx_pkg::*;
 #(
-    parameter int unsigned GenW = ImdCfg.GenW
+    parameter int unsigned GenW = ImdCfg.GenW,
+    parameter int unsigned EpochW = ImdCfg.EpochW
 );
 
   // Narrow-counter runs set GenW from the command line
   function automatic imd_cfg_t bench_cfg();
     imd_cfg_t cfg = Cfg;
     cfg.GenW = GenW;
+    cfg.EpochW = EpochW;
     return cfg;
   endfunction
 
@@ -432,6 +477,7 @@ module tb_flowctx
   bit rec_counted[NumRecs];
   bit rec_cslot[NumRecs];
   int unsigned rec_ctenant[NumRecs];
+  bit rec_hold[NumRecs];
   bit in_reset;
 
   int unsigned blocked_cycles;
@@ -451,6 +497,8 @@ module tb_flowctx
       .tenant_reset_i(vif.tenant_reset),
       .cur_valid_i   (vif.cur_valid),
       .cur_slot_i    (vif.cur_slot),
+      .slot_info_i   (vif.slot_info),
+      .slot_retired_i(vif.slot_retired),
       .hdr_valid_i   (vif.hdr_valid),
       .hdr_i         (vif.hdr),
       .hdr_ready_o   (vif.hdr_ready),
@@ -587,6 +635,7 @@ module tb_flowctx
           rec_counted[got.rec] = 1;
           rec_cslot[got.rec] = got.slot;
           rec_ctenant[got.rec] = got.tenant;
+          rec_hold[got.rec] = got.flags[FlagMigrate];
         end
       end
     end
@@ -604,8 +653,24 @@ module tb_flowctx
         e.check(sp.piece.seg_off == e.recs[r].seg_off, $sformatf(
                 "rec %0d segment offset %0d, expected %0d", r, sp.piece.seg_off, e.recs[r].seg_off
                 ));
-        e.check(sp.piece.slot == e.recs[r].slot, $sformatf("rec %0d slot", r));
-        if (sp.piece.dep) begin
+        if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
+          e.check(sp.piece.last == sp.piece.first && !sp.park && !sp.piece.dep, $sformatf(
+                  "bridge piece of rec %0d not dropped", r));
+        end else if (sp.piece.kind == PieceBridge) begin
+          e.check(sp.piece.slot == e.recs[r].old_slot && sp.piece.dep && sp.piece.first == 0
+                  && sp.piece.last == OverlapBytes && sp.piece.own == 0, $sformatf(
+                  "bridge piece of rec %0d not on the old slot", r));
+        end else begin
+          e.check(sp.piece.slot == e.recs[r].slot, $sformatf("rec %0d slot", r));
+        end
+        if (e.recs[r].migrate && sp.piece.kind == PieceScan && sp.piece.index == 0) begin
+          e.check(!sp.piece.dep && sp.piece.own == OverlapBytes, $sformatf(
+                  "scan piece 0 of migrating rec %0d does not run from the root from byte 63", r));
+        end
+        if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
+          e.running.push_back(sp.piece);
+          e.run_until.push_back(e.cycle + 1);
+        end else if (sp.piece.dep) begin
           if (sp.park && e.early_go.exists(r)) begin
             release_parked(sp, e.early_go[r]);
             e.early_go.delete(r);
@@ -697,12 +762,48 @@ module tb_flowctx
     foreach (rec_counted[r]) begin
       if (rec_counted[r] && !e.rec_busy[r]) begin
         seg_count[rec_ctenant[r]][rec_cslot[r]]--;
+        // the completion unit releases the old slot of a migrated segment
+        if (rec_hold[r]) pin_count[rec_ctenant[r]][!rec_cslot[r]]--;
         rec_counted[r] = 0;
+        rec_hold[r] = 0;
       end
     end
   endtask
 
+  task automatic drive_slots();
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        vif.slot_info[t][s] = '0;
+        vif.slot_info[t][s].epoch = 8'(e.slots[t].epoch[s] & e.epoch_mask);
+        vif.slot_info[t][s].state = (vif.cur_valid[t] && vif.cur_slot[t] == 1'(s)) ? SlotActive :
+            e.slots[t].draining[s] ? SlotDraining : SlotFree;
+        vif.slot_retired[t][s] = e.slots[t].retired[s];
+      end
+    end
+  endtask
+
+  // Activate the other slot when it could have been freed and reloaded,
+  // otherwise drain it at once
+  task automatic swap_image(int unsigned t, bit may_drain);
+    int unsigned other = 1 - vif.cur_slot[t];
+    quiet_headers();
+    if (pin_count[t][other] == 0 && seg_count[t][other] == 0) begin
+      e.slots[t].draining[other] = 0;
+      e.slots[t].retired[other] = 0;
+      if ((e.slots[t].next_epoch & e.epoch_mask) == (e.slots[t].epoch[vif.cur_slot[t]] & e.epoch_mask))
+        e.slots[t].next_epoch++;
+      e.slots[t].epoch[other] = e.slots[t].next_epoch++;
+      e.slots[t].draining[vif.cur_slot[t]] = 1;
+      vif.cur_slot[t] = 1'(other);
+    end else if (may_drain && e.slots[t].draining[other]) begin
+      e.slots[t].retired[other] = 1;
+    end
+    drive_slots();
+    cycles(2);
+  endtask
+
   task automatic drive();
+    drive_slots();
     // drive next cycle's inputs after sampling
     vif.hdr_valid = (e.hdr_q.size() != 0);
     vif.hdr = (e.hdr_q.size() != 0) ? e.hdr_q[0].hdr : '0;
@@ -800,6 +901,7 @@ module tb_flowctx
       seg_records[t][1] = 0;
     end
     rec_counted = '{default: 0};
+    rec_hold = '{default: 0};
     vif.rst_n = 1'b1;
   endtask
 
@@ -831,9 +933,8 @@ module tb_flowctx
         len = $urandom_range(0, 600);
       end
       if ($urandom_range(999) < reset_pct_x10) tenant_reset($urandom_range(TestTenants - 1));
-      if ($urandom_range(999) < 5) begin
-        quiet_headers();
-        vif.cur_slot[$urandom_range(TestTenants-1)] ^= 1'b1;
+      if ($urandom_range(999) < 20) begin
+        swap_image($urandom_range(TestTenants - 1), $urandom_range(1));
       end
       begin
         // most segments come from the flow's usual tenant
@@ -869,6 +970,76 @@ module tb_flowctx
 
   // The first final state of a long segment is held back while a refusal,
   // a close or a re-open passes, then must be discarded.
+  // Image swaps: migration with a parked bridge piece, short segments that
+  // stay on the old image, drain with idle flows, and epoch reuse
+  task automatic migration_cases();
+    int unsigned migrated;
+    int unsigned moved;
+    // tenant 0 flow 0 on slot 0, a long member still scanning at the swap
+    send(0, 5, 0, 1, 0);
+    send(0, 0, 1, 0, 300);
+    wait_idle(20000);
+    e.hold_lanes = 1;
+    send(0, 0, 0, 0, 1500);
+    cycles(40);
+    swap_image(0, 0);
+    e.check(vif.cur_slot[0] == 1'b1, "tenant 0 did not swap to slot 1");
+    migrated = e.n_migrate;
+    send(0, 0, 0, 0, 1500);
+    send(0, 0, 0, 0, 40);
+    send(0, 0, 0, 0, 200);
+    cycles(200);
+    e.hold_lanes = 0;
+    wait_idle(20000);
+    e.check(e.n_migrate == migrated + 1, "migration count after the swap");
+
+    // a short segment stays on the old image, the next long one migrates
+    send(0, 1, 1, 0, 100);
+    wait_idle(20000);
+    swap_image(0, 0);
+    e.check(vif.cur_slot[0] == 1'b0, "tenant 0 did not swap back to slot 0");
+    migrated = e.n_migrate;
+    send(0, 1, 0, 0, 63);
+    send(0, 1, 0, 0, 0);
+    wait_idle(20000);
+    e.check(e.n_migrate == migrated, "segment below 64 bytes migrated");
+    send(0, 1, 0, 0, 64);
+    wait_idle(20000);
+    e.check(e.n_migrate == migrated + 1, "64-byte segment did not migrate");
+
+    // drain with idle flows: the sweep unpins them, their next segment takes a gap
+    send(1, 2, 1, 0, 700);
+    send(1, 3, 1, 0, 50);
+    wait_idle(20000);
+    swap_image(1, 0);
+    swap_image(1, 1);
+    e.check(e.slots[1].retired[0], "slot 0 of tenant 1 not retired");
+    cycles(4 * Cfg.NumFlows + 64);
+    e.check(pin_count[1][0] == 0, $sformatf("drained slot keeps %0d pins", pin_count[1][0]));
+    moved = e.n_move;
+    send(1, 2, 0, 0, 700);
+    send(1, 3, 0, 1, 10);
+    wait_idle(20000);
+    e.check(e.n_move == moved + 2, "flows of a drained slot did not move with a gap");
+
+    // swaps back and forth with flows left on old images, so epochs are reused
+    for (int unsigned i = 0; i < 12; i++) begin
+      send(2, 4, i == 0, 0, 80 + 50 * i);
+      send(2, 3, i == 0, 0, 30);
+      e.hold_lanes = (i % 3 == 0);
+      cycles(20);
+      swap_image(2, i % 4 == 3);
+      e.hold_lanes = 0;
+      wait_idle(20000);
+    end
+    send(2, 4, 0, 1, 0);
+    send(2, 3, 0, 1, 0);
+    send(0, 0, 0, 1, 0);
+    send(0, 1, 0, 1, 0);
+    send(1, 2, 0, 1, 0);
+    wait_idle(20000);
+  endtask
+
   task automatic directed_cases();
     // refusal mid-chain: S2 refused by ingress, S3 starts from the root with a gap
     send(0, 0, 1, 0, 1500);
@@ -944,6 +1115,7 @@ module tb_flowctx
     string mode;
     int unsigned n_segs;
     e = new(vif);
+    e.epoch_mask = (1 << EpochW) - 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("segs=%d", n_segs)) n_segs = 3000;
     configure();
@@ -964,6 +1136,7 @@ module tb_flowctx
 
     case (mode)
       "directed": directed_cases();
+      "migrate": migration_cases();
       "rate": rate_test();
       default: begin
         random_traffic(n_segs / 2, 2);
@@ -984,6 +1157,7 @@ module tb_flowctx
     e.check(e.rc_exp.size() == 0, "records missing");
 
     $display("cycles with a tenant reset waiting for the sweep: %0d", blocked_cycles);
+    $display("migrated segments %0d, moves with a gap %0d", e.n_migrate, e.n_move);
     $display(
         "checks %0d, records %0d, hand-offs %0d, state done %0d, chain starts %0d, root starts %0d",
         e.checks, e.n_rc, e.n_sgo, e.n_sdone, e.n_dep_chain, e.n_dep_root);

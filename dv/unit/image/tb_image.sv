@@ -46,6 +46,8 @@ module tb_image;
   logic retire_valid;
   tenant_t retire_tenant;
   logic retire_slot;
+  logic retire_hold;
+  logic [NumTenants-1:0][1:0] slot_retired;
   logic irq_stopped;
   logic irq_slot_free;
 
@@ -60,6 +62,7 @@ module tb_image;
       .cmd_done_o        (cmd_done),
       .cmd_result_o      (cmd_result),
       .slot_info_o       (slot_info),
+      .slot_retired_o    (slot_retired),
       .cur_valid_o       (cur_valid),
       .cur_slot_o        (cur_slot),
       .tenant_stop_o     (tenant_stop),
@@ -85,6 +88,7 @@ module tb_image;
       .retire_valid_i    (retire_valid),
       .retire_tenant_i   (retire_tenant),
       .retire_slot_i     (retire_slot),
+      .retire_hold_i     (retire_hold),
       .irq_stopped_o     (irq_stopped),
       .irq_slot_free_o   (irq_slot_free)
   );
@@ -262,6 +266,10 @@ module tb_image;
     line_t limit[NumTenants][2];
     int flows[NumTenants][2];
     int segs[NumTenants][2];
+    int links[NumTenants][2];  // live slots attached to this one
+    int source[NumTenants][2];  // 2 * tenant + slot of the attach source, -1 if loaded
+    bit retired[NumTenants][2];
+    int freed_at[NumTenants][2];  // cycle the slot was last freed
     int zero_age[NumTenants][2];
     logic [7:0] next_epoch[NumTenants];
     logic [NumTenants-1:0] stop;
@@ -275,6 +283,10 @@ module tb_image;
           limit[t][s]    = '0;
           flows[t][s]    = 0;
           segs[t][s]     = 0;
+          links[t][s]    = 0;
+          source[t][s]   = -1;
+          retired[t][s]  = 0;
+          freed_at[t][s] = -100;
           zero_age[t][s] = 0;
         end
         next_epoch[t] = '0;
@@ -286,14 +298,45 @@ module tb_image;
       return s inside {SlotLoading, SlotReady, SlotActive, SlotDraining};
     endfunction
 
+    function int count(int t, int s);
+      return flows[t][s] + segs[t][s] + links[t][s];
+    endfunction
+
+    // Region owner: the attach source, or the slot itself
+    function int region_root(int t, int s);
+      int i = 2 * t + s;
+      for (int n = 0; n < 2 * NumTenants && source[i/2][i%2] >= 0; n++) i = source[i/2][i%2];
+      return i;
+    endfunction
+
+    // Epoch of a new image, skipping the other live slot's number. A slot
+    // freed in the last few cycles may count either way, so both are given.
+    function void new_epoch(int t, int s, int now, output logic [7:0] e, output logic [7:0] alt);
+      e   = next_epoch[t];
+      alt = next_epoch[t];
+      if (live(state[t][!s]) && epoch[t][!s] == next_epoch[t]) begin
+        e   = next_epoch[t] + 1;
+        alt = e;
+      end
+      if (now - freed_at[t][!s] < 4 && epoch[t][!s] == next_epoch[t]) alt = next_epoch[t] + 1;
+    endfunction
+
     // Result of a command against a snapshot of slot states
     function cmd_result_e result(cmd_t c, slot_state_e st[NumTenants][2], fail_mode_e mode);
       int unsigned cmd_end;
       if (c.tenant >= NumTenants) return CmdBadOp;
-      if (!(c.op inside {CmdLoad, CmdActivate, CmdReset})) return CmdBadOp;
+      if (!(c.op inside {CmdLoad, CmdActivate, CmdReset, CmdAttach, CmdDrain})) return CmdBadOp;
+      if (c.op == CmdAttach && c.src_tenant >= NumTenants) return CmdBadOp;
       if (c.op == CmdReset) return CmdOk;
       if (c.op == CmdActivate) return (st[c.tenant][c.slot] == SlotReady) ? CmdOk : CmdNotReady;
+      if (c.op == CmdDrain) begin
+        return (st[c.tenant][c.slot] inside {SlotReady, SlotActive, SlotDraining}) ? CmdOk :
+            CmdNotReady;
+      end
       if (!(st[c.tenant][c.slot] inside {SlotFree, SlotFailed})) return CmdSlotBusy;
+      if (c.op == CmdAttach) begin
+        return (st[c.src_tenant][c.src_slot] inside {SlotReady, SlotActive}) ? CmdOk : CmdNotReady;
+      end
       cmd_end = int'(c.base) + int'(c.limit);
       if (c.limit == 0 || cmd_end > RuleLines) return CmdBadRegion;
       for (int t = 0; t < NumTenants; t++) begin
@@ -310,7 +353,30 @@ module tb_image;
       endcase
     endfunction
 
-    function void apply(cmd_t c, cmd_result_e r);
+    function void apply(cmd_t c, cmd_result_e r, logic [7:0] dut_epoch, int now);
+      logic [7:0] e;
+      logic [7:0] alt;
+      if (r == CmdOk && c.op inside {CmdLoad, CmdAttach}) begin
+        new_epoch(c.tenant, c.slot, now, e, alt);
+        if (dut_epoch != e && dut_epoch != alt) begin
+          fail($sformatf("slot %0d.%0d got epoch %0d, expected %0d", c.tenant, c.slot, dut_epoch,
+                         e));
+        end
+        if (dut_epoch == alt) e = alt;
+        epoch[c.tenant][c.slot] = e;
+        next_epoch[c.tenant] = e + 1;
+      end
+      if (r == CmdOk && c.op == CmdAttach) begin
+        state[c.tenant][c.slot]  = SlotReady;
+        base[c.tenant][c.slot]   = base[c.src_tenant][c.src_slot];
+        limit[c.tenant][c.slot]  = limit[c.src_tenant][c.src_slot];
+        source[c.tenant][c.slot] = 2 * int'(c.src_tenant) + int'(c.src_slot);
+        links[c.src_tenant][c.src_slot]++;
+      end
+      if (r == CmdOk && c.op == CmdDrain) begin
+        state[c.tenant][c.slot]   = SlotDraining;
+        retired[c.tenant][c.slot] = 1;
+      end
       if (r == CmdOk && c.op == CmdActivate) begin
         if (state[c.tenant][!c.slot] == SlotActive) state[c.tenant][!c.slot] = SlotDraining;
         state[c.tenant][c.slot] = SlotActive;
@@ -320,8 +386,6 @@ module tb_image;
         limit[c.tenant][c.slot] = c.limit;
         if (r == CmdOk) begin
           state[c.tenant][c.slot] = SlotReady;
-          epoch[c.tenant][c.slot] = next_epoch[c.tenant];
-          next_epoch[c.tenant]++;
         end else begin
           state[c.tenant][c.slot] = SlotFailed;
         end
@@ -355,6 +419,9 @@ module tb_image;
   int stops_seen;
   int resets_seen;
   int busy_cmd_cycles;
+  int holds_seen;
+  int attach_seen;
+  int drain_seen;
 
   // Most traffic goes to a few tenants so that their slots cycle through
   // every state, the rest is spread over all of them.
@@ -373,10 +440,14 @@ module tb_image;
       c.tenant = tenant_t'($urandom_range(NumTenants, 63));
     end
     c.slot       = $urandom_range(0, 1);
-    c.src_tenant = tenant_t'($urandom());
+    c.src_tenant = tenant_t'(($urandom_range(0, 9) == 0) ? $urandom() : pick_tenant());
     c.src_slot   = $urandom_range(0, 1);
-    if (pick < 55) begin
+    if (pick < 45) begin
       c.op = CmdLoad;
+    end else if (pick < 52) begin
+      c.op = CmdAttach;
+    end else if (pick < 58) begin
+      c.op = CmdDrain;
     end else if (pick < 82) begin
       c.op = CmdActivate;
     end else if (pick < 92) begin
@@ -399,23 +470,40 @@ module tb_image;
   // go from draining to free. The model decides whether that was allowed.
   slot_state_e dut_prev[NumTenants][2];
 
-  task automatic check_slots(bit skip_cmd_tenant);
+  task automatic check_slots(bit skip_cmd_tenant, int now);
     logic any_freed;
+    logic dut_freed;
     any_freed = 1'b0;
+    dut_freed = 1'b0;
+    for (int t = 0; t < NumTenants; t++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (model.state[t][s] == SlotDraining && slot_info[t][s].state == SlotFree) dut_freed = 1'b1;
+      end
+    end
     for (int t = 0; t < NumTenants; t++) begin
       for (int s = 0; s < 2; s++) begin
         if (dut_prev[t][s] == SlotDraining && slot_info[t][s].state == SlotFree) any_freed = 1'b1;
         dut_prev[t][s] = slot_info[t][s].state;
         if (model.state[t][s] == SlotDraining && slot_info[t][s].state == SlotFree) begin
-          if (model.flows[t][s] + model.segs[t][s] != 0) begin
-            fail($sformatf(
-                 "slot %0d.%0d freed with count %0d", t, s, model.flows[t][s] + model.segs[t][s]));
+          if (model.count(t, s) != 0) begin
+            fail($sformatf("slot %0d.%0d freed with count %0d", t, s, model.count(t, s)));
           end
           model.state[t][s] = SlotFree;
+          model.retired[t][s] = 0;
+          model.freed_at[t][s] = now;
+          if (model.source[t][s] >= 0) begin
+            model.links[model.source[t][s]/2][model.source[t][s]%2]--;
+            model.source[t][s] = -1;
+          end
           frees_seen++;
         end
-        if (model.state[t][s] == SlotDraining && model.flows[t][s] + model.segs[t][s] == 0) begin
-          model.zero_age[t][s]++;
+        if (slot_retired[t][s] !== (model.state[t][s] == SlotDraining && model.retired[t][s]) &&
+            !(skip_cmd_tenant && t == int'(cur_cmd.tenant))) begin
+          fail($sformatf("slot %0d.%0d retired %0b", t, s, slot_retired[t][s]));
+        end
+        // Slots are freed one per cycle, so a slot waits only while others go
+        if (model.state[t][s] == SlotDraining && model.count(t, s) == 0) begin
+          if (!dut_freed) model.zero_age[t][s]++;
           if (model.zero_age[t][s] > FreeWait) begin
             fail($sformatf("slot %0d.%0d not freed at count zero", t, s));
             model.zero_age[t][s] = -1000;
@@ -474,7 +562,11 @@ module tb_image;
       for (int b = a + 1; b < 2 * NumTenants; b++) begin
         slot_info_t y;
         y = slot_info[b/2][b%2];
-        if (model.live(y.state) && overlap(x.base, x.limit, y.base, y.limit)) begin
+        if (model.live(y.state) && overlap(x.base, x.limit, y.base, y.limit) &&
+            model.region_root(a / 2, a % 2) != model.region_root(b / 2, b % 2) &&
+            !(cmd_accepted && cur_cmd.op == CmdAttach &&
+              (a == 2 * int'(cur_cmd.tenant) + int'(cur_cmd.slot) ||
+               b == 2 * int'(cur_cmd.tenant) + int'(cur_cmd.slot)))) begin
           fail($sformatf("slots %0d.%0d and %0d.%0d overlap", a / 2, a % 2, b / 2, b % 2));
         end
       end
@@ -509,6 +601,7 @@ module tb_image;
     retire_valid   = 1'b0;
     retire_tenant  = '0;
     retire_slot    = 1'b0;
+    retire_hold    = 1'b0;
     for (int l = 0; l < NumLanes; l++) begin
       malformed_valid[l]  = 1'b0;
       malformed_tenant[l] = '0;
@@ -596,7 +689,9 @@ module tb_image;
                  ));
           end
           result_seen[cmd_result]++;
-          model.apply(cur_cmd, cmd_result);
+          if (cmd_result == CmdOk && cur_cmd.op == CmdAttach) attach_seen++;
+          if (cmd_result == CmdOk && cur_cmd.op == CmdDrain) drain_seen++;
+          model.apply(cur_cmd, cmd_result, slot_info[cur_cmd.tenant][cur_cmd.slot].epoch, cycle);
           if (cur_cmd.op == CmdLoad) begin
             int want;
             want = 0;
@@ -623,7 +718,7 @@ module tb_image;
           end
         end
       end
-      check_slots(skip && !cmd_done);
+      check_slots(skip && !cmd_done, cycle);
       if (cycle % 16 == 0) check_disjoint();
 
       // Tenant reset pulses and stop bits. A malformed report in the cycle
@@ -744,14 +839,22 @@ module tb_image;
         end
         t = pick_tenant();
         s = $urandom_range(0, 1);
+        retire_hold = 1'b0;
         if (!busy_tenant(t) && model.segs[t][s] > 0) begin
           retire_valid  = ($urandom_range(0, 1) == 0);
           retire_tenant = tenant_t'(t);
           retire_slot   = 1'(s);
+          // a migrated segment also releases its hold on the other slot
+          retire_hold   = retire_valid && (model.flows[t][!s] > 0) && !(pin_valid && !pin_inc &&
+              int'(pin_tenant) == t && pin_slot == 1'(!s)) && ($urandom_range(0, 3) == 0);
         end
         if (pin_valid) model.flows[pin_tenant][pin_slot] += pin_inc ? 1 : -1;
         if (seg_pin_valid) model.segs[seg_pin_tenant][seg_pin_slot]++;
         if (retire_valid) model.segs[retire_tenant][retire_slot]--;
+        if (retire_hold) begin
+          model.flows[retire_tenant][!retire_slot]--;
+          holds_seen++;
+        end
       end
 
       // HANDSHAKES OF THIS CYCLE
@@ -809,6 +912,11 @@ module tb_image;
     for (int r = 0; r < 8; r++) begin
       if (result_seen[r] < 2)
         fail($sformatf("result %s seen %0d times", cmd_result_e'(r), result_seen[r]));
+    end
+    $display("image: %0d attaches, %0d drains, %0d hold releases", attach_seen, drain_seen,
+             holds_seen);
+    if (holds_seen < 5 || attach_seen < 5 || drain_seen < 5) begin
+      fail("attach, drain or hold traffic too thin");
     end
     if (frees_seen < 5 || stops_seen < 5 || resets_seen < 5 || dma.max_outstanding < 2 ||
         dma.page_splits < 5) begin
