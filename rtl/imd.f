@@ -9,6 +9,7 @@ rtl/imd_ingress_admit.sv
 rtl/imd_ingress_cut.sv
 rtl/imd_ingress.sv
 rtl/imd_flowctx_stamp.sv
+rtl/imd_flowctx_pins.sv
 rtl/imd_flowctx.sv
 rtl/imd_sched.sv
 rtl/imd_lane_issue.sv

@@ -59,7 +59,6 @@ module imd_flowctx
   localparam int unsigned FlowCntW = 15;
   localparam int unsigned GenW = Cfg.GenW;
   localparam int unsigned EpochW = Cfg.EpochW;
-  localparam int unsigned PinEvents = 4;
 
   typedef logic [GenW-1:0] gen_t;
   typedef logic [EpochW-1:0] epoch_t;
@@ -82,12 +81,6 @@ module imd_flowctx
   } ctx_t;
 
   localparam int unsigned CtxBits = $bits(ctx_t);
-
-  typedef struct packed {
-    tenant_t tenant;
-    logic    slot;
-    logic    inc;
-  } pin_evt_t;
 
   typedef enum logic [1:0] {
     PhHdrRead   = 2'd0,  // header op reads its context
@@ -741,82 +734,38 @@ module imd_flowctx
     end
   end
 
-  // PIN EVENTS
-  // A frame makes at most four events and four cycles pass between the
-  // header op's events, so the staging entries drain before they refill.
-  pin_evt_t                 pin_q    [PinEvents];
-  logic     [PinEvents-1:0] pin_v_q;
-  logic     [PinEvents-1:0] pin_pick;
+  // PIN EVENTS AND SEGMENT COUNTS
+  logic     a_compute;
+  logic     a_counted;
+  logic     sweep_unpin;
+  pin_evt_t sweep_pin;
 
-  assign pin_pick = pin_v_q & (~pin_v_q + 1'b1);
+  assign a_compute        = (phase_q == PhSideRead) && a_valid_q;
+  assign a_counted        = a_accept && a_hdr_q.rec_vld;
+  assign sweep_unpin      = (phase_q == PhHdrWrite) && ((b_stale && b_cur.pinned) || b_leave);
+  assign sweep_pin.tenant = b_cur.owner;
+  assign sweep_pin.slot   = b_cur.slot;
+  assign sweep_pin.inc    = 1'b0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pin_v_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < PinEvents; i++) begin
-        if (pin_pick[i]) begin
-          pin_v_q[i] <= 1'b0;
-        end
-      end
-      if ((phase_q == PhSideRead) && a_valid_q) begin
-        for (int unsigned i = 0; i < 3; i++) begin
-          if (a_pin_v[i]) begin
-            pin_v_q[i] <= 1'b1;
-          end
-        end
-      end
-      if ((phase_q == PhHdrWrite) && ((b_stale && b_cur.pinned) || b_leave)) begin
-        pin_v_q[3] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((phase_q == PhSideRead) && a_valid_q) begin
-      for (int unsigned i = 0; i < 3; i++) begin
-        pin_q[i] <= a_pins[i];
-      end
-    end
-    if ((phase_q == PhHdrWrite) && (b_stale || b_leave)) begin
-      pin_q[3].tenant <= b_cur.owner;
-      pin_q[3].slot   <= b_cur.slot;
-      pin_q[3].inc    <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    pin_valid_o  = (pin_v_q != '0);
-    pin_tenant_o = '0;
-    pin_slot_o   = 1'b0;
-    pin_inc_o    = 1'b0;
-    for (int unsigned i = 0; i < PinEvents; i++) begin
-      if (pin_pick[i]) begin
-        pin_tenant_o = pin_q[i].tenant;
-        pin_slot_o   = pin_q[i].slot;
-        pin_inc_o    = pin_q[i].inc;
-      end
-    end
-  end
-
-  // SEGMENT COUNTS
-  // An accepted segment counts on its slot in the same cycle as the first pin
-  // event of its frame. Counting it later, at record creation, lets a closing
-  // segment unpin a draining slot to zero and free it under its own pieces.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_cnt_valid_o <= 1'b0;
-    end else begin
-      seg_cnt_valid_o <= (phase_q == PhSideRead) && a_valid_q && a_accept && a_hdr_q.rec_vld;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (phase_q == PhSideRead) begin
-      seg_cnt_tenant_o <= a_tenant;
-      seg_cnt_slot_o   <= a_next.slot;
-    end
-  end
+  imd_flowctx_pins u_pins (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hdr_valid_i     (a_compute),
+      .hdr_pin_valid_i (a_pin_v),
+      .hdr_pin_i       (a_pins),
+      .seg_valid_i     (a_counted),
+      .seg_tenant_i    (a_tenant),
+      .seg_slot_i      (a_next.slot),
+      .sweep_valid_i   (sweep_unpin),
+      .sweep_pin_i     (sweep_pin),
+      .pin_valid_o     (pin_valid_o),
+      .pin_tenant_o    (pin_tenant_o),
+      .pin_slot_o      (pin_slot_o),
+      .pin_inc_o       (pin_inc_o),
+      .seg_cnt_valid_o (seg_cnt_valid_o),
+      .seg_cnt_tenant_o(seg_cnt_tenant_o),
+      .seg_cnt_slot_o  (seg_cnt_slot_o)
+  );
 
   logic [FlowW-1:0] unused_fs_flow;
   assign unused_fs_flow = b_fs_q.flow;
@@ -848,9 +797,6 @@ module imd_flowctx
   assert property (@(posedge clk_i) disable iff (!rst_ni) sgo_push |-> sgo_in_ready);
   sdone_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sdone_push |-> sdone_in_ready);
-  pin_no_overwrite :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (phase_q == PhSideRead) && a_valid_q |-> ((pin_v_q & ~pin_pick & 4'b0111) == '0));
   move_is_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q == PhSideRead) && a_valid_q && (a_move || a_migrate) |-> a_accept && !(a_move && a_migrate));

@@ -243,6 +243,13 @@ package imd_pkg;
     logic    park;      // wait for the state hand-off of rec
   } sched_piece_t;
 
+  // Slot count event inside the flow store
+  typedef struct packed {
+    tenant_t          tenant;
+    logic [SlotW-1:0] slot;
+    logic             inc;       // 1 pins, 0 unpins
+  } pin_evt_t;
+
   // Piece fields the flow store decides for a segment, header op to stamping
   typedef struct packed {
     logic             refused;   // store refused the segment, its pieces are emptied
