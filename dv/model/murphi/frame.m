@@ -234,8 +234,20 @@ begin
   glgap := true;
 end;
 
+-- The record counts on its slot, at once or through the completion unit
+procedure count_record(r: rec_t; s: slot_t);
+begin
+  recs[r].cslot := s;
+  if SEG_LATE then
+    recs[r].cpend := true;
+  else
+    recs[r].cvalid := true;
+    count(s);
+  endif;
+end;
+
 procedure header_compute();
-var c: ctx_t; accept: boolean; mig: boolean; old: slot_t; pieces: boolean;
+var c: ctx_t; accept: boolean; mig: boolean; pieces: boolean;
     k: kind_t; r: rec_t;
 begin
   c := rdata;
@@ -285,16 +297,18 @@ begin
     undefine a_sgap;
   endif;
 
-  if accept & pieces then
-    old := c.slot;
-    if !c.pinned | (old != cur & slotst[old] = SRetired) then
+  if accept then
+    if !c.pinned | (c.slot != cur & slotst[c.slot] = SRetired) then
       -- a retired image is left at once, the chain restarts from the root
-      if c.pinned then unpin(old); endif;
+      if c.pinned then unpin(c.slot); endif;
       c.pinned := true;
       c.slot := cur;
       pin(cur);
       make_gap(c);
     endif;
+  endif;
+
+  if accept & pieces then
     mig := MIGRATE & c.slot != cur & k != KSmall;
     recs[r].nstate := true;
     recs[r].dslot := c.slot;
@@ -307,13 +321,7 @@ begin
       c.slot := cur;
       pin(cur);
     endif;
-    recs[r].cslot := c.slot;
-    if SEG_LATE then
-      recs[r].cpend := true;
-    else
-      recs[r].cvalid := true;
-      count(c.slot);
-    endif;
+    count_record(r, c.slot);
     recs[r].dfinal := (k != KLong & !mig);
     if !recs[r].dfinal then
       recs[r].ost := PRun;
@@ -343,20 +351,7 @@ begin
   endif;
 
   if accept & k = KZero then
-    if !c.pinned | (c.slot != cur & slotst[c.slot] = SRetired) then
-      if c.pinned then unpin(c.slot); endif;
-      c.pinned := true;
-      c.slot := cur;
-      pin(cur);
-      make_gap(c);
-    endif;
-    recs[r].cslot := c.slot;
-    if SEG_LATE then
-      recs[r].cpend := true;
-    else
-      recs[r].cvalid := true;
-      count(c.slot);
-    endif;
+    count_record(r, c.slot);
   endif;
 
   if accept & a_hdr.cl then
