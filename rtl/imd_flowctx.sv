@@ -12,6 +12,8 @@ module imd_flowctx
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,
     input logic [Cfg.NumTenants-1:0] cur_valid_i,  // tenant has an active image
     input logic [Cfg.NumTenants-1:0] cur_slot_i,  // its slot
+    input slot_info_t slot_info_i[Cfg.NumTenants][2],
+    input logic [Cfg.NumTenants-1:0][1:0] slot_retired_i,  // drained by command
     // from ingress
     input logic hdr_valid_i,
     input seg_hdr_t hdr_i,
@@ -41,7 +43,11 @@ module imd_flowctx
     output logic pin_valid_o,
     output tenant_t pin_tenant_o,
     output logic pin_slot_o,
-    output logic pin_inc_o  // 1 pins, 0 unpins
+    output logic pin_inc_o,  // 1 pins, 0 unpins
+    // segment counts to image update, never behind the pin events of its frame
+    output logic seg_cnt_valid_o,
+    output tenant_t seg_cnt_tenant_o,
+    output logic seg_cnt_slot_o
 );
 
   localparam int unsigned NumFlows = Cfg.NumFlows;
@@ -51,15 +57,11 @@ module imd_flowctx
   localparam int unsigned LaneIdxW = clog2_min1(NumLanes);
   localparam int unsigned TenIdxW = clog2_min1(NumTenants);
   localparam int unsigned FlowCntW = 15;
-  // Tenant generation width. Tests narrow it to make the numbers wrap.
-`ifdef IMD_FLOW_GEN_W
-  localparam int unsigned GenW = `IMD_FLOW_GEN_W;
-`else
-  localparam int unsigned GenW = 8;
-`endif
-  localparam int unsigned PinEvents = 4;
+  localparam int unsigned GenW = Cfg.GenW;
+  localparam int unsigned EpochW = Cfg.EpochW;
 
   typedef logic [GenW-1:0] gen_t;
+  typedef logic [EpochW-1:0] epoch_t;
   typedef logic [FlowIdxW-1:0] flow_idx_t;
   typedef logic [TenIdxW-1:0] ten_idx_t;
 
@@ -67,7 +69,9 @@ module imd_flowctx
     logic      open;
     tenant_t   owner;
     gen_t      gen;
+    logic      pinned;  // counts on slot, cleared when the sweep leaves a drained slot
     logic      slot;
+    epoch_t    epoch;   // image of the saved state
     ac_state_t state;
     logic      state_valid;
     logic      gap;
@@ -77,23 +81,6 @@ module imd_flowctx
   } ctx_t;
 
   localparam int unsigned CtxBits = $bits(ctx_t);
-
-  // Piece fields that the header's pass through the pipeline decides
-  typedef struct packed {
-    logic       refused;   // store refused the segment, its pieces are emptied
-    logic       slot;
-    off_t       seg_off;
-    ac_state_t  start;
-    logic       gap;
-    logic       park;
-    logic [4:0] n_pieces;
-  } stamp_t;
-
-  typedef struct packed {
-    tenant_t tenant;
-    logic    slot;
-    logic    inc;
-  } pin_evt_t;
 
   typedef enum logic [1:0] {
     PhHdrRead   = 2'd0,  // header op reads its context
@@ -170,28 +157,20 @@ module imd_flowctx
 
   // OUTPUT QUEUES
   logic         [1:0] unused_rc_count;
-  logic         [2:0] unused_stamp_count;
   logic         [1:0] unused_sgo_count;
   logic         [1:0] unused_sdone_count;
-  logic         [1:0] unused_sp_count;
   logic               rc_push;
   rec_create_t        rc_data;
   logic               rc_in_ready;
   logic               stamp_push;
-  stamp_t             stamp_data;
+  seg_stamp_t         stamp_data;
   logic               stamp_in_ready;
-  logic               stamp_valid;
-  stamp_t             stamp_head;
-  logic               stamp_pop;
   logic               sgo_push;
   state_go_t          sgo_data;
   logic               sgo_in_ready;
   logic               sdone_push;
   rec_t               sdone_data;
   logic               sdone_in_ready;
-  logic               sp_push;
-  sched_piece_t       sp_data;
-  logic               sp_in_ready;
 
   imd_fifo #(
       .data_t(rec_create_t),
@@ -207,22 +186,6 @@ module imd_flowctx
       .out_ready_i(rc_ready_i),
       .out_data_o (rc_o),
       .count_o    (unused_rc_count)
-  );
-
-  imd_fifo #(
-      .data_t(stamp_t),
-      .Depth (4)
-  ) u_stamp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (stamp_push),
-      .in_ready_o (stamp_in_ready),
-      .in_data_i  (stamp_data),
-      .out_valid_o(stamp_valid),
-      .out_ready_i(stamp_pop),
-      .out_data_o (stamp_head),
-      .count_o    (unused_stamp_count)
   );
 
   imd_fifo #(
@@ -257,20 +220,18 @@ module imd_flowctx
       .count_o    (unused_sdone_count)
   );
 
-  imd_fifo #(
-      .data_t(sched_piece_t),
-      .Depth (2)
-  ) u_sp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sp_push),
-      .in_ready_o (sp_in_ready),
-      .in_data_i  (sp_data),
-      .out_valid_o(sp_valid_o),
-      .out_ready_i(sp_ready_i),
-      .out_data_o (sp_o),
-      .count_o    (unused_sp_count)
+  imd_flowctx_stamp u_stamp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stamp_valid_i(stamp_push),
+      .stamp_i      (stamp_data),
+      .stamp_ready_o(stamp_in_ready),
+      .piece_valid_i(piece_valid_i),
+      .piece_i      (piece_i),
+      .piece_ready_o(piece_ready_o),
+      .sp_valid_o   (sp_valid_o),
+      .sp_o         (sp_o),
+      .sp_ready_i   (sp_ready_i)
   );
 
   // ISSUE
@@ -407,9 +368,27 @@ module imd_flowctx
   logic      [2:0] a_pin_v;
   logic            a_flow_inc;
   logic            a_flow_dec;
+  logic            a_cur_slot;
+  epoch_t          a_cur_epoch;
+  logic            a_on_old;
+  logic            a_old_live;
+  logic            a_move;
+  logic            a_migrate;
 
   assign a_cur    = ram_rdata;
   assign a_tenant = a_hdr_q.tenant;
+
+  // EPOCHS
+  // A flow on the old image of its tenant migrates with a segment of 64
+  // bytes or more while that image drains. A drained or unpinned flow moves
+  // to the current image with a gap. Shorter segments stay on the old image.
+  assign a_cur_slot  = cur_slot_i[ten_idx_t'(a_tenant)];
+  assign a_cur_epoch = epoch_t'(slot_info_i[ten_idx_t'(a_tenant)][a_cur_slot].epoch);
+  assign a_on_old    = a_cur.pinned && (a_cur.epoch != a_cur_epoch);
+  assign a_old_live  = (slot_info_i[ten_idx_t'(a_tenant)][a_cur.slot].state == SlotDraining)
+                       && !slot_retired_i[ten_idx_t'(a_tenant)][a_cur.slot]
+                       && (epoch_t'(slot_info_i[ten_idx_t'(a_tenant)][a_cur.slot].epoch)
+                           == a_cur.epoch);
 
   always_comb begin
     a_live       = a_cur.open && (a_cur.gen == cur_gen_q[ten_idx_t'(a_cur.owner)]);
@@ -430,6 +409,8 @@ module imd_flowctx
     a_pin_v      = '0;
     a_flow_inc   = 1'b0;
     a_flow_dec   = 1'b0;
+    a_move       = 1'b0;
+    a_migrate    = 1'b0;
     for (int unsigned i = 0; i < 3; i++) begin
       a_pins[i] = '0;
     end
@@ -471,7 +452,7 @@ module imd_flowctx
 
     // open
     if (a_reopen) begin
-      if (a_cur.open) begin
+      if (a_cur.open && a_cur.pinned) begin
         a_pin_v[0]       = 1'b1;
         a_pins[0].tenant = a_cur.owner;
         a_pins[0].slot   = a_cur.slot;
@@ -485,13 +466,42 @@ module imd_flowctx
       a_next.open        = 1'b1;
       a_next.owner       = a_tenant;
       a_next.gen         = cur_gen_q[ten_idx_t'(a_tenant)];
-      a_next.slot        = cur_slot_i[ten_idx_t'(a_tenant)];
+      a_next.pinned      = 1'b1;
+      a_next.slot        = a_cur_slot;
+      a_next.epoch       = a_cur_epoch;
       a_next.state       = RootState;
       a_next.state_valid = 1'b1;
       a_next.gap         = 1'b0;
       a_next.pend_valid  = 1'b0;
       a_next.next_off    = '0;
     end
+
+    // move to the current image
+    if (a_accept && !a_reopen) begin
+      a_move    = !a_cur.pinned || (a_on_old && !a_old_live);
+      a_migrate = !a_move && a_on_old && a_has_pieces && (a_hdr_q.len >= len_t'(BridgeMin));
+    end
+    if (a_move) begin
+      if (a_cur.pinned) begin
+        a_pin_v[0]       = 1'b1;
+        a_pins[0].tenant = a_tenant;
+        a_pins[0].slot   = a_cur.slot;
+        a_pins[0].inc    = 1'b0;
+      end
+      // chain restarts from the root with a gap
+      a_next.state = RootState;
+      {a_next.state_valid, a_next.gap, a_next.pend_valid} = 3'b110;
+    end
+    if (a_move || a_migrate) begin
+      a_pin_v[1]         = 1'b1;
+      a_pins[1].tenant   = a_tenant;
+      a_pins[1].slot     = a_cur_slot;
+      a_pins[1].inc      = 1'b1;
+      a_next.pinned      = 1'b1;
+      a_next.slot        = a_cur_slot;
+      a_next.epoch       = a_cur_epoch;
+    end
+    a_flags[FlagMigrate] = a_migrate;
 
     // chain member
     if (a_accept) begin
@@ -534,6 +544,7 @@ module imd_flowctx
   logic      b_live;
   logic      b_save;
   logic      b_stale;
+  logic      b_leave;
   ac_state_t b_state;
 
   assign b_fwd   = a_done_q && (flow_idx_t'(a_hdr_q.flow) == b_flow_q);
@@ -548,6 +559,8 @@ module imd_flowctx
                  && (b_cur.owner == b_fs_q.tenant) && b_cur.pend_valid
                  && (b_cur.pend == b_fs_q.rec);
     b_stale = (b_kind_q == SideSweep) && b_cur.open && (b_cur.gen != cur_gen_q[ten_idx_t'(b_cur.owner)]);
+    b_leave = (b_kind_q == SideSweep) && b_live && b_cur.pinned && b_cur.state_valid
+              && slot_retired_i[ten_idx_t'(b_cur.owner)][b_cur.slot];
     b_next = b_cur;
     if (b_save) begin
       b_next.state       = b_state;
@@ -557,6 +570,9 @@ module imd_flowctx
     end
     if (b_stale) begin
       b_next.open = 1'b0;
+    end
+    if (b_leave) begin
+      b_next.pinned = 1'b0;
     end
   end
 
@@ -591,7 +607,7 @@ module imd_flowctx
         end
         PhHdrWrite: begin
           b_done_q <= (b_kind_q != SideNone);
-          b_we_q   <= b_save || b_stale;
+          b_we_q   <= b_save || b_stale || b_leave;
         end
         default: begin
           a_done_q <= 1'b0;
@@ -625,7 +641,7 @@ module imd_flowctx
   // HEADER RESULTS
   // Pushed in the write cycle from the values held since the compute cycle.
   rec_create_t a_rc_q;
-  stamp_t      a_stamp_q;
+  seg_stamp_t  a_stamp_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_q == PhSideRead) begin
@@ -642,6 +658,8 @@ module imd_flowctx
       a_rc_q.slot        <= a_accept ? a_next.slot : 1'b0;
       a_rc_q.slot_vld    <= a_accept;
       a_stamp_q.refused  <= !a_accept;
+      a_stamp_q.migrate  <= a_migrate;
+      a_stamp_q.old_slot <= a_cur.slot;
       a_stamp_q.slot     <= a_next.slot;
       a_stamp_q.seg_off  <= a_seg_off;
       a_stamp_q.start    <= a_start;
@@ -716,103 +734,41 @@ module imd_flowctx
     end
   end
 
-  // PIN EVENTS
-  // A frame makes at most four events and four cycles pass between the
-  // header op's events, so the staging entries drain before they refill.
-  pin_evt_t                 pin_q    [PinEvents];
-  logic     [PinEvents-1:0] pin_v_q;
-  logic     [PinEvents-1:0] pin_pick;
+  // PIN EVENTS AND SEGMENT COUNTS
+  logic     a_compute;
+  logic     a_counted;
+  logic     sweep_unpin;
+  pin_evt_t sweep_pin;
 
-  assign pin_pick = pin_v_q & (~pin_v_q + 1'b1);
+  assign a_compute        = (phase_q == PhSideRead) && a_valid_q;
+  assign a_counted        = a_accept && a_hdr_q.rec_vld;
+  assign sweep_unpin      = (phase_q == PhHdrWrite) && ((b_stale && b_cur.pinned) || b_leave);
+  assign sweep_pin.tenant = b_cur.owner;
+  assign sweep_pin.slot   = b_cur.slot;
+  assign sweep_pin.inc    = 1'b0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pin_v_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < PinEvents; i++) begin
-        if (pin_pick[i]) begin
-          pin_v_q[i] <= 1'b0;
-        end
-      end
-      if ((phase_q == PhSideRead) && a_valid_q) begin
-        for (int unsigned i = 0; i < 3; i++) begin
-          if (a_pin_v[i]) begin
-            pin_v_q[i] <= 1'b1;
-          end
-        end
-      end
-      if ((phase_q == PhHdrWrite) && b_stale) begin
-        pin_v_q[3] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((phase_q == PhSideRead) && a_valid_q) begin
-      for (int unsigned i = 0; i < 3; i++) begin
-        pin_q[i] <= a_pins[i];
-      end
-    end
-    if ((phase_q == PhHdrWrite) && b_stale) begin
-      pin_q[3].tenant <= b_cur.owner;
-      pin_q[3].slot   <= b_cur.slot;
-      pin_q[3].inc    <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    pin_valid_o  = (pin_v_q != '0);
-    pin_tenant_o = '0;
-    pin_slot_o   = 1'b0;
-    pin_inc_o    = 1'b0;
-    for (int unsigned i = 0; i < PinEvents; i++) begin
-      if (pin_pick[i]) begin
-        pin_tenant_o = pin_q[i].tenant;
-        pin_slot_o   = pin_q[i].slot;
-        pin_inc_o    = pin_q[i].inc;
-      end
-    end
-  end
+  imd_flowctx_pins u_pins (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hdr_valid_i     (a_compute),
+      .hdr_pin_valid_i (a_pin_v),
+      .hdr_pin_i       (a_pins),
+      .seg_valid_i     (a_counted),
+      .seg_tenant_i    (a_tenant),
+      .seg_slot_i      (a_next.slot),
+      .sweep_valid_i   (sweep_unpin),
+      .sweep_pin_i     (sweep_pin),
+      .pin_valid_o     (pin_valid_o),
+      .pin_tenant_o    (pin_tenant_o),
+      .pin_slot_o      (pin_slot_o),
+      .pin_inc_o       (pin_inc_o),
+      .seg_cnt_valid_o (seg_cnt_valid_o),
+      .seg_cnt_tenant_o(seg_cnt_tenant_o),
+      .seg_cnt_slot_o  (seg_cnt_slot_o)
+  );
 
   logic [FlowW-1:0] unused_fs_flow;
   assign unused_fs_flow = b_fs_q.flow;
-
-  // PIECE STAMPING
-  logic [4:0] piece_cnt_q;
-  logic       piece_last;
-
-  assign piece_ready_o = stamp_valid && sp_in_ready;
-  assign sp_push       = piece_valid_i && piece_ready_o;
-  assign piece_last    = (piece_cnt_q + 5'd1 == stamp_head.n_pieces);
-  assign stamp_pop     = sp_push && piece_last;
-
-  always_comb begin
-    sp_data               = '0;
-    sp_data.piece         = piece_i;
-    sp_data.piece.slot    = stamp_head.slot;
-    sp_data.piece.seg_off = stamp_head.seg_off;
-    sp_data.piece.start   = RootState;
-    sp_data.piece.gap     = 1'b0;
-    if (stamp_head.refused) begin
-      // Emptied piece, the lane only releases its blocks
-      sp_data.piece.last     = piece_i.first;
-      sp_data.piece.own      = piece_i.first;
-      sp_data.piece.dep      = 1'b0;
-      sp_data.piece.final_st = 1'b0;
-    end else if (piece_i.dep) begin
-      sp_data.piece.start = stamp_head.start;
-      sp_data.piece.gap   = stamp_head.gap;
-      sp_data.park        = stamp_head.park;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      piece_cnt_q <= '0;
-    end else if (sp_push) begin
-      piece_cnt_q <= piece_last ? '0 : piece_cnt_q + 5'd1;
-    end
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -821,14 +777,6 @@ module imd_flowctx
     hdr_valid_i && !hdr_ready_o |=> hdr_valid_i && $stable(
       hdr_i
   ));
-  piece_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    piece_valid_i && !piece_ready_o |=> piece_valid_i && $stable(
-      piece_i
-  ));
-  piece_rec_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sp_push |-> (piece_i.rec == sp_data.piece.rec));
   park_has_pred :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q == PhSideRead) && a_valid_q && a_park |-> a_cur.pend_valid)
@@ -845,15 +793,24 @@ module imd_flowctx
     side_take_fstate |-> (32'(fstate_i[fs_idx].flow) < NumFlows));
   rc_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rc_push |-> rc_in_ready);
-  stamp_no_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stamp_push |-> stamp_in_ready);
   sgo_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sgo_push |-> sgo_in_ready);
   sdone_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sdone_push |-> sdone_in_ready);
-  pin_no_overwrite :
+  move_is_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (phase_q == PhSideRead) && a_valid_q |-> ((pin_v_q & ~pin_pick & 4'b0111) == '0));
+    (phase_q == PhSideRead) && a_valid_q && (a_move || a_migrate) |-> a_accept && !(a_move && a_migrate));
+  epoch_names_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q && a_own && a_cur.pinned && cur_valid_i[ten_idx_t'(a_tenant)]
+      |-> ((a_cur.epoch == a_cur_epoch) == (a_cur.slot == a_cur_slot)))
+  else $error("imd_flowctx: epoch and slot of a pinned flow disagree");
+  accepted_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhSideRead) && a_valid_q && a_accept |-> a_next.pinned);
+  seg_cnt_with_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_cnt_valid_o |-> (phase_q == PhHdrWrite) && rc_push && rc_data.slot_vld);
   no_ops_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     init_busy_q |-> !hdr_ready_o && !side_take_fstate);

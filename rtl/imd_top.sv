@@ -143,9 +143,15 @@ module imd_top
   logic        seg_pin_valid;
   tenant_t     seg_pin_tenant;
   logic        seg_pin_slot;
+  // Segment counts come from the flow store, ahead of its unpin events
+  logic        unused_cpl_seg_valid;
+  tenant_t     unused_cpl_seg_tenant;
+  logic        unused_cpl_seg_slot;
   logic        retire_valid;
   tenant_t     retire_tenant;
   logic        retire_slot;
+  logic        retire_hold;
+  logic [NumTenants-1:0][1:0] slot_retired;
   logic        cmd_valid;
   cmd_t        cmd;
   logic        cmd_ready;
@@ -268,6 +274,8 @@ module imd_top
     .tenant_reset_i (tenant_reset),
     .cur_valid_i    (cur_valid),
     .cur_slot_i     (cur_slot),
+    .slot_info_i    (slot_info),
+    .slot_retired_i (slot_retired),
     .hdr_valid_i    (hdr_valid),
     .hdr_i          (hdr),
     .hdr_ready_o    (hdr_ready),
@@ -292,7 +300,10 @@ module imd_top
     .pin_valid_o    (pin_valid),
     .pin_tenant_o   (pin_tenant),
     .pin_slot_o     (pin_slot),
-    .pin_inc_o      (pin_inc)
+    .pin_inc_o      (pin_inc),
+    .seg_cnt_valid_o (seg_pin_valid),
+    .seg_cnt_tenant_o(seg_pin_tenant),
+    .seg_cnt_slot_o  (seg_pin_slot)
   );
 
   // TENANT SCHEDULER
@@ -448,6 +459,7 @@ module imd_top
     .cmd_done_o         (cmd_done),
     .cmd_result_o       (cmd_result),
     .slot_info_o        (slot_info),
+    .slot_retired_o     (slot_retired),
     .cur_valid_o        (cur_valid),
     .cur_slot_o         (cur_slot),
     .tenant_stop_o      (tenant_stop),
@@ -473,6 +485,7 @@ module imd_top
     .retire_valid_i     (retire_valid),
     .retire_tenant_i    (retire_tenant),
     .retire_slot_i      (retire_slot),
+    .retire_hold_i      (retire_hold),
     .irq_stopped_o      (irq_stopped),
     .irq_slot_free_o    (irq_slot_free)
   );
@@ -502,12 +515,13 @@ module imd_top
     .rec_free_valid_o    (rec_free_valid),
     .rec_free_rec_o      (rec_free_rec),
     .rec_free_tenant_o   (rec_free_tenant),
-    .seg_pin_valid_o     (seg_pin_valid),
-    .seg_pin_tenant_o    (seg_pin_tenant),
-    .seg_pin_slot_o      (seg_pin_slot),
+    .seg_pin_valid_o     (unused_cpl_seg_valid),
+    .seg_pin_tenant_o    (unused_cpl_seg_tenant),
+    .seg_pin_slot_o      (unused_cpl_seg_slot),
     .retire_valid_o      (retire_valid),
     .retire_tenant_o     (retire_tenant),
     .retire_slot_o       (retire_slot),
+    .retire_hold_o       (retire_hold),
     .drop_count_valid_o  (drop_count_valid),
     .drop_count_tenant_o (drop_count_tenant),
     .drop_count_o        (drop_count)
