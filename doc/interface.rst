@@ -246,46 +246,74 @@ floor and a cap for each, and the global registers size the shared pools.
   same rule. A segment whose pieces cannot be granted is refused with
   ``StNoBuffer``.
 
-The checks below are made in this order, and the first that fails gives the
-record's status.
+The checks become known at different points of the segment, and the first
+refusal found gives the record's status. At the first beat the checks are
+made in the order of the table. After that the beats are checked in stream
+order, and on each beat TKEEP comes first, then the length, then the block
+the beat starts. Once a beat is refused, the later beats are not checked.
+The piece records are checked after the last beat, and the flow store makes
+its checks last, in the order of the table. For example, a segment longer
+than ``MaxSegBytes`` whose tenant cap runs out before byte ``MaxSegBytes``
+is refused with ``StNoBuffer``, and a stopped tenant's segment with an
+unpacked last beat is refused with ``StImageErr``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Condition
+   * - Where
+     - Condition
      - Status
      - Record
-   * - tenant index at or above ``NumTenants``
+   * - first beat
+     - tenant index at or above ``NumTenants``
      - none
      - no record, ``RegBadTenant`` counts it
-   * - no segment record left
+   * - first beat
+     - no segment record left
      - none
      - no record, counted into the next record
-   * - TKEEP not packed
-     - ``StBadKeep`` (2)
-     - yes
-   * - longer than ``MaxSegBytes``
-     - ``StTooLong`` (3)
-     - yes
-   * - tenant disabled or global enable off
+   * - first beat
+     - tenant disabled or global enable off
      - ``StTenantOff`` (4)
      - yes
-   * - tenant stopped by a malformed image
+   * - first beat
+     - tenant stopped by a malformed image
      - ``StImageErr`` (8)
      - yes
-   * - no buffer block or piece record
+   * - each beat
+     - TKEEP not packed (the last beat, or a middle beat that is not full)
+     - ``StBadKeep`` (2)
+     - yes
+   * - each beat
+     - the beat carries a byte at or past ``MaxSegBytes``
+     - ``StTooLong`` (3)
+     - yes
+   * - each beat
+     - the beat starts a 64-byte block that cannot be granted
      - ``StNoBuffer`` (1)
      - yes
-   * - tenant has no active image
+   * - last beat
+     - piece records cannot be granted
+     - ``StNoBuffer`` (1)
+     - yes
+   * - flow store
+     - tenant stopped by a malformed image since the first beat
+     - ``StImageErr`` (8)
+     - yes
+   * - flow store
+     - tenant has no active image
      - ``StNoImage`` (9)
      - yes
-   * - open on a flow open for another tenant, or no open on a flow owned by another tenant
+   * - flow store
+     - open on a flow open for another tenant, or no open on a flow owned by another tenant
      - ``StNotOwner`` (5)
      - yes
-   * - open when the tenant has ``flow_max`` open flows
+   * - flow store
+     - open when the tenant has ``flow_max`` open flows
      - ``StFlowQuota`` (7)
      - yes
-   * - no open on a flow that is not open
+   * - flow store
+     - no open on a flow that is not open
      - ``StNotOpen`` (6)
      - yes
 

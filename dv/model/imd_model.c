@@ -2,6 +2,7 @@
 
 #include "imd_walk.h"
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -13,6 +14,7 @@
 #define HDR_NLINES_LSB 56
 
 #define LINE_BYTES 64
+#define BEAT_BYTES 16
 #define PIECE_BYTES 512
 #define OVERLAP_BYTES 63
 #define STATE_THRESHOLD 1024
@@ -429,8 +431,28 @@ static int scan(tenant_t *t, flow_t *f, const uint8_t *data, int len) {
   return ok;
 }
 
+// First ingress refusal in stream order, or StOk. On one beat the TKEEP
+// check comes first, then the length, then the block the beat starts. A
+// piece-record refusal is placed past the last beat.
+static int beat_status(int len, int keep_beat, int nobuf_beat) {
+  int long_beat = len > m.seg_limit ? m.seg_limit / BEAT_BYTES : -1;
+  int status = IMD_ST_OK;
+  int at = INT_MAX;
+  if (keep_beat >= 0) {
+    status = IMD_ST_BAD_KEEP;
+    at = keep_beat;
+  }
+  if (long_beat >= 0 && long_beat < at) {
+    status = IMD_ST_TOO_LONG;
+    at = long_beat;
+  }
+  if (nobuf_beat >= 0 && nobuf_beat < at) status = IMD_ST_NO_BUFFER;
+  return status;
+}
+
 const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close,
-                                       const uint8_t *data, int len, int forced_status) {
+                                       const uint8_t *data, int len, int keep_beat,
+                                       int nobuf_beat) {
   imd_outcome_t *o = &m.out;
   memset(o, 0, sizeof(*o));
   o->tenant = tenant;
@@ -446,18 +468,14 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   t->seq = (t->seq + 1) & 0xffff;
   t->cnt_segs++;
 
-  // ingress
+  // ingress, first beat then beat by beat
   int status = IMD_ST_OK;
-  if (forced_status == IMD_ST_BAD_KEEP)
-    status = IMD_ST_BAD_KEEP;
-  else if (len > m.seg_limit)
-    status = IMD_ST_TOO_LONG;
-  else if (!t->enable || !m.enable)
+  if (!t->enable || !m.enable)
     status = IMD_ST_TENANT_OFF;
   else if (t->stopped)
     status = IMD_ST_IMAGE_ERR;
   else
-    status = forced_status;
+    status = beat_status(len, keep_beat, nobuf_beat);
   o->rec_vld = take_record(t);
   if (!o->rec_vld) {
     if (t->unrec < UNREC_MAX) t->unrec++;

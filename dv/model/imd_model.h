@@ -107,10 +107,12 @@ int imd_model_stopped(int tenant);
 uint32_t imd_model_segments(int tenant);
 
 // SEGMENTS
-// forced_status is an ingress refusal that the test arranged (StNoBuffer,
-// StBadKeep), or StOk. no_record forces a refusal without a record.
+// keep_beat is the first beat with an unpacked TKEEP and nobuf_beat the beat
+// whose block cannot be granted (one past the last beat for piece records).
+// Either is -1 when the segment has none.
 const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close,
-                                       const uint8_t *data, int len, int forced_status);
+                                       const uint8_t *data, int len, int keep_beat,
+                                       int nobuf_beat);
 void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot, int old_vld);
 
 

@@ -239,8 +239,9 @@ static void history_push(int flow, const uint8_t *data, int len) {
   history_len[flow] = keep;
 }
 
-int imd_ref_segment(int tenant, int flow, int open, int close, int len, int forced_status) {
-  outcome = imd_model_segment(tenant, flow, open, close, stage, len, forced_status);
+int imd_ref_segment(int tenant, int flow, int open, int close, int len, int keep_beat,
+                    int nobuf_beat) {
+  outcome = imd_model_segment(tenant, flow, open, close, stage, len, keep_beat, nobuf_beat);
   naive_count = 0;
   naive_mismatch = 0;
   if (outcome->gap_made) history_len[flow] = 0;

@@ -28,7 +28,7 @@ package imd_tb_pkg;
   import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot,
                                                  int old_vld);
   import "DPI-C" function int imd_ref_segment(int tenant, int flow, int open, int close, int len,
-                                               int forced_status);
+                                               int keep_beat, int nobuf_beat);
   import "DPI-C" function void imd_ref_outcome(output int seq, output int status, output int flags,
                                                 output int unrec, output int exact, output int slot,
                                                 output int slot_vld, output int old_slot,
@@ -145,6 +145,7 @@ package imd_tb_pkg;
     int flow;
     int seq;
     int status;
+    int alt_status = -1;  // also accepted where the grant of a block depends on timing
     int flags;
     int unrec;
     int len;
@@ -851,7 +852,7 @@ package imd_tb_pkg;
         return;
       end
       if (int'(b0.flow) != r.flow) tb_error($sformatf("record %s: flow, expected %0d", id, r.flow));
-      if (int'(b0.status) != r.status) tb_error($sformatf("record %s: status %0d, expected %0d", id, b0.status, r.status));
+      if (int'(b0.status) != r.status && int'(b0.status) != r.alt_status) tb_error($sformatf("record %s: status %0d, expected %0d", id, b0.status, r.status));
       if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
       if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
       if ((b0.flags & FlagsPredicted) != r.flags)
@@ -959,6 +960,7 @@ package imd_tb_pkg;
     int blk_shared = ImdCfg.NumBlocks / 4;
     bit throttle = 1;  // keep every tenant within its floors, so no refusal depends on timing
     int blk_budget[64];
+    int blk_cap[64] = '{default: -1};
     int rec_budget[64];
     int piece_budget[64];
     int rec_shared = ImdCfg.NumRecords / 2;
@@ -1115,6 +1117,7 @@ package imd_tb_pkg;
       rg.tail = 0;
       rg.trunc = c.trunc;
       blk_budget[t] = c.blk_floor;
+      blk_cap[t] = c.blk_cap;
       rec_budget[t] = c.rec_floor;
       piece_budget[t] = c.piece_floor;
       imd_model_tenant(t, c.enable, c.trunc, c.flow_max, c.rec_floor, c.rec_cap);
@@ -1227,11 +1230,16 @@ package imd_tb_pkg;
     endfunction
 
     // SEGMENTS
-    task send(imd_segment s, int forced_status = StOk);
+    // A refusal that the test arranges is forced_status (StNoBuffer) at
+    // forced_beat, where -1 stands for the piece records after the last beat.
+    task send(imd_segment s, int forced_status = StOk, int forced_beat = -1);
       imd_record r = new();
       int mismatch;
       int len = s.data.size();
-      if (s.bad_keep) forced_status = StBadKeep;
+      int beats = len == 0 ? 1 : (len + 15) / 16;
+      int keep_beat = s.bad_keep ? beats - 1 : -1;
+      int nobuf_beat = -1;
+      int first_beat;
       r.tenant = s.tenant;
       r.flow = s.flow;
       // an unpacked last beat counts the bytes its TKEEP marks
@@ -1240,6 +1248,21 @@ package imd_tb_pkg;
       // scan pieces, the state piece, and the bridge piece that every segment
       // of 64 bytes and more takes a record for
       r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold) + (len >= 64);
+
+      // Block refusals by stream position. A segment with more blocks than
+      // its cap and the pool can ever give is refused on the beat that
+      // starts the first block past them, whatever the timing.
+      if (forced_status == StNoBuffer) nobuf_beat = forced_beat >= 0 ? forced_beat : beats;
+      if (s.tenant < Tenants && blk_cap[s.tenant] >= 0) begin
+        int most = blk_cap[s.tenant] < blk_budget[s.tenant] + blk_shared ? blk_cap[s.tenant] :
+            blk_budget[s.tenant] + blk_shared;
+        int most_beat = most * 64 / 16;
+        if (r.blocks > most && (nobuf_beat < 0 || most_beat < nobuf_beat)) nobuf_beat = most_beat;
+      end
+
+      // First beat of a keep or length refusal, for the timing check below
+      first_beat = keep_beat;
+      if (r.len > SegLimit && (first_beat < 0 || SegLimit / 16 < first_beat)) first_beat = SegLimit / 16;
       if (throttle && s.tenant < Tenants && !sb.loose[s.tenant])
         while (sb.out_records[s.tenant] > 0 &&
                (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
@@ -1249,9 +1272,14 @@ package imd_tb_pkg;
       // Stage the bytes only now, because other threads share the model's
       // staging buffer while this one waits for its budget.
       foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
-      if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, r.len, forced_status)) begin
+      if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, r.len, keep_beat, nobuf_beat)) begin
         imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.old_slot, r.old_vld,
                         r.seg_off, r.opens, r.n_reports, mismatch);
+        // The blocks ahead of a keep or length refusal come from the floor
+        // only up to the floor. Past it they come from the pool that other
+        // tenants share, so an earlier StNoBuffer is accepted as well.
+        if ((r.status == StBadKeep || r.status == StTooLong) && (first_beat + 3) / 4 > blk_budget[s.tenant])
+          r.alt_status = StNoBuffer;
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
         r.reads = imd_ref_reads();
         sb.expect_segment(r);

@@ -199,10 +199,11 @@ package imd_tb_tests_pkg;
       env.send(s);
       env.idle(3000);
 
-      // S3 needs five blocks where at most four are left
+      // S3 needs five blocks where at most four are left, so beat 16,
+      // which starts its fifth block, is refused
       s = env.make(0, 2, 0, 0, 320, 1);
       foreach (s.data[i]) s.data[i] = "x";
-      env.send(s, StNoBuffer);
+      env.send(s, StNoBuffer, 16);
 
       // S3's four blocks are back in the allotment at most 24 + 4 x
       // (NumLanes + 1) cycles after its last beat, and S4 follows at that
