@@ -253,8 +253,8 @@ order, and on each beat TKEEP comes first, then the length, then the block
 the beat starts. Once a beat is refused, the later beats are not checked.
 The piece records are checked after the last beat, and the flow store makes
 its checks last, in the order of the table. For example, a segment longer
-than ``MaxSegBytes`` whose tenant cap runs out before byte ``MaxSegBytes``
-is refused with ``StNoBuffer``, and a stopped tenant's segment with an
+than ``MaxSegBytes`` whose blocks run out before byte ``MaxSegBytes`` is
+refused with ``StNoBuffer``, and a stopped tenant's segment with an
 unpacked last beat is refused with ``StImageErr``.
 
 .. list-table::
