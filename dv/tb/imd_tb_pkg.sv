@@ -852,7 +852,9 @@ package imd_tb_pkg;
         return;
       end
       if (int'(b0.flow) != r.flow) tb_error($sformatf("record %s: flow, expected %0d", id, r.flow));
-      if (int'(b0.status) != r.status && int'(b0.status) != r.alt_status) tb_error($sformatf("record %s: status %0d, expected %0d", id, b0.status, r.status));
+      if (int'(b0.status) != r.status && int'(b0.status) != r.alt_status)
+        tb_error($sformatf("record %s: status %0d, expected %0d%s", id, b0.status, r.status,
+                           r.alt_status >= 0 ? $sformatf(" or %0d", r.alt_status) : ""));
       if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
       if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
       if ((b0.flags & FlagsPredicted) != r.flags)
