@@ -358,6 +358,10 @@ package tb_ingress_pkg;
           lane_busy[l] = 1;
           lane_next_chunk[l] = lane_job[l].piece.first / 32;
           lane_chunks[l] = (lane_job[l].piece.last + 31) / 32;
+          // an emptied bridge piece of a segment that does not migrate
+          if (lane_job[l].piece.kind == PieceBridge && $urandom_range(0, 1) == 0) begin
+            lane_next_chunk[l] = lane_chunks[l];
+          end
           lane_rsp_left[l] = lane_chunks[l] - lane_next_chunk[l];
           lane_rel_next[l] = 0;
         end
@@ -546,7 +550,8 @@ package tb_ingress_pkg;
       );
     endfunction
 
-    // Pieces of an accepted segment of n bytes, state piece first
+    // Pieces of an accepted segment of n bytes, state piece first. The bridge
+    // piece is kept last here, but check_piece takes it anywhere in its segment.
     function void cut(input seg_hdr_t e, ref block_t seg_blocks[$], ref piece_t pieces[$]);
       int unsigned n = e.len;
       int unsigned scans = (n + PieceBytes - 1) / PieceBytes;
@@ -558,6 +563,13 @@ package tb_ingress_pkg;
         int unsigned last = (n < PieceBytes * (k + 1)) ? n : PieceBytes * (k + 1);
         pieces.push_back(make_piece(e, seg_blocks, PieceScan, k, first, last, PieceBytes * k));
       end
+      if (n >= BridgeMin)
+        pieces.push_back(make_piece(e, seg_blocks, PieceBridge, 0, 0, OverlapBytes, 0));
+    endfunction
+
+    function int unsigned piece_count(int unsigned n);
+      return (n + PieceBytes - 1) / PieceBytes + ((n > StateThreshold) ? 1 : 0)
+          + ((n >= BridgeMin) ? 1 : 0);
     endfunction
 
     function piece_t make_piece(seg_hdr_t e, ref block_t seg_blocks[$], input piece_kind_e kind,
@@ -572,8 +584,9 @@ package tb_ingress_pkg;
       p.seq = e.seq;
       p.kind = kind;
       p.index = 5'(k);
-      p.dep = (kind == PieceScan) && (k == 0);
-      p.final_st = (kind == PieceState) || (e.len <= StateThreshold && last == e.len);
+      p.dep = (kind == PieceBridge) || ((kind == PieceScan) && (k == 0));
+      p.final_st = (kind == PieceState)
+          || (kind == PieceScan && e.len <= StateThreshold && last == e.len);
       p.first = len_t'(first);
       p.last = len_t'(last);
       p.own = len_t'(own);
@@ -675,7 +688,7 @@ package tb_ingress_pkg;
       // pieces, all at the last beat
       e.n_pieces = '0;
       if (st == StOk && len != 0) begin
-        int unsigned amount = (len + PieceBytes - 1) / PieceBytes + ((len > StateThreshold) ? 1 : 0);
+        int unsigned amount = piece_count(len);
         pce.bounds(o.beat_cycle[nbeats-1] + 1, t, amount, must, may);
         if (must != may) ambiguous++;
         if (h.n_pieces != 0 && !may)
@@ -731,13 +744,27 @@ package tb_ingress_pkg;
     endfunction
 
     function void check_piece(piece_t p);
-      lane_job_t j;
+      lane_job_t   j;
+      int unsigned at = 0;
       n_pieces++;
       if (pending_jobs.size() == 0) begin
         fail("piece without a header");
         return;
       end
-      j = pending_jobs.pop_front();
+
+      // bridge piece, in any place among the pieces of its segment
+      if (p.kind == PieceBridge) begin
+        for (int unsigned i = 0; i < pending_jobs.size(); i++) begin
+          piece_t q = pending_jobs[i].piece;
+          if (q.tenant != pending_jobs[0].piece.tenant || q.seq != pending_jobs[0].piece.seq) break;
+          if (q.kind == PieceBridge) begin
+            at = i;
+            break;
+          end
+        end
+      end
+      j = pending_jobs[at];
+      pending_jobs.delete(at);
       if (p !== j.piece)
         fail($sformatf(
              "piece mismatch\n  got      %s\n  expected %s", piece_text(p), piece_text(j.piece)));
@@ -1106,7 +1133,8 @@ module tb_ingress;
       vif.tenant_cfg[t].piece_floor = 11'(4);
       env.pce.floor_[t] = 4;
     end
-    env.rec_delay_max[0] = 4000;
+    // Records come back late enough that the pool round also runs out of them
+    env.rec_delay_max[0] = pool_bound ? 8000 : 4000;
     env.valid_pct = 100;
     for (int unsigned r = 0; r < rounds; r++) begin
       env.to_send.push_back(env.make_seg(0, SegLimit));
@@ -1228,6 +1256,9 @@ module tb_ingress;
           1089,
           1500,
           4000,
+          63,
+          64,
+          100,
           SegLimit,
           SegLimit + 1,
           3
