@@ -382,7 +382,9 @@ active image. The segment's final state comes from the active image, from its
 state piece or last scan piece as usual. Every segment of at least 64 bytes is
 cut with a bridge piece, which takes a piece record. When the segment does not
 migrate, the flow store empties the bridge piece, and it ends at dispatch
-without a read, which releases block 0 and the record.
+without a read, which releases block 0 and the record. Ingress may cut the
+bridge piece at any place among the pieces of its segment, and the design cuts
+it after the last scan piece.
 
 A match is reported only by the piece that owns its end offset. A 64-byte
 match that ends on the first owned byte of scan piece k starts on that
