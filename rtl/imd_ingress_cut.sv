@@ -153,11 +153,18 @@ module imd_ingress_cut
   end
 
   // SEQUENCER
-  // Every block of the head segment gets its count before the header and the
-  // pieces leave, so no lane can release a block whose count is not yet set.
+  // Every block of the head segment gets its count before the pieces leave, so
+  // no lane can release a block whose count is not yet set. The header can
+  // leave together with the last count.
   // The count walk also captures the block windows of scan piece 0 and of the
   // state piece. Windows of scan pieces k >= 1 are read from the ring before
   // each of them.
+  // Block 0 of the next segment is read ahead once the head segment needs no
+  // more ring reads, so a one-block segment takes three cycles and 64-byte
+  // segments keep up with the stream across a count update lost to a lane
+  // release. The read-ahead entry follows the head
+  // segment's blocks in the ring and is read only once it has been written. A
+  // segment without blocks leaves the entry held for the one after it.
   typedef enum logic [2:0] {
     OutRefs   = 3'd0,
     OutHdr    = 3'd1,
@@ -182,6 +189,11 @@ module imd_ingress_cut
 
   logic                            head_ok;
   logic                            walking;
+  logic                            seg_has_blocks;
+  logic                            walk_re;
+  logic                            last_loads_done;
+  logic                            ahead_re;
+  logic                            ahead_held;
   seg_block_t                      walk_end;
   logic                            consume;
   logic                            walk_done;
@@ -195,27 +207,41 @@ module imd_ingress_cut
   logic                            hdr_done;
   logic                            piece_done;
 
-  assign head_ok       = (seg_hdr_i.status == StOk);
-  assign head_len      = seg_hdr_i.len;
-  assign scan_count    = 5'(({1'b0, head_len} + (LenW + 1)'(PieceBytes - 1)) >> 9);
-  assign has_state     = head_len > len_t'(StateThreshold);
-  assign has_bridge    = head_len >= len_t'(BridgeMin);
-  assign state_first   = seg_block_t'((head_len - len_t'(BlockBytes)) >> 6);
+  assign head_ok        = (seg_hdr_i.status == StOk);
+  assign head_len       = seg_hdr_i.len;
+  assign scan_count     = 5'(({1'b0, head_len} + (LenW + 1)'(PieceBytes - 1)) >> 9);
+  assign has_state      = head_len > len_t'(StateThreshold);
+  assign has_bridge     = head_len >= len_t'(BridgeMin);
+  assign state_first    = seg_block_t'((head_len - len_t'(BlockBytes)) >> 6);
+  assign seg_has_blocks = (seg_n_blocks_i != '0);
 
   // Block walk over the ring, one read per cycle
   assign walking       = seg_valid_i && ((out_state_q == OutRefs) || (out_state_q == OutLoad));
   assign walk_end      = (out_state_q == OutRefs) ? seg_n_blocks_i : rd_end_q;
-  assign consume       = data_valid_q && ((out_state_q == OutRefs) ? ref_ready_i : 1'b1);
-  assign ring_re       = walking && (rd_idx_q < walk_end) && (!data_valid_q || consume);
-  assign ring_raddr    = seg_first_i + RingW'(rd_idx_q);
-  assign walk_done     = walking && (rd_idx_q == walk_end) && (!data_valid_q || consume);
+  assign consume       = walking && data_valid_q &&
+                         ((out_state_q == OutRefs) ? (ref_ready_i && seg_has_blocks) : 1'b1);
+  assign walk_re       = walking && (rd_idx_q < walk_end) && (!data_valid_q || consume);
+  assign walk_done     = walking && (((rd_idx_q == walk_end) && (!data_valid_q || consume)) ||
+                                     ((out_state_q == OutRefs) && !seg_has_blocks));
 
-  assign ref_valid_o   = data_valid_q && (out_state_q == OutRefs);
+  // Read ahead of the next segment's block 0
+  assign last_loads_done = (scan_idx_q + 1'b1 == scan_count) || (seg_hdr_i.n_pieces == '0);
+  assign ahead_re        = seg_valid_i && !data_valid_q && last_loads_done &&
+                           (32'(ring_used_o) > 32'(seg_n_blocks_i)) &&
+                           ((out_state_q == OutHdr) || (out_state_q == OutState) ||
+                            (out_state_q == OutScan) || (out_state_q == OutBridge));
+  assign ahead_held      = (data_valid_q && !consume) || ahead_re;
+
+  assign ring_re       = walk_re || ahead_re;
+  assign ring_raddr    = seg_first_i + RingW'(walking ? rd_idx_q : seg_n_blocks_i);
+
+  assign ref_valid_o   = data_valid_q && (out_state_q == OutRefs) && seg_valid_i && seg_has_blocks;
   assign ref_block_o   = ring_rdata;
   assign ref_count_o   = head_ok ? block_refs(head_len, len_t'(data_idx_q)) : 2'd0;
 
   // Header and pieces
-  assign hdr_valid_o   = seg_valid_i && (out_state_q == OutHdr);
+  assign hdr_valid_o   = seg_valid_i && ((out_state_q == OutHdr) ||
+                                         ((out_state_q == OutRefs) && walk_done));
   assign hdr_o         = seg_hdr_i;
   assign piece_valid_o = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan) ||
                                          (out_state_q == OutBridge));
@@ -255,7 +281,7 @@ module imd_ingress_cut
       data_valid_q <= 1'b0;
       data_idx_q   <= '0;
     end else begin
-      if (ring_re) begin
+      if (walk_re) begin
         rd_idx_q     <= rd_idx_q + 1'b1;
         data_valid_q <= 1'b1;
         data_idx_q   <= rd_idx_q;
@@ -267,6 +293,9 @@ module imd_ingress_cut
         OutRefs: begin
           if (walk_done) begin
             out_state_q <= OutHdr;
+          end
+          if (hdr_done && (seg_hdr_i.n_pieces != '0)) begin
+            out_state_q <= has_state ? OutState : OutScan;
           end
         end
         OutHdr: begin
@@ -305,11 +334,16 @@ module imd_ingress_cut
         end
       endcase
 
+      if (ahead_re) begin
+        data_valid_q <= 1'b1;
+      end
+
       if (seg_pop_o) begin
         out_state_q  <= OutRefs;
         scan_idx_q   <= '0;
-        rd_idx_q     <= '0;
-        data_valid_q <= 1'b0;
+        rd_idx_q     <= seg_block_t'(ahead_held);
+        data_valid_q <= ahead_held;
+        data_idx_q   <= '0;
       end
     end
   end
@@ -347,6 +381,18 @@ module imd_ingress_cut
     piece_valid_o && !piece_ready_i |=> piece_valid_o && $stable(
       piece_o
   ));
+  // ring entry behind the held read data, for the checks below
+  logic [RingW-1:0] held_addr_q;
+  always_ff @(posedge clk_i) begin
+    if (ring_re) begin
+      held_addr_q <= ring_raddr;
+    end
+  end
+  count_block_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_valid_o |-> (held_addr_q == seg_first_i + RingW'(data_idx_q)));
+  ahead_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_re |-> !walking);
   ref_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ref_valid_o && !ref_ready_i |=> ref_valid_o && $stable(
