@@ -154,8 +154,10 @@ module imd_ingress_cut
 
   // SEQUENCER
   // Every block of the head segment gets its count before the pieces leave, so
-  // no lane can release a block whose count is not yet set. The header can
-  // leave together with the last count.
+  // no lane can release a block whose count is not yet set. The header of a
+  // segment with pieces can leave together with the last count. A segment
+  // without pieces sends its header a cycle later to keep its pop off the
+  // count grant.
   // The count walk also captures the block windows of scan piece 0 and of the
   // state piece. Windows of scan pieces k >= 1 are read from the ring before
   // each of them.
@@ -241,7 +243,8 @@ module imd_ingress_cut
 
   // Header and pieces
   assign hdr_valid_o   = seg_valid_i && ((out_state_q == OutHdr) ||
-                                         ((out_state_q == OutRefs) && walk_done));
+                                         ((out_state_q == OutRefs) && walk_done &&
+                                          (seg_hdr_i.n_pieces != '0)));
   assign hdr_o         = seg_hdr_i;
   assign piece_valid_o = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan) ||
                                          (out_state_q == OutBridge));
@@ -391,6 +394,9 @@ module imd_ingress_cut
   count_block_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ref_valid_o |-> (held_addr_q == seg_first_i + RingW'(data_idx_q)));
+  head_at_ring_base :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid_i |-> (seg_first_i == ring_base_q[RingW-1:0]));
   ahead_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_re |-> !walking);
   ref_stable :
