@@ -231,8 +231,11 @@ Front end
 - Block releases from the lanes and the reference counts set by ingress
   share one count update per cycle, round robin, so a release waits at most
   NumLanes cycles.
-- A segment's header and pieces leave ingress only after all its chunks are
-  written and its block counts set.
+- A segment's pieces leave ingress only after all its chunks are written and
+  its block counts set, because a lane may release a block as soon as it has
+  a piece. The header leaves at the earliest with the last count, and the
+  cutter reads block 0 of the next segment ahead, so a one-block segment takes
+  three cycles.
 - The flow store works in four-cycle frames. Each frame takes one segment
   header and one final state or one step of the background sweep, with
   forwarding between the two, so frames never overlap. The sweep closes and
