@@ -648,7 +648,7 @@ package imd_tb_tests_pkg;
     bit stop;
     int min_len = 256;
     int max_len = 512;
-    int flows_per_tenant = 8;
+    int flows_per_tenant = 32;
     imd_segment measured[$];
     longint cyc_start, cyc_end;
     longint rm_start[64], rm_end[64];
@@ -713,7 +713,9 @@ package imd_tb_tests_pkg;
     endfunction
 
     // Floors of blocks, records and pieces in proportion to the weight,
-    // caps at the floors, and nothing for the tenants left idle
+    // caps at the floors, and nothing for the tenants left idle. The context
+    // minimum is the weighted share of the whole pool and the maximum twice
+    // that, so the active tenants can fill every lane.
     task setup_tenants();
       int units = 0;
       int used = 0;
@@ -733,8 +735,8 @@ package imd_tb_tests_pkg;
         int w = weight[t] / 256;
         int share = (ImdCfg.NumBlocks - 64) * w / units;
         c.read_quantum = weight[t];
-        c.ctx_min = (ImdCfg.NumLanes * ImdCfg.NumCtx / 2) * w / units;
-        c.ctx_max = 4 * c.ctx_min > 255 ? 255 : 4 * c.ctx_min;
+        c.ctx_min = ImdCfg.NumLanes * ImdCfg.NumCtx * w / units;
+        c.ctx_max = 2 * c.ctx_min > 255 ? 255 : 2 * c.ctx_min;
         c.blk_floor = share;
         c.blk_cap = share;
         c.rec_floor = share;
@@ -768,7 +770,9 @@ package imd_tb_tests_pkg;
       end
     endtask
 
-    // One backlog per tenant, on its own flows in turn
+    // One backlog per tenant, on its own flows in turn. Segments of one flow
+    // are scanned one after another, so the flow count bounds the contexts
+    // a tenant can use.
     task backlog(int t);
       for (int n = 0; !stop; n++) begin
         int flow = t * 64 + n % flows_per_tenant;
@@ -795,8 +799,8 @@ package imd_tb_tests_pkg;
       real rate;
       for (int t = 0; t < tenants_used; t++) total += rm_end[t] - rm_start[t];
       rate = real'(total) / real'(cyc_end - cyc_start);
-      $display("perf: %0d tenants, %0d reads in %0d cycles, %0.2f node reads per cycle (target 14), %0.2f bytes per cycle",
-               tenants_used, total, cyc_end - cyc_start, rate,
+      $display("perf: %0d tenants, segments of %0d to %0d bytes on %0d flows each, %0d reads in %0d cycles, %0.2f node reads per cycle (target 14), %0.2f bytes per cycle",
+               tenants_used, min_len, max_len, flows_per_tenant, total, cyc_end - cyc_start, rate,
                real'(bytes_end - bytes_start) / real'(cyc_end - cyc_start));
       if (rate < 14.0) tb_error($sformatf("throughput: %0.2f node reads per cycle, target 14", rate));
     endtask
@@ -904,6 +908,10 @@ package imd_tb_tests_pkg;
       void'($value$plusargs("SEGMENTS=%d", segments));
       if (mode == "isolation") tenants_used = 8;
       if (mode == "throughput") max_len = 1500;
+      void'($value$plusargs("SEG_MIN=%d", min_len));
+      void'($value$plusargs("SEG_MAX=%d", max_len));
+      void'($value$plusargs("FLOWS=%d", flows_per_tenant));
+      if (flows_per_tenant < 1 || flows_per_tenant > 64) tb_error("perf: FLOWS must be 1 to 64");
       if (adversary != "none") adv = tenants_used - 1;
       if (mode == "latency") begin
         tenants_used = 8;
