@@ -861,13 +861,14 @@ package imd_tb_tests_pkg;
     // for budget is caught up and the load stays at 70%.
     task run_latency(int segments);
       real gap = 1500.0 / (0.7 * 16.0);
+      int measured_tenants = adv >= 0 ? tenants_used - 1 : tenants_used;
       longint first = env.cycle;
       if (adv >= 0) fork
         backlog(adv);
       join_none
       for (int n = 0; n < segments; n++) begin
-        int t = n % (tenants_used - 1);
-        int k = n / (tenants_used - 1);
+        int t = n % measured_tenants;
+        int k = n / measured_tenants;
         int flow = t * 64 + k % flows_per_tenant;
         imd_segment seg = random_text(t, flow, k < flows_per_tenant, 1500);
         longint due = first + longint'(gap * real'(n + 1));
@@ -912,12 +913,14 @@ package imd_tb_tests_pkg;
       void'($value$plusargs("SEG_MAX=%d", max_len));
       void'($value$plusargs("FLOWS=%d", flows_per_tenant));
       if (flows_per_tenant < 1 || flows_per_tenant > 64) tb_error("perf: FLOWS must be 1 to 64");
-      if (adversary != "none") adv = tenants_used - 1;
+      // Latency uses seven measured tenants, and the floors of an eighth
+      // only when it is the adversary.
       if (mode == "latency") begin
-        tenants_used = 8;
+        tenants_used = adversary != "none" ? 8 : 7;
         min_len = 1500;
         max_len = 1500;
       end
+      if (adversary != "none") adv = tenants_used - 1;
       bring_up();
       env.axi.aw_ready_pct = 100;
       env.axi.w_ready_pct = 100;
