@@ -77,6 +77,10 @@ $(eval $(call toptest,top_isolation_reads,top_build_full,42,+TEST=perf +PERF=iso
 $(eval $(call toptest,top_isolation_reads_unequal,top_build_full,43,+TEST=perf +PERF=isolation +ADVERSARY=reads +UNEQUAL))
 $(eval $(call toptest,top_isolation_matches,top_build_full,44,+TEST=perf +PERF=isolation +ADVERSARY=matches))
 $(eval $(call toptest,top_isolation_matches_unequal,top_build_full,45,+TEST=perf +PERF=isolation +ADVERSARY=matches +UNEQUAL))
+# A window of 100,000 cycles, so the reads not yet charged to the counters
+# are small beside each share
+$(eval $(call toptest,top_isolation_reads_long,top_build_full,42,+TEST=perf +PERF=isolation +ADVERSARY=reads +WINDOW=100000,1200))
+$(eval $(call toptest,top_isolation_reads_unequal_long,top_build_full,43,+TEST=perf +PERF=isolation +ADVERSARY=reads +UNEQUAL +WINDOW=100000,1200))
 # About 170,000 cycles each, because the 99th percentile needs 1,100 samples
 $(eval $(call toptest,top_latency,top_build_full,46,+TEST=perf +PERF=latency,1200))
 $(eval $(call toptest,top_latency_adversary,top_build_full,47,+TEST=perf +PERF=latency +ADVERSARY=reads,1200))
