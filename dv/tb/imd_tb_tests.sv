@@ -649,7 +649,7 @@ package imd_tb_tests_pkg;
     bit stop;
     int min_len = 256;
     int max_len = 512;
-    int flows_per_tenant = 8;
+    int flows_per_tenant = 32;
     imd_segment measured[$];
     longint cyc_start, cyc_end;
     longint rm_start[64], rm_end[64];
@@ -714,7 +714,9 @@ package imd_tb_tests_pkg;
     endfunction
 
     // Floors of blocks, records and pieces in proportion to the weight,
-    // caps at the floors, and nothing for the tenants left idle
+    // caps at the floors, and nothing for the tenants left idle. The context
+    // minimum is the weighted share of the whole pool and the maximum twice
+    // that, so the active tenants can fill every lane.
     task setup_tenants();
       int units = 0;
       int used = 0;
@@ -734,8 +736,8 @@ package imd_tb_tests_pkg;
         int w = weight[t] / 256;
         int share = (ImdCfg.NumBlocks - 64) * w / units;
         c.read_quantum = weight[t];
-        c.ctx_min = (ImdCfg.NumLanes * ImdCfg.NumCtx / 2) * w / units;
-        c.ctx_max = 4 * c.ctx_min > 255 ? 255 : 4 * c.ctx_min;
+        c.ctx_min = ImdCfg.NumLanes * ImdCfg.NumCtx * w / units;
+        c.ctx_max = 2 * c.ctx_min > 255 ? 255 : 2 * c.ctx_min;
         c.blk_floor = share;
         c.blk_cap = share;
         c.rec_floor = share;
@@ -769,7 +771,9 @@ package imd_tb_tests_pkg;
       end
     endtask
 
-    // One backlog per tenant, on its own flows in turn
+    // One backlog per tenant, on its own flows in turn. Segments of one flow
+    // are scanned one after another, so the flow count bounds the contexts
+    // a tenant can use.
     task backlog(int t);
       for (int n = 0; !stop; n++) begin
         int flow = t * 64 + n % flows_per_tenant;
@@ -796,8 +800,8 @@ package imd_tb_tests_pkg;
       real rate;
       for (int t = 0; t < tenants_used; t++) total += rm_end[t] - rm_start[t];
       rate = real'(total) / real'(cyc_end - cyc_start);
-      $display("perf: %0d tenants, %0d reads in %0d cycles, %0.2f node reads per cycle (target 14), %0.2f bytes per cycle",
-               tenants_used, total, cyc_end - cyc_start, rate,
+      $display("perf: %0d tenants, segments of %0d to %0d bytes on %0d flows each, %0d reads in %0d cycles, %0.2f node reads per cycle (target 14), %0.2f bytes per cycle",
+               tenants_used, min_len, max_len, flows_per_tenant, total, cyc_end - cyc_start, rate,
                real'(bytes_end - bytes_start) / real'(cyc_end - cyc_start));
       if (rate < 14.0) tb_error($sformatf("throughput: %0.2f node reads per cycle, target 14", rate));
     endtask
@@ -858,13 +862,14 @@ package imd_tb_tests_pkg;
     // for budget is caught up and the load stays at 70%.
     task run_latency(int segments);
       real gap = 1500.0 / (0.7 * 16.0);
+      int measured_tenants = adv >= 0 ? tenants_used - 1 : tenants_used;
       longint first = env.cycle;
       if (adv >= 0) fork
         backlog(adv);
       join_none
       for (int n = 0; n < segments; n++) begin
-        int t = n % (tenants_used - 1);
-        int k = n / (tenants_used - 1);
+        int t = n % measured_tenants;
+        int k = n / measured_tenants;
         int flow = t * 64 + k % flows_per_tenant;
         imd_segment seg = random_text(t, flow, k < flows_per_tenant, 1500);
         longint due = first + longint'(gap * real'(n + 1));
@@ -905,12 +910,18 @@ package imd_tb_tests_pkg;
       void'($value$plusargs("SEGMENTS=%d", segments));
       if (mode == "isolation") tenants_used = 8;
       if (mode == "throughput") max_len = 1500;
-      if (adversary != "none") adv = tenants_used - 1;
+      void'($value$plusargs("SEG_MIN=%d", min_len));
+      void'($value$plusargs("SEG_MAX=%d", max_len));
+      void'($value$plusargs("FLOWS=%d", flows_per_tenant));
+      if (flows_per_tenant < 1 || flows_per_tenant > 64) tb_error("perf: FLOWS must be 1 to 64");
+      // Latency uses seven measured tenants, and the floors of an eighth
+      // only when it is the adversary.
       if (mode == "latency") begin
-        tenants_used = 8;
+        tenants_used = adversary != "none" ? 8 : 7;
         min_len = 1500;
         max_len = 1500;
       end
+      if (adversary != "none") adv = tenants_used - 1;
       bring_up();
       env.axi.aw_ready_pct = 100;
       env.axi.w_ready_pct = 100;
