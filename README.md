@@ -25,23 +25,30 @@ record.
 
 ## What works today
 
-Every unit is in the top level and the main path runs end to end: a segment
-enters on the stream, is cut into pieces, scanned by the lanes, its reports
-reach the tenant's ring in host memory, and its completion record leaves in
-per-tenant order.
+Every unit is in the top level and a segment runs end to end: it enters on
+the stream, is cut into pieces, scanned by the lanes, its reports reach the
+tenant's ring in host memory, and its completion record leaves in per-tenant
+order.
 
 - Ingress with per-tenant admission of blocks, records and pieces (floor,
   shared pool, cap), refusal midway, refusal without a record, and cutting of
-  segments up to 9,216 bytes into scan pieces with the 63-byte overlap and a
-  state piece above 1,024 bytes.
+  segments up to 9,216 bytes into scan pieces with the 63-byte overlap, a
+  state piece above 1,024 bytes and a bridge piece for every segment of 64
+  bytes and more.
 - Flow context store with the per-flow chain (state hand-off, gaps, close and
   re-open, ownership, flow quota, offsets modulo 2^32), tenant generations
-  with a background sweep.
-- Scheduler with per-tenant queues, parked dependent pieces, context minimum
-  and maximum with reservations, least-loaded lane dispatch. Tenants are
-  served in plain round robin.
-- 16 lanes of twelve contexts, bitmap nodes with the cached root, match lists
-  with dictionary-suffix links and inline IDs, image checks, stall and
+  and image epochs in every context, retired by a background sweep.
+- Hitless image update: load with the overlap check, activate, attach of
+  another tenant's ready or active image, drain, and migration of a flow at
+  its next segment of 64 bytes or more through the bridge piece on the old
+  image. A slot counts its pinned flows and unretired segments and is freed
+  at zero.
+- Scheduler with per-tenant queues, parked dependent pieces, deficit-weighted
+  round robin charged in node reads, context minimum and maximum with
+  reservations of unmet minimums, and least-loaded lane dispatch.
+- 16 lanes of twelve contexts: bitmap nodes with the cached root,
+  path-compressed nodes with a chained compare of four bytes per pass, match
+  lists with dictionary-suffix links and inline IDs, image checks, stall and
   truncate modes.
 - Rule memory of 16 banks in 32 halves with the two-iteration crossbar and
   the region check on every read.
@@ -49,43 +56,78 @@ per-tenant order.
   issued once a tenant has a full quantum queued or its oldest entry has
   waited 32 cycles. Reports lost to a ring error, a disabled ring or a
   tenant reset are counted as dropped in their own records.
-- AXI4 DMA, image load and activate with the overlap check,
-  completion unit and the APB register block.
-
-Not built yet: path-compressed nodes and their walker, attach, drain,
-migration with the bridge piece, the deficit-weighted scheduler, and the
-throughput, isolation and latency measurements at the top level.
+- AXI4 DMA, completion unit, and the APB register block with 21 per-tenant
+  64-bit counters in RAM and the interrupt causes.
 
 ## Measured results
+
+Every figure comes from the make target in its row. Timing is at the slow
+corner, 2.222 ns, data pins only, before placement.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.30 | `make test-rulemem_full` |
-| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 4 bytes | 14 | 15.18 | `make test-matcher_throughput` |
+| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 14.98 (0.009 reports per cycle) | `make test-matcher_throughput_min2` |
+| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.34, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 64 to 256 bytes | 14 | 14.22 | `make test-top_throughput_short` |
+| the same with segments of 256 to 1,500 bytes | 14 | 10.80 | `make test-top_throughput` |
+| lowest share of weighted node reads beside an adversary, equal and unequal weights, 100,000 cycles | 90% | 92.7% and 94.7% (reads adversary), 106.2% and 99.9% (matches adversary, 20,000 cycles) | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long`, `test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
+| the reads adversary over 20,000 cycles | 90% | 88.9% and 88.3% by the read counters | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,839 (at 67.9% load), 5,095 with the adversary (at 64.1% load) | `make test-top_latency`, `test-top_latency_adversary` |
+| read shares of the scheduler alone, four phases of weights | 90% | at least 94% | `make test-sched_share` |
 | hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
-| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_small` |
+| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
-| ring bursts of one tenant on every lane, full load | up to 16 entries | 148 of 152 bursts carry 16 entries (15.8 on average); 146 of 152 at full size (15.7) | `make test-report_unit`, `make test-report_unit_full` |
-| worst setup slack, rule memory with crossbar and one lane, slow corner, 2.222 ns, data pins only | 0 | +188.6 ps | `make synth-core` |
-| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB | 3,958 KiB (bitmap nodes only) | `make test-image_budget` |
+| ring bursts of one tenant on every lane, full load | up to 16 entries | 148 of 152 bursts carry 16 entries; 146 of 152 at full size | `make test-report_unit`, `make test-report_unit_full` |
+| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 345,408 bytes (5,397 lines) | `make test-image_budget` |
+| worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
 
-The throughput test on random text uses 2,000 patterns of 2 to 4 bytes
-shared by all 16 tenants, because a bitmap-only image of longer patterns does
-not fit the rule memory. The throughput target on 2,000-pattern sets of 1 to
-64 bytes, the isolation and the latency targets are not measured yet.
+The isolation runs reach about 9.6 node reads per cycle in all, below
+saturation of the rule memory, so they do not yet show isolation under full
+load. The latency runs miss their 69% load check because the testbench holds
+a tenant's next segment until its blocks fit the tenant's floor.
+
+`make synth` synthesizes each unit alone with the stock OpenROAD flow on
+ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
+technology mapping within 27 minutes and 9 GB. The arrays over 4,096 bits are
+built from the platform's fakeram and fakeregfile macros. The paths between
+units in `imd_top` have not been timed.
+
+| Unit | Cells | Area (um2, with macros) | Worst slack |
+| --- | --- | --- | --- |
+| `imd_sched` | 87,076 | 27,717 | -606.0 ps |
+| `imd_cpl` | 34,269 | 13,753 | -255.8 ps |
+| `imd_ingress` | 64,578 | 11,058 | -199.3 ps |
+| `imd_report` | 135,594 | 26,049 | -173.1 ps |
+| `imd_flowctx` | 43,927 | 88,238 | -58.6 ps |
+| `imd_lane` (one of 16) | 100,533 | 14,741 | +264.6 ps |
+| `imd_regs` with the counters | 281,482 | 42,425 | +845.8 ps |
+| `imd_segbuf` | 88,443 | 36,483 | +667.1 ps |
+| `imd_dma` | 2,636 | 376 | +1,159.2 ps |
+| `imd_rulemem` | 305,619 | 214,807 | +693.9 ps |
+| `imd_image` | 86,510 | 11,244 | +774.2 ps |
+
+The last two rows were measured before the image unit gained attach and
+drain, and `imd_ingress` before the cutter's header and read-ahead change.
+`imd_rulemem` is mapped with ABC's area script, because the speed script did
+not finish it in 45 minutes.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| timing | only rule memory with one lane is synthesized and timed, before placement; the full block has not been through `make synth` or layout |
-| image size | path-compressed nodes are not built, so a 2,000-pattern image of 1 to 64 bytes is about 19 times the budget (`image_budget` fails) |
-| tenant order | plain round robin, not deficit-weighted in node reads |
-| report collection | lanes are taken round robin, not weighted by tenant; a tenant that floods the report path is limited by its hold and by the round robin of bursts, which is not measured at the top level |
-| drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit, shared with every tenant's piece ends |
+| timing | five units have negative slack before placement (table above); the paths between units, including the cutter's header path into the flow store, are not timed; no layout |
+| image size | a 2,000-pattern image of 1 to 64 bytes is 1.7 times the budget, because every pattern end without children is a bitmap line of its own (a path node holds no rule IDs) and a path node holds at most 36 states and four pointers |
+| throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path |
+| throughput with long segments | the top-level test reaches 10.80 node reads per cycle on segments of 256 to 1,500 bytes, because its own block-floor hold keeps too few segments in flight |
+| isolation under full load | the isolation runs load the rule memory to about 9.6 reads per cycle, and the reads adversary is within 90% only over 100,000 cycles, because charges reach the counters every 256 reads |
+| latency load | the latency runs reach 67.9% and 64.1% load against 69% |
+| report collection | lanes are taken round robin, not weighted by tenant, and a truncating tenant's output already started when it is held sends its whole list |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
-| buffer release | blocks of a segment refused midway return to the allotment a few cycles after the refusal, and `top_gap` expects them at once |
-| planted faults | 27 of 30 killed, one proved equivalent with eqy, two waived with their reasons in `dv/mutants/table.tsv` |
+| drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit |
+| bridge piece cost | every segment of 64 bytes or more takes one more piece record and one dispatch, also when it does not migrate |
+| file size | `imd_flowctx.sv` and `imd_lane.sv` hold slightly over 600 lines of logic |
+| planted faults | 27 of 30 killed at the last full run, one proved equivalent with eqy, two waived with their reasons; the 30 rows of `dv/mutants/table.tsv` still find their lines by text, but several line numbers in the table are stale after the lane, flow store and ingress changes; no new rows were drawn for the new files |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
@@ -101,7 +143,7 @@ Those tests run in `make test` and are reported, but do not fail it.
 | `dv/mutants/` | planted one-line RTL faults and their runner |
 | `doc/` | `interface.rst` (ports, formats, registers, ordering), `architecture.rst`, `design_review.rst` |
 | `include/imd_regs.h` | register header for software |
-| `syn/` | elaboration check and core timing scripts |
+| `syn/` | elaboration check, per-unit synthesis (`make synth`) and core timing scripts |
 
 ## Running
 
@@ -114,6 +156,7 @@ make lint elab test
 which is what `.ci/run` calls, followed by `make mutants`, which plants 30
 one-line faults in copies of the tree and runs each against the unit test
 named in `dv/mutants/table.tsv`. `make model` runs the Murphi model of the
-flow chain (needs the `rumur` package) and `make synth-core` times the rule
-memory with its crossbar and one lane at the slow corner (needs
-OpenROAD-flow-scripts in `$FLOW_HOME`). Neither is part of CI.
+flow chain and of the flow store's frame (needs the `rumur` package),
+`make synth` synthesizes and times every unit, and `make synth-core` times
+the rule memory with its crossbar and one lane at the slow corner (both need
+OpenROAD-flow-scripts in `$FLOW_HOME`). None of these is part of CI.
