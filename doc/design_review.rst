@@ -25,7 +25,7 @@ First review
      - With eight contexts per lane and the two arbitration iterations in their own stages, a denied context waits two cycles. A loop model gave 14.6 reads per cycle at six stages and 13.4 at eight, under the 14-read target. Two iterations in one stage need about 2.1 ns before crossbar wires.
      - target miss, timing
      - Twelve contexts per lane, one iteration per stage, at most eight stages, 32 bank halves
-     - ``make test-rulemem_full`` (15.30 reads per cycle on uniform random lines) and ``make test-matcher_throughput`` (15.18 on random text). The top-level throughput test does not exist yet.
+     - ``make test-rulemem_full`` (15.30 reads per cycle on uniform random lines) and ``make test-matcher_throughput`` (15.18 on random text). At the top level ``top_throughput_short`` gives 14.22 reads per cycle on segments of 64 to 256 bytes, and ``top_throughput`` 10.80 on segments of 256 to 1,500 bytes, which is a known failure.
    * - R2
      - Flow F has S1 (1,500 B) scanning when S2 arrives refused or zero-length. If S2 joins the chain it never yields a final state and S3 hangs. If S2 skips the chain, S1's late state crosses the gap and a match split across S2 is reported.
      - hang, spurious match
@@ -35,12 +35,12 @@ First review
      - The last flow pinned to a draining slot sends a 1,500 B close segment. The slot is reported free at the close while the segment's pieces still read it. A flow that never closes keeps the slot draining for ever.
      - data corruption, update hang
      - The slot count holds pinned flows and unretired segments. Flows migrate at their next segment of 64 bytes or more through a bridge piece. A drain command retires an epoch.
-     - Slot counts in ``image_small``, the migration rule in the ``make model`` slots run. Migration and drain are not built in RTL, so their tests do not exist yet.
+     - Slot counts in ``image_small``, the migration rule in the ``make model`` slots run. Migration and drain: ``flowctx_migrate``, ``image_small``, ``top_swap``, ``top_drain``, ``top_bridge_slot``.
    * - R4
      - One tenant sends zero-length, refused or match-free segments behind a segment held by a full ring. Its records queue behind the stuck one, the shared records run out and ingress stalls every tenant.
      - isolation breach, hang
      - Records are charged per tenant with a floor and a cap. Over the cap, segments are refused without a record and counted on the next record.
-     - ``ingress_small``, ``top_rec_cap``. On the report path, ``report_unit`` holds one tenant with a stuck ring and checks that the others keep writing, and ``top_stall`` runs a full ring at the top level. The top-level isolation test with a stalled ring does not exist yet.
+     - ``ingress_small``, ``top_rec_cap``. On the report path, ``report_unit`` holds one tenant with a stuck ring and checks that the others keep writing, and ``top_stall`` runs a full ring at the top level. ``top_stall_many`` runs a full ring beside running tenants and ``top_overload`` one tenant over its caps. The top-level test with a stalled ring and a flood of small and zero-length segments does not exist yet.
    * - R5
      - Tenants 1 and 2 share region R. Tenant 2 drains its slot on R and loads a new image into it while tenant 1 walks it.
      - isolation breach, data corruption
@@ -60,12 +60,12 @@ First review
      - Two 1,500 B segments of one flow arrive back to back. S2's piece 0 waits for S1's last piece, so two full pieces run in series.
      - latency target miss
      - A state piece over the last 64 bytes, started from the root and dispatched first
-     - The state piece is cut by ingress and checked in ``ingress_small`` and ``top_long``. The latency test does not exist yet.
+     - The state piece is cut by ingress and checked in ``ingress_small`` and ``top_long``. ``top_latency`` measures 1,500-byte segments at the 99th percentile, 4,839 cycles at 67.9% load, a known failure on its load check.
    * - R9
      - A 1,500 B segment costs about 1.12 reads per payload byte, so 14 reads per cycle is about 45 Gb/s. Patterns of 1 to 64 bytes match about 11% of random bytes, more reports than one per cycle.
      - overstated capacity, report-bound test
      - Capacity restated. The throughput test states its pattern lengths and keeps the match rate under one report per cycle. The report path takes one report per cycle and issues a tenant's burst once a full quantum is queued or its oldest entry has waited 32 cycles.
-     - ``report_unit`` and ``report_unit_full`` (one tenant on every lane: 148 of 152 and 146 of 152 bursts carry 16 entries, and every shorter burst is checked against the ring end, the 4 KiB boundary, the credits and the 32-cycle age). The top-level throughput test does not exist yet.
+     - ``report_unit`` and ``report_unit_full`` (one tenant on every lane: 148 of 152 and 146 of 152 bursts carry 16 entries, and every shorter burst is checked against the ring end, the 4 KiB boundary, the credits and the 32-cycle age). The top-level throughput tests use text that avoids the byte values of the one-byte patterns.
    * - R10
      - One line per node with a 17-bit failure pointer per chain byte puts a 2,000-pattern image at 447 to 472 KiB.
      - capacity shortfall
@@ -75,7 +75,7 @@ First review
      - A tenant at 70% load keeps about six contexts busy. With its maximum at the fair share, the wait for a context puts the 99th percentile near 16,000 cycles.
      - latency target miss
      - Minimum at part of the fair share, maximum about twice it, least-loaded placement
-     - ``sched_reserve`` (idle tenants get their minimum behind held maximums), ``sched_random`` and ``sched_limits`` (every dispatch and lane choice compared with a cycle model of the scheduler). The top-level latency test is not part of these unit runs.
+     - ``sched_reserve`` (idle tenants get their minimum behind held maximums), ``sched_random`` and ``sched_limits`` (every dispatch and lane choice compared with a cycle model of the scheduler). ``top_latency`` and ``top_latency_adversary`` set each tenant's minimum at its share and its maximum at twice that, and give 4,839 and 5,095 cycles at the 99th percentile, at 67.9% and 64.1% load, known failures on the load check.
 
 Second reading
 --------------
@@ -93,7 +93,7 @@ Second reading
      - Block 0 of a migrating segment is read by the bridge piece, but its reference count covers only the scan piece. Scan piece 0 runs at once on the new image, frees the block, and the block is reused by another tenant before the bridge piece reads it.
      - data corruption
      - Every segment of 64 bytes or more takes one extra reference on block 0 at cutting, dropped by the flow store when the segment does not migrate
-     - Built: ``imd_ingress_cut`` takes the reference and cuts the bridge piece, ``imd_flowctx_stamp`` passes or empties it. ``flowctx_migrate`` and ``flowctx_random`` check that the bridge piece of every segment of 64 bytes or more is either sent on the old slot or emptied. No test yet reuses block 0 from another tenant under a parked bridge piece, the top-level test is planned in the top-level test list.
+     - Built: ``imd_ingress_cut`` takes the reference and cuts the bridge piece, ``imd_flowctx_stamp`` passes or empties it. ``flowctx_migrate`` and ``flowctx_random`` check that the bridge piece of every segment of 64 bytes or more is either sent on the old slot or emptied. ``top_bridge_block`` sends a 1,500-byte segment right after activation while the flow's previous segment is still scanning, beside another tenant's traffic.
    * - S2
      - One tenant reads a single hot line from many contexts of each lane. With four candidates per lane taken oldest first, its contexts fill the candidate slots and another tenant gets 2 to 3 reads per cycle against a share of 7.
      - isolation breach
@@ -103,14 +103,14 @@ Second reading
      - Context minimums at the full fair share add up to all 192 contexts, so no tenant can exceed its share and the latency target is out of reach. Lending reserved contexts instead breaks the guarantee.
      - latency target miss, isolation breach
      - Minimums are set at part of the share, only unreserved contexts are lent, up to the maximum. Tenants are then served by deficit-weighted round robin in node reads, those below their minimum first.
-     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). The top-level isolation and latency runs are not part of these unit runs.
+     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). At the top level the other tenants get at least 92.7% (equal weights) and 94.7% (unequal) of their share beside a reads adversary over 100,000 cycles (``top_isolation_reads_long``, ``top_isolation_reads_unequal_long``), but only at about 9.6 reads per cycle in all, and 88.9% and 88.3% over 20,000 cycles (``top_isolation_reads``, ``top_isolation_reads_unequal``, known failures).
    * - S4
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption
      - A migrating segment counts on both slots until its bridge piece ends or is discarded
-     - Built: the flow's pin on the old slot becomes the segment's count there and the completion unit releases it at retirement. ``make model`` slots and frame runs, ``flowctx_migrate`` and ``flowctx_random`` (every waiting or running piece is on a slot that holds a count, checked each cycle), ``image_small`` and ``image_full`` (hold releases, no slot freed with a count). The frame run's ``late`` variant found the same hazard without migration (a closing segment's count reached the slot behind its unpin), now fixed and checked by ``flowctx_directed``. The top-level test with a load into the old region is planned in the top-level test list.
+     - Built: the flow's pin on the old slot becomes the segment's count there and the completion unit releases it at retirement. ``make model`` slots and frame runs, ``flowctx_migrate`` and ``flowctx_random`` (every waiting or running piece is on a slot that holds a count, checked each cycle), ``image_small`` and ``image_full`` (hold releases, no slot freed with a count). The frame run's ``late`` variant found the same hazard without migration (a closing segment's count reached the slot behind its unpin), now fixed and checked by ``flowctx_directed``. ``top_bridge_slot`` attempts a load into the old region while the last pinned flow of a draining slot migrates.
    * - S5
      - A generation or epoch number wraps after 256 tenant resets or drains and brings an idle stale flow context back to life.
      - isolation breach, stale state
      - A background sweep invalidates contexts of retired numbers, and no number is reused before a full sweep
-     - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation set through the configuration struct, ``make model`` gen and nowindow runs. Epochs: ``flowctx_epoch1``, ``flowctx_epoch1_directed`` and ``flowctx_epoch1_migrate`` with a 1-bit epoch, and the epoch checks of ``image_small`` and ``image_full``. An epoch is compared only while the flow holds its pin, and a new image skips the number of the tenant's other live slot.
+     - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation set through the configuration struct, ``make model`` gen and nowindow runs. Epochs: ``flowctx_epoch1``, ``flowctx_epoch1_directed`` and ``flowctx_epoch1_migrate`` with a 1-bit epoch, and the epoch checks of ``image_small`` and ``image_full``. An epoch is compared only while the flow holds its pin, and a new image skips the number of the tenant's other live slot. At the top level ``top_epoch_wrap`` runs a reduced build with a 2-bit generation and a 2-bit epoch.
