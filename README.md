@@ -127,7 +127,8 @@ not finish it in 45 minutes.
 | drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit |
 | bridge piece cost | every segment of 64 bytes or more takes one more piece record and one dispatch, also when it does not migrate |
 | file size | `imd_flowctx.sv` and `imd_lane.sv` hold slightly over 600 lines of logic |
-| planted faults | 27 of 30 killed at the last full run, one proved equivalent with eqy, two waived with their reasons; the 30 rows of `dv/mutants/table.tsv` still find their lines by text, but several line numbers in the table are stale after the lane, flow store and ingress changes; no new rows were drawn for the new files |
+| flow-store bench build | the reduced flow-store bench compiles to one 32 MB C++ file, which takes about 4 GB and several minutes per build; several such builds at once can exhaust the memory of a 24 GB machine |
+| planted faults | 29 rows: 26 killed, one proved equivalent with eqy, two waived with their reasons in `dv/mutants/table.tsv`; M03 was retired because the cutter's header line was rewritten, and no replacement row has been drawn yet, nor rows for the new files; several line numbers in the table are stale, the runner finds each line by its text |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
@@ -153,7 +154,7 @@ The test command is
 make lint elab test
 ```
 
-which is what `.ci/run` calls, followed by `make mutants`, which plants 30
+which is what `.ci/run` calls, followed by `make mutants`, which plants 29
 one-line faults in copies of the tree and runs each against the unit test
 named in `dv/mutants/table.tsv`. `make model` runs the Murphi model of the
 flow chain and of the flow store's frame (needs the `rumur` package),
