@@ -562,7 +562,10 @@ module tb_flowctx
     e.run_until.push_back(e.cycle + $urandom_range(e.lane_delay_max));
   endfunction
 
-  task automatic step();
+  // The monitor step sits in a class so that Verilator keeps it one function
+  // instead of inlining it at every call site.
+  class stepper;
+  static task automatic step();
     @(posedge vif.clk);
     hdr_fire = vif.hdr_valid && vif.hdr_ready;
     piece_fire = vif.piece_valid && vif.piece_ready;
@@ -769,6 +772,8 @@ module tb_flowctx
       end
     end
   endtask
+  endclass
+
 
   task automatic drive_slots();
     for (int unsigned t = 0; t < NumTenants; t++) begin
@@ -821,7 +826,7 @@ module tb_flowctx
 
   task automatic cycles(int unsigned n);
     repeat (n) begin
-      step();
+      stepper::step();
       drive();
     end
   endtask
@@ -857,7 +862,7 @@ module tb_flowctx
   task automatic tenant_reset(int unsigned t);
     quiet_headers();
     vif.tenant_reset[t] = 1'b1;
-    step();
+    stepper::step();
     e.ref_tenant_reset(t);
     vif.tenant_reset = '0;
     drive();
