@@ -562,230 +562,253 @@ module tb_flowctx
     e.run_until.push_back(e.cycle + $urandom_range(e.lane_delay_max));
   endfunction
 
-  // The monitor step sits in a class so that Verilator keeps it one function
-  // instead of inlining it at every call site.
+  // The monitor and driver steps sit in a class so that Verilator builds each
+  // as one function instead of inlining it at every call site.
   class stepper;
-  static task automatic step();
-    @(posedge vif.clk);
-    hdr_fire = vif.hdr_valid && vif.hdr_ready;
-    piece_fire = vif.piece_valid && vif.piece_ready;
-    rc_fire = vif.rc_valid && vif.rc_ready;
-    sp_fire = vif.sp_valid && vif.sp_ready;
-    sgo_fire = vif.sgo_valid && vif.sgo_ready;
-    sdone_fire = vif.sdone_valid && vif.sdone_ready;
-    pin_fire = vif.pin_valid;
-    rc_s = vif.rc;
-    sp_s = vif.sp;
-    sgo_s = vif.sgo;
-    sdone_s = vif.sdone_rec;
-    pin_tenant_s = vif.pin_tenant;
-    pin_slot_s = vif.pin_slot;
-    pin_inc_s = vif.pin_inc;
-    seg_cnt_fire = vif.seg_cnt_valid;
-    seg_cnt_tenant_s = vif.seg_cnt_tenant;
-    seg_cnt_slot_s = vif.seg_cnt_slot;
-    for (int unsigned l = 0; l < NumLanes; l++)
-      fs_fire[l] = vif.fstate_valid[l] && vif.fstate_ready[l];
-    @(negedge vif.clk);
-    e.cycle++;
-    if (!vif.rst_n) return;
+    static task automatic step();
+      @(posedge vif.clk);
+      hdr_fire = vif.hdr_valid && vif.hdr_ready;
+      piece_fire = vif.piece_valid && vif.piece_ready;
+      rc_fire = vif.rc_valid && vif.rc_ready;
+      sp_fire = vif.sp_valid && vif.sp_ready;
+      sgo_fire = vif.sgo_valid && vif.sgo_ready;
+      sdone_fire = vif.sdone_valid && vif.sdone_ready;
+      pin_fire = vif.pin_valid;
+      rc_s = vif.rc;
+      sp_s = vif.sp;
+      sgo_s = vif.sgo;
+      sdone_s = vif.sdone_rec;
+      pin_tenant_s = vif.pin_tenant;
+      pin_slot_s = vif.pin_slot;
+      pin_inc_s = vif.pin_inc;
+      seg_cnt_fire = vif.seg_cnt_valid;
+      seg_cnt_tenant_s = vif.seg_cnt_tenant;
+      seg_cnt_slot_s = vif.seg_cnt_slot;
+      for (int unsigned l = 0; l < NumLanes; l++)
+        fs_fire[l] = vif.fstate_valid[l] && vif.fstate_ready[l];
+      @(negedge vif.clk);
+      e.cycle++;
+      if (!vif.rst_n) return;
 
-    // header and piece channels
-    if (hdr_fire) begin
-      segment s = e.hdr_q.pop_front();
-      e.ref_header(s);
-      foreach (s.pieces[i]) e.piece_q.push_back(s.pieces[i]);
-    end
-    if (piece_fire) void'(e.piece_q.pop_front());
+      // header and piece channels
+      if (hdr_fire) begin
+        segment s = e.hdr_q.pop_front();
+        e.ref_header(s);
+        foreach (s.pieces[i]) e.piece_q.push_back(s.pieces[i]);
+      end
+      if (piece_fire) void'(e.piece_q.pop_front());
 
-    // records
-    if (rc_fire) begin
-      rec_create_t exp;
-      rec_create_t got = rc_s;
-      e.n_rc++;
-      if (e.rc_exp.size() == 0) e.fail("record with none expected");
-      else begin
-        exp = e.rc_exp.pop_front();
-        exp.flags[FlagGap] = got.flags[FlagGap];
-        e.check(got == exp, $sformatf(
-                "record rec %0d: got status %s flags %b slot %0d/%0d need %0d, exp status %s flags %b slot %0d/%0d need %0d",
-                got.rec,
-                got.status.name(),
-                got.flags,
-                got.slot_vld,
-                got.slot,
-                got.need_state,
-                exp.status.name(),
-                exp.flags,
-                exp.slot_vld,
-                exp.slot,
-                exp.need_state
-                ));
-        if (e.recs[got.rec].valid && e.recs[got.rec].pred < 0) begin
-          e.check(got.flags[FlagGap] == e.recs[got.rec].gap, "gap flag after a gap");
-        end else if (e.recs[got.rec].valid && e.finals.exists(
-                e.recs[got.rec].pred
-            ) && e.finals[e.recs[got.rec].pred].ok) begin
-          e.check(!got.flags[FlagGap], "gap flag without a gap");
-        end else if (!e.recs[got.rec].valid) begin
-          e.check(!got.flags[FlagGap], "gap flag on a segment without a dependent piece");
-        end
-        e.recs[got.rec].rc_seen = 1;
-        if (got.slot_vld) begin
-          seg_records[got.tenant][got.slot]++;
-          e.check(seg_records[got.tenant][got.slot] <= seg_events[got.tenant][got.slot],
-                  $sformatf("rec %0d created before its slot count", got.rec));
-          rec_counted[got.rec] = 1;
-          rec_cslot[got.rec] = got.slot;
-          rec_ctenant[got.rec] = got.tenant;
-          rec_hold[got.rec] = got.flags[FlagMigrate];
+      // records
+      if (rc_fire) begin
+        rec_create_t exp;
+        rec_create_t got = rc_s;
+        e.n_rc++;
+        if (e.rc_exp.size() == 0) e.fail("record with none expected");
+        else begin
+          exp = e.rc_exp.pop_front();
+          exp.flags[FlagGap] = got.flags[FlagGap];
+          e.check(got == exp, $sformatf(
+                  "record rec %0d: got status %s flags %b slot %0d/%0d need %0d, exp status %s flags %b slot %0d/%0d need %0d",
+                  got.rec,
+                  got.status.name(),
+                  got.flags,
+                  got.slot_vld,
+                  got.slot,
+                  got.need_state,
+                  exp.status.name(),
+                  exp.flags,
+                  exp.slot_vld,
+                  exp.slot,
+                  exp.need_state
+                  ));
+          if (e.recs[got.rec].valid && e.recs[got.rec].pred < 0) begin
+            e.check(got.flags[FlagGap] == e.recs[got.rec].gap, "gap flag after a gap");
+          end else if (e.recs[got.rec].valid && e.finals.exists(
+                  e.recs[got.rec].pred
+              ) && e.finals[e.recs[got.rec].pred].ok) begin
+            e.check(!got.flags[FlagGap], "gap flag without a gap");
+          end else if (!e.recs[got.rec].valid) begin
+            e.check(!got.flags[FlagGap], "gap flag on a segment without a dependent piece");
+          end
+          e.recs[got.rec].rc_seen = 1;
+          if (got.slot_vld) begin
+            seg_records[got.tenant][got.slot]++;
+            e.check(seg_records[got.tenant][got.slot] <= seg_events[got.tenant][got.slot],
+                    $sformatf("rec %0d created before its slot count", got.rec));
+            rec_counted[got.rec] = 1;
+            rec_cslot[got.rec] = got.slot;
+            rec_ctenant[got.rec] = got.tenant;
+            rec_hold[got.rec] = got.flags[FlagMigrate];
+          end
         end
       end
-    end
 
-    // pieces to the scheduler
-    if (sp_fire) begin
-      sched_piece_t sp = sp_s;
-      int unsigned  r = sp.piece.rec;
-      if (!e.recs[r].accepted) begin
-        e.check(sp.piece.last == sp.piece.first && !sp.piece.final_st && !sp.park && !sp.piece.dep,
-                $sformatf("piece of refused rec %0d not emptied", r));
-        e.running.push_back(sp.piece);
-        e.run_until.push_back(e.cycle + 1);
-      end else begin
-        e.check(sp.piece.seg_off == e.recs[r].seg_off, $sformatf(
-                "rec %0d segment offset %0d, expected %0d", r, sp.piece.seg_off, e.recs[r].seg_off
-                ));
-        if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
-          e.check(sp.piece.last == sp.piece.first && !sp.park && !sp.piece.dep, $sformatf(
-                  "bridge piece of rec %0d not dropped", r));
-        end else if (sp.piece.kind == PieceBridge) begin
-          e.check(sp.piece.slot == e.recs[r].old_slot && sp.piece.dep && sp.piece.first == 0
-                  && sp.piece.last == OverlapBytes && sp.piece.own == 0, $sformatf(
-                  "bridge piece of rec %0d not on the old slot", r));
-        end else begin
-          e.check(sp.piece.slot == e.recs[r].slot, $sformatf("rec %0d slot", r));
-        end
-        if (e.recs[r].migrate && sp.piece.kind == PieceScan && sp.piece.index == 0) begin
-          e.check(!sp.piece.dep && sp.piece.own == OverlapBytes, $sformatf(
-                  "scan piece 0 of migrating rec %0d does not run from the root from byte 63", r));
-        end
-        if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
+      // pieces to the scheduler
+      if (sp_fire) begin
+        sched_piece_t sp = sp_s;
+        int unsigned  r = sp.piece.rec;
+        if (!e.recs[r].accepted) begin
+          e.check(sp.piece.last == sp.piece.first && !sp.piece.final_st && !sp.park && !sp.piece.dep,
+                  $sformatf("piece of refused rec %0d not emptied", r));
           e.running.push_back(sp.piece);
           e.run_until.push_back(e.cycle + 1);
-        end else if (sp.piece.dep) begin
-          if (sp.park && e.early_go.exists(r)) begin
-            release_parked(sp, e.early_go[r]);
-            e.early_go.delete(r);
-          end else if (sp.park) begin
-            e.check(!e.parked.exists(r), $sformatf("rec %0d parked twice", r));
-            e.parked[r] = sp;
+        end else begin
+          e.check(sp.piece.seg_off == e.recs[r].seg_off, $sformatf(
+                  "rec %0d segment offset %0d, expected %0d", r, sp.piece.seg_off, e.recs[r].seg_off
+                  ));
+          if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
+            e.check(sp.piece.last == sp.piece.first && !sp.park && !sp.piece.dep, $sformatf(
+                    "bridge piece of rec %0d not dropped", r));
+          end else if (sp.piece.kind == PieceBridge) begin
+            e.check(sp.piece.slot == e.recs[r].old_slot && sp.piece.dep && sp.piece.first == 0
+                    && sp.piece.last == OverlapBytes && sp.piece.own == 0, $sformatf(
+                    "bridge piece of rec %0d not on the old slot", r));
           end else begin
-            e.check_start(r, sp.piece.start, sp.piece.gap, "dispatch");
+            e.check(sp.piece.slot == e.recs[r].slot, $sformatf("rec %0d slot", r));
+          end
+          if (e.recs[r].migrate && sp.piece.kind == PieceScan && sp.piece.index == 0) begin
+            e.check(!sp.piece.dep && sp.piece.own == OverlapBytes, $sformatf(
+                    "scan piece 0 of migrating rec %0d does not run from the root from byte 63", r));
+          end
+          if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
+            e.running.push_back(sp.piece);
+            e.run_until.push_back(e.cycle + 1);
+          end else if (sp.piece.dep) begin
+            if (sp.park && e.early_go.exists(r)) begin
+              release_parked(sp, e.early_go[r]);
+              e.early_go.delete(r);
+            end else if (sp.park) begin
+              e.check(!e.parked.exists(r), $sformatf("rec %0d parked twice", r));
+              e.parked[r] = sp;
+            end else begin
+              e.check_start(r, sp.piece.start, sp.piece.gap, "dispatch");
+              e.running.push_back(sp.piece);
+              e.run_until.push_back(e.cycle + $urandom_range(e.lane_delay_max));
+            end
+          end else begin
+            e.check(!sp.park && sp.piece.start == RootState && !sp.piece.gap, $sformatf(
+                    "rec %0d independent piece not from the root", r));
             e.running.push_back(sp.piece);
             e.run_until.push_back(e.cycle + $urandom_range(e.lane_delay_max));
           end
+        end
+      end
+
+      // state hand-off
+      // The hand-off and the parked piece travel on different channels, so
+      // either may come first, as at the scheduler.
+      if (sgo_fire) begin
+        e.n_sgo++;
+        if (e.parked.exists(sgo_s.rec)) begin
+          sched_piece_t sp = e.parked[sgo_s.rec];
+          e.parked.delete(sgo_s.rec);
+          release_parked(sp, sgo_s);
         end else begin
-          e.check(!sp.park && sp.piece.start == RootState && !sp.piece.gap, $sformatf(
-                  "rec %0d independent piece not from the root", r));
-          e.running.push_back(sp.piece);
-          e.run_until.push_back(e.cycle + $urandom_range(e.lane_delay_max));
+          e.check(!e.early_go.exists(sgo_s.rec), $sformatf("second hand-off to rec %0d", sgo_s.rec));
+          e.check(e.rec_busy[sgo_s.rec] && e.recs[sgo_s.rec].valid, $sformatf(
+                  "hand-off to rec %0d, which has no dependent piece", sgo_s.rec));
+          e.early_go[sgo_s.rec] = sgo_s;
         end
       end
-    end
 
-    // state hand-off
-    // The hand-off and the parked piece travel on different channels, so
-    // either may come first, as at the scheduler.
-    if (sgo_fire) begin
-      e.n_sgo++;
-      if (e.parked.exists(sgo_s.rec)) begin
-        sched_piece_t sp = e.parked[sgo_s.rec];
-        e.parked.delete(sgo_s.rec);
-        release_parked(sp, sgo_s);
-      end else begin
-        e.check(!e.early_go.exists(sgo_s.rec), $sformatf("second hand-off to rec %0d", sgo_s.rec));
-        e.check(e.rec_busy[sgo_s.rec] && e.recs[sgo_s.rec].valid, $sformatf(
-                "hand-off to rec %0d, which has no dependent piece", sgo_s.rec));
-        e.early_go[sgo_s.rec] = sgo_s;
+      if (sdone_fire) begin
+        int unsigned r = sdone_s;
+        e.n_sdone++;
+        e.check(r < NumRecs && e.rec_busy[r] && e.recs[r].need_state && !e.recs[r].sdone_seen,
+                $sformatf(
+                "state done for rec %0d not expected (busy %0d need %0d seen %0d)",
+                r,
+                e.rec_busy[r],
+                e.recs[r].need_state,
+                e.recs[r].sdone_seen
+                ));
+        e.recs[r].sdone_seen = 1;
       end
-    end
 
-    if (sdone_fire) begin
-      int unsigned r = sdone_s;
-      e.n_sdone++;
-      e.check(r < NumRecs && e.rec_busy[r] && e.recs[r].need_state && !e.recs[r].sdone_seen,
-              $sformatf(
-              "state done for rec %0d not expected (busy %0d need %0d seen %0d)",
-              r,
-              e.rec_busy[r],
-              e.recs[r].need_state,
-              e.recs[r].sdone_seen
-              ));
-      e.recs[r].sdone_seen = 1;
-    end
+      if (seg_cnt_fire) begin
+        seg_count[seg_cnt_tenant_s][seg_cnt_slot_s]++;
+        seg_events[seg_cnt_tenant_s][seg_cnt_slot_s]++;
+      end
+      if (pin_fire) begin
+        if (pin_inc_s) pin_count[pin_tenant_s][pin_slot_s]++;
+        else pin_count[pin_tenant_s][pin_slot_s]--;
+      end
+      foreach (e.running[i]) check_slot_held(e.running[i], "running");
+      foreach (e.parked[r]) check_slot_held(e.parked[r].piece, "parked");
 
-    if (seg_cnt_fire) begin
-      seg_count[seg_cnt_tenant_s][seg_cnt_slot_s]++;
-      seg_events[seg_cnt_tenant_s][seg_cnt_slot_s]++;
-    end
-    if (pin_fire) begin
-      if (pin_inc_s) pin_count[pin_tenant_s][pin_slot_s]++;
-      else pin_count[pin_tenant_s][pin_slot_s]--;
-    end
-    foreach (e.running[i]) check_slot_held(e.running[i], "running");
-    foreach (e.parked[r]) check_slot_held(e.parked[r].piece, "parked");
-
-    // lanes
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (fs_fire[l]) void'(e.fs_q[l].pop_front());
-    end
-    for (int i = e.running.size() - 1; i >= 0; i--) begin
-      if (!e.hold_lanes && e.cycle >= e.run_until[i]) begin
-        piece_t p = e.running[i];
-        int unsigned r = p.rec;
-        e.running.delete(i);
-        e.run_until.delete(i);
-        e.recs[r].ended++;
-        if (p.final_st) begin
-          fstate_t f;
-          f.tenant = p.tenant;
-          f.rec = p.rec;
-          f.flow = p.flow;
-          f.ok = ($urandom_range(99) >= e.fail_pct);
-          f.state.line = line_t'(2 + e.recs[r].serial % 8000);
-          f.state.pos = PosW'($urandom);
-          f.state.depth = DepthW'($urandom);
-          e.finals[e.recs[r].serial] = '{ok: f.ok, state: f.state};
-          e.fs_q[$urandom_range(NumLanes-1)].push_back(f);
+      // lanes
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (fs_fire[l]) void'(e.fs_q[l].pop_front());
+      end
+      for (int i = e.running.size() - 1; i >= 0; i--) begin
+        if (!e.hold_lanes && e.cycle >= e.run_until[i]) begin
+          piece_t p = e.running[i];
+          int unsigned r = p.rec;
+          e.running.delete(i);
+          e.run_until.delete(i);
+          e.recs[r].ended++;
+          if (p.final_st) begin
+            fstate_t f;
+            f.tenant = p.tenant;
+            f.rec = p.rec;
+            f.flow = p.flow;
+            f.ok = ($urandom_range(99) >= e.fail_pct);
+            f.state.line = line_t'(2 + e.recs[r].serial % 8000);
+            f.state.pos = PosW'($urandom);
+            f.state.depth = DepthW'($urandom);
+            e.finals[e.recs[r].serial] = '{ok: f.ok, state: f.state};
+            e.fs_q[$urandom_range(NumLanes-1)].push_back(f);
+          end
         end
       end
-    end
-    e.retire();
-    foreach (rec_counted[r]) begin
-      if (rec_counted[r] && !e.rec_busy[r]) begin
-        seg_count[rec_ctenant[r]][rec_cslot[r]]--;
-        // the completion unit releases the old slot of a migrated segment
-        if (rec_hold[r]) pin_count[rec_ctenant[r]][!rec_cslot[r]]--;
-        rec_counted[r] = 0;
-        rec_hold[r] = 0;
+      e.retire();
+      foreach (rec_counted[r]) begin
+        if (rec_counted[r] && !e.rec_busy[r]) begin
+          seg_count[rec_ctenant[r]][rec_cslot[r]]--;
+          // the completion unit releases the old slot of a migrated segment
+          if (rec_hold[r]) pin_count[rec_ctenant[r]][!rec_cslot[r]]--;
+          rec_counted[r] = 0;
+          rec_hold[r] = 0;
+        end
       end
-    end
-  endtask
+    endtask
+
+    static task automatic drive_slots();
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          vif.slot_info[t][s] = '0;
+          vif.slot_info[t][s].epoch = 8'(e.slots[t].epoch[s] & e.epoch_mask);
+          vif.slot_info[t][s].state = (vif.cur_valid[t] && vif.cur_slot[t] == 1'(s)) ? SlotActive :
+              e.slots[t].draining[s] ? SlotDraining : SlotFree;
+          vif.slot_retired[t][s] = e.slots[t].retired[s];
+        end
+      end
+    endtask
+
+    static task automatic drive();
+      drive_slots();
+      // drive next cycle's inputs after sampling
+      vif.hdr_valid = (e.hdr_q.size() != 0);
+      vif.hdr = (e.hdr_q.size() != 0) ? e.hdr_q[0].hdr : '0;
+      vif.piece_valid = (e.piece_q.size() != 0);
+      vif.piece = (e.piece_q.size() != 0) ? e.piece_q[0] : '0;
+      vif.sp_ready = ($urandom_range(99) >= e.bp_pct);
+      vif.sgo_ready = ($urandom_range(99) >= e.bp_pct);
+      vif.rc_ready = ($urandom_range(99) >= e.bp_pct);
+      vif.sdone_ready = ($urandom_range(99) >= e.bp_pct);
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        vif.fstate_valid[l] = (e.fs_q[l].size() != 0);
+        vif.fstate[l] = (e.fs_q[l].size() != 0) ? e.fs_q[l][0] : '0;
+      end
+    endtask
+
+    static task automatic cycles(int unsigned n);
+      repeat (n) begin
+        step();
+        drive();
+      end
+    endtask
   endclass
-
-
-  task automatic drive_slots();
-    for (int unsigned t = 0; t < NumTenants; t++) begin
-      for (int unsigned s = 0; s < 2; s++) begin
-        vif.slot_info[t][s] = '0;
-        vif.slot_info[t][s].epoch = 8'(e.slots[t].epoch[s] & e.epoch_mask);
-        vif.slot_info[t][s].state = (vif.cur_valid[t] && vif.cur_slot[t] == 1'(s)) ? SlotActive :
-            e.slots[t].draining[s] ? SlotDraining : SlotFree;
-        vif.slot_retired[t][s] = e.slots[t].retired[s];
-      end
-    end
-  endtask
 
   // Activate the other slot when it could have been freed and reloaded,
   // otherwise drain it at once
@@ -803,38 +826,16 @@ module tb_flowctx
     end else if (may_drain && e.slots[t].draining[other]) begin
       e.slots[t].retired[other] = 1;
     end
-    drive_slots();
-    cycles(2);
+    stepper::drive_slots();
+    stepper::cycles(2);
   endtask
 
-  task automatic drive();
-    drive_slots();
-    // drive next cycle's inputs after sampling
-    vif.hdr_valid = (e.hdr_q.size() != 0);
-    vif.hdr = (e.hdr_q.size() != 0) ? e.hdr_q[0].hdr : '0;
-    vif.piece_valid = (e.piece_q.size() != 0);
-    vif.piece = (e.piece_q.size() != 0) ? e.piece_q[0] : '0;
-    vif.sp_ready = ($urandom_range(99) >= e.bp_pct);
-    vif.sgo_ready = ($urandom_range(99) >= e.bp_pct);
-    vif.rc_ready = ($urandom_range(99) >= e.bp_pct);
-    vif.sdone_ready = ($urandom_range(99) >= e.bp_pct);
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      vif.fstate_valid[l] = (e.fs_q[l].size() != 0);
-      vif.fstate[l] = (e.fs_q[l].size() != 0) ? e.fs_q[l][0] : '0;
-    end
-  endtask
 
-  task automatic cycles(int unsigned n);
-    repeat (n) begin
-      stepper::step();
-      drive();
-    end
-  endtask
 
   task automatic wait_idle(int unsigned limit);
     int unsigned n = 0;
     while (!e.idle() && n < limit) begin
-      cycles(1);
+      stepper::cycles(1);
       n++;
     end
     if (!e.idle())
@@ -846,17 +847,17 @@ module tb_flowctx
              e.running.size(),
              e.parked.size()
              ));
-    cycles(20);
+    stepper::cycles(20);
   endtask
 
   // wait until the header channel has drained, so a control change has a clear place
   task automatic quiet_headers();
     int unsigned n = 0;
     while (e.hdr_q.size() != 0 && n < 100000) begin
-      cycles(1);
+      stepper::cycles(1);
       n++;
     end
-    cycles(8);
+    stepper::cycles(8);
   endtask
 
   task automatic tenant_reset(int unsigned t);
@@ -865,7 +866,7 @@ module tb_flowctx
     stepper::step();
     e.ref_tenant_reset(t);
     vif.tenant_reset = '0;
-    drive();
+    stepper::drive();
   endtask
 
   task automatic send(int unsigned tenant, int unsigned flow, bit open, bit close, int unsigned len,
@@ -875,7 +876,7 @@ module tb_flowctx
     int unsigned n = 0;
     rec = e.free_rec();
     while (rec < 0) begin
-      cycles(1);
+      stepper::cycles(1);
       rec = e.free_rec();
       if (++n > 200000) begin
         e.fail("no record came back");
@@ -951,13 +952,13 @@ module tb_flowctx
         );
         send(tenant, flow, $urandom_range(99) < 12, $urandom_range(99) < 6, len, st);
       end
-      if ($urandom_range(99) < 30) cycles($urandom_range(6));
+      if ($urandom_range(99) < 30) stepper::cycles($urandom_range(6));
     end
   endtask
 
   task automatic check_pins();
     // a full sweep pass must have unpinned every flow closed by a tenant reset
-    cycles(4 * Cfg.NumFlows + 64);
+    stepper::cycles(4 * Cfg.NumFlows + 64);
     for (int unsigned t = 0; t < NumTenants; t++) begin
       for (int unsigned s = 0; s < 2; s++) begin
         e.check(pin_count[t][s] == e.pins_expected(t, s), $sformatf(
@@ -986,14 +987,14 @@ module tb_flowctx
     wait_idle(20000);
     e.hold_lanes = 1;
     send(0, 0, 0, 0, 1500);
-    cycles(40);
+    stepper::cycles(40);
     swap_image(0, 0);
     e.check(vif.cur_slot[0] == 1'b1, "tenant 0 did not swap to slot 1");
     migrated = e.n_migrate;
     send(0, 0, 0, 0, 1500);
     send(0, 0, 0, 0, 40);
     send(0, 0, 0, 0, 200);
-    cycles(200);
+    stepper::cycles(200);
     e.hold_lanes = 0;
     wait_idle(20000);
     e.check(e.n_migrate == migrated + 1, "migration count after the swap");
@@ -1019,7 +1020,7 @@ module tb_flowctx
     swap_image(1, 0);
     swap_image(1, 1);
     e.check(e.slots[1].retired[0], "slot 0 of tenant 1 not retired");
-    cycles(4 * Cfg.NumFlows + 64);
+    stepper::cycles(4 * Cfg.NumFlows + 64);
     e.check(pin_count[1][0] == 0, $sformatf("drained slot keeps %0d pins", pin_count[1][0]));
     moved = e.n_move;
     send(1, 2, 0, 0, 700);
@@ -1032,7 +1033,7 @@ module tb_flowctx
       send(2, 4, i == 0, 0, 80 + 50 * i);
       send(2, 3, i == 0, 0, 30);
       e.hold_lanes = (i % 3 == 0);
-      cycles(20);
+      stepper::cycles(20);
       swap_image(2, i % 4 == 3);
       e.hold_lanes = 0;
       wait_idle(20000);
@@ -1063,7 +1064,7 @@ module tb_flowctx
     send(0, 1, 0, 0, 40);
     send(0, 1, 1, 0, 90);
     send(0, 1, 0, 0, 60);
-    cycles(200);
+    stepper::cycles(200);
     e.hold_lanes = 0;
     wait_idle(20000);
     // a chain of three parked members and a zero-length member between them
@@ -1073,7 +1074,7 @@ module tb_flowctx
     send(2, 2, 0, 0, 800);
     send(2, 2, 0, 0, 300);
     send(2, 2, 0, 1, 1200);
-    cycles(200);
+    stepper::cycles(200);
     e.hold_lanes = 0;
     wait_idle(20000);
     // generation wrap: the flow opened before the resets must stay closed
@@ -1106,9 +1107,9 @@ module tb_flowctx
       segment s = e.make_segment(0, i % 2, i < 2, 0, 0, StOk, i % NumRecs);
       e.hdr_q.push_back(s);
     end
-    while (e.hdr_q.size() == n) cycles(1);
+    while (e.hdr_q.size() == n) stepper::cycles(1);
     start_cycle = e.cycle;
-    while (e.hdr_q.size() != 0) cycles(1);
+    while (e.hdr_q.size() != 0) stepper::cycles(1);
     $display("flow store rate: %0d segments in %0d cycles, %0.2f cycles per segment", n,
              e.cycle - start_cycle, real'(e.cycle - start_cycle) / real'(n));
     e.check(real'(e.cycle - start_cycle) / real'(n) <= 4.05,
@@ -1133,10 +1134,10 @@ module tb_flowctx
 
     // access in the first cycle after reset
     send(0, 5, 1, 0, 100);
-    drive();
+    stepper::drive();
     @(posedge vif.clk);
     if (vif.hdr_ready) e.fail("header taken before the initialization sweep");
-    cycles(1);
+    stepper::cycles(1);
     wait_idle(20000);
 
     case (mode)
@@ -1149,10 +1150,10 @@ module tb_flowctx
         check_pins();
         // reset in mid-traffic
         random_traffic(200, 2);
-        cycles(30);
+        stepper::cycles(30);
         apply_reset();
-        drive();
-        cycles(1);
+        stepper::drive();
+        stepper::cycles(1);
         wait_idle(20000);
         random_traffic(n_segs / 2, 8);
         wait_idle(50000);
