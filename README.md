@@ -127,7 +127,6 @@ not finish it in 45 minutes.
 | drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit |
 | bridge piece cost | every segment of 64 bytes or more takes one more piece record and one dispatch, also when it does not migrate |
 | file size | `imd_flowctx.sv` and `imd_lane.sv` hold slightly over 600 lines of logic |
-| flow-store bench build | the reduced flow-store bench compiles to one 32 MB C++ file, which takes about 4 GB and several minutes per build; several such builds at once can exhaust the memory of a 24 GB machine |
 | planted faults | 29 rows: 26 killed, one proved equivalent with eqy, two waived with their reasons in `dv/mutants/table.tsv`; M03 was retired because the cutter's header line was rewritten, and no replacement row has been drawn yet, nor rows for the new files; several line numbers in the table are stale, the runner finds each line by its text |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
