@@ -290,12 +290,14 @@ hand-off reads the parked entry in one cycle and links it to the tail in the
 next, which has priority over a new piece.
 
 A dispatch takes three cycles and a new one starts at most every second
-cycle.
+cycle. The tenant is chosen in the cycle ahead of the first one, from the
+eligibility of that cycle, and the choice is registered together with the
+winner's head entry. A head that moves on at the same edge is taken from the
+next pointer instead.
 
-- In the first cycle the tenant is chosen from a registered eligibility
-  vector and the head entry is read. Because of the spacing, the vector
-  already counts the previous dispatch, so no limit can be overrun by a
-  stale view.
+- In the first cycle the head entry is read at the registered address.
+  Because of the spacing, the choice already counts the previous dispatch,
+  so no limit can be overrun by a stale view.
 - In the second cycle the piece, its start state and its next pointer come
   back, the head moves on and the slot base and limit are merged in. The
   lane is chosen in the same cycle from the lanes' busy counts and
@@ -306,7 +308,12 @@ cycle.
 The tenant choice and the lane choice are balanced trees of compare and
 select nodes, six levels for 64 tenants with a two-bit key (below the
 minimum, after the round-robin pointer) and four levels for 16 lanes with the
-busy count as key. The eligibility of each tenant compares its held contexts
+busy count as key. The tenant tree carries each tenant's head entry with its
+index, so the read address needs no multiplexer after the tree. The read
+address and the writes of the piece and start stores come from registers,
+because each address bit drives every macro of the three stores. A write
+therefore lands one cycle after the piece is taken, one cycle before the
+earliest read of its entry. The eligibility of each tenant compares its held contexts
 with its limits and the registered reservation, and reads the sign of its
 deficit.
 

@@ -61,6 +61,11 @@ module imd_sched
     logic      gap;
   } start_t;
 
+  typedef struct packed {
+    logic   moving;  // in its second dispatch cycle
+    entry_t entry;
+  } head_pick_t;
+
   // ENTRY ALLOCATION
   // Entries are handed out from a counter after reset and from the free
   // list once every entry has been used, so no sweep is needed.
@@ -129,15 +134,25 @@ module imd_sched
   );
 
   // PIECE STORE
+  // Writes to the piece and start stores are registered, and the read
+  // address comes straight from a register, because every address bit drives
+  // a few dozen macro pins. A write lands one cycle late, which no read can
+  // see: the earliest dequeue of an entry comes two cycles after its write.
   logic   piece_we;
   entry_t piece_waddr;
   piece_t piece_wdata;
+  logic   piece_we_q;
+  entry_t piece_waddr_q;
+  piece_t piece_wdata_q;
   logic   piece_re;
   entry_t piece_raddr;
   piece_t piece_rdata;
   logic   start_we;
   entry_t start_waddr;
   start_t start_wdata;
+  logic   start_we_q;
+  entry_t start_waddr_q;
+  start_t start_wdata_q;
   start_t start_rdata;
   entry_t next_rdata;
   logic   next_we;
@@ -149,9 +164,9 @@ module imd_sched
       .Width($bits(piece_t))
   ) u_piece_ram (
       .clk_i  (clk_i),
-      .we_i   (piece_we),
-      .waddr_i(piece_waddr),
-      .wdata_i(piece_wdata),
+      .we_i   (piece_we_q),
+      .waddr_i(piece_waddr_q),
+      .wdata_i(piece_wdata_q),
       .re_i   (piece_re),
       .raddr_i(piece_raddr),
       .rdata_o(piece_rdata)
@@ -162,9 +177,9 @@ module imd_sched
       .Width($bits(start_t))
   ) u_start_ram (
       .clk_i  (clk_i),
-      .we_i   (start_we),
-      .waddr_i(start_waddr),
-      .wdata_i(start_wdata),
+      .we_i   (start_we_q),
+      .waddr_i(start_waddr_q),
+      .wdata_i(start_wdata_q),
       .re_i   (piece_re),
       .raddr_i(piece_raddr),
       .rdata_o(start_rdata)
@@ -182,6 +197,29 @@ module imd_sched
       .raddr_i(piece_raddr),
       .rdata_o(next_rdata)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      piece_we_q    <= 1'b0;
+      piece_waddr_q <= '0;
+      start_we_q    <= 1'b0;
+      start_waddr_q <= '0;
+    end else begin
+      piece_we_q    <= piece_we;
+      piece_waddr_q <= piece_waddr;
+      start_we_q    <= start_we;
+      start_waddr_q <= start_waddr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (piece_we) begin
+      piece_wdata_q <= piece_wdata;
+    end
+    if (start_we) begin
+      start_wdata_q <= start_wdata;
+    end
+  end
 
   // PARKED PIECES
   logic   [NumRecords-1:0] parked_q;
@@ -268,14 +306,17 @@ module imd_sched
   end
 
   // QUEUES
-  entry_t               head_q                                        [NumTenants];
-  entry_t               tail_q                                        [NumTenants];
-  logic   [QCountW-1:0] count_q                                       [NumTenants];
-  logic   [  HeldW-1:0] held_q                                        [NumTenants];
+  entry_t               head_q                                                  [NumTenants];
+  entry_t               tail_q                                                  [NumTenants];
+  logic   [QCountW-1:0] count_q                                                 [NumTenants];
+  logic   [  HeldW-1:0] held_q                                                  [NumTenants];
   logic   [  HeldW-1:0] total_held_q;
 
   // dispatch stages
-  logic                 deq_valid;  // A: tenant chosen, entry read
+  logic                 pick_valid_q;  // tenant chosen, head address registered
+  logic   [TenIdxW-1:0] pick_idx_q;
+  entry_t               pick_head_q;
+  logic                 deq_valid;  // A: entry read
   logic   [TenIdxW-1:0] deq_tenant;
   logic                 stage_b_q;  // B: data back, merged
   logic   [TenIdxW-1:0] stage_b_tenant_q;
@@ -284,7 +325,7 @@ module imd_sched
   entry_t               fwd_entry_q;
 
   assign piece_re    = deq_valid;
-  assign piece_raddr = head_q[deq_tenant];
+  assign piece_raddr = pick_head_q;
 
   // Link into a non-empty queue. A link written onto the entry that is
   // being dequeued in the same cycle is forwarded to the head update.
@@ -440,13 +481,10 @@ module imd_sched
   end
 
   // ELIGIBILITY
-  // Registered, because dispatches are two cycles apart: the vector used by
-  // a dispatch already counts the one before it.
   logic [NumTenants-1:0] fit;
   logic [NumTenants-1:0] want;
   logic [NumTenants-1:0] eligible;
-  logic [NumTenants-1:0] eligible_q;
-  logic [NumTenants-1:0] first_q;  // stopped or below the minimum
+  logic [NumTenants-1:0] first;  // stopped or below the minimum
   logic                  refill;
 
   always_comb begin
@@ -456,6 +494,7 @@ module imd_sched
       want[t]     = (count_q[t] != '0) && (total_free != '0) && lane_free_any
                  && !tenant_stop_i[t] && (below_min[t] || below_max[t]);
       eligible[t] = fit[t] && (credit[t] || tenant_stop_i[t]);
+      first[t] = tenant_stop_i[t] || below_min[t];
     end
   end
 
@@ -466,44 +505,69 @@ module imd_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eligible_q <= '0;
-      first_q    <= '0;
-      refill_q   <= 1'b0;
+      refill_q <= 1'b0;
     end else begin
-      eligible_q <= eligible;
-      first_q    <= tenant_stop_i | below_min;
-      refill_q   <= refill;
+      refill_q <= refill;
     end
   end
 
   // TENANT CHOICE
   // Stopped tenants and those below their minimum go first, then round
-  // robin from the last winner. The key is two bits wide, so the tree stays six compares deep.
-  logic [NumTenants-1:0] rr_after_q;  // above the last winner
-  logic [           1:0] tenant_key                           [NumTenants];
-  logic                  pick_valid;
-  logic [   TenIdxW-1:0] pick_idx;
+  // robin from the last winner. The key is two bits wide, so the tree stays
+  // six compares deep. The choice and the head entry of the winner are
+  // registered, and the dequeue takes them in the next cycle. Dispatches are
+  // two cycles apart, so a choice used by a dequeue already counts the
+  // dispatch before it, and its round-robin pointer cannot have moved since.
+  logic       [NumTenants-1:0] rr_after_q;  // above the last winner
+  logic       [           1:0] tenant_key                           [NumTenants];
+  head_pick_t                  tenant_head                          [NumTenants];
+  logic                        pick_valid;
+  logic       [   TenIdxW-1:0] pick_idx;
+  head_pick_t                  pick_head;
+  entry_t                      pick_head_next;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      tenant_key[t] = {!first_q[t], !rr_after_q[t]};
+      tenant_key[t]  = {!first[t], !rr_after_q[t]};
+      tenant_head[t] = '{moving: stage_b_q && (stage_b_tenant_q == TenIdxW'(t)), entry: head_q[t]};
     end
   end
 
   imd_sched_pick #(
-      .N   (NumTenants),
-      .KeyW(2)
+      .N    (NumTenants),
+      .KeyW (2),
+      .DataW($bits(head_pick_t))
   ) u_tenant_pick (
-      .valid_i(eligible_q),
+      .valid_i(eligible),
       .key_i  (tenant_key),
+      .data_i (tenant_head),
       .valid_o(pick_valid),
-      .idx_o  (pick_idx)
+      .idx_o  (pick_idx),
+      .data_o (pick_head)
   );
+
+  // The head of the tenant in its second dispatch cycle moves on at this edge.
+  // An empty queue cannot be chosen, so a new head from an enqueue never
+  // applies.
+  assign pick_head_next = !pick_head.moving ? pick_head.entry
+                        : fwd_valid_q ? fwd_entry_q : next_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_idx_q   <= '0;
+      pick_head_q  <= '0;
+    end else begin
+      pick_valid_q <= pick_valid;
+      pick_idx_q   <= pick_idx;
+      pick_head_q  <= pick_head_next;
+    end
+  end
 
   // One dispatch every two cycles, so each choice sees the state after
   // the previous dispatch.
-  assign deq_valid  = pick_valid && !stage_b_q;
-  assign deq_tenant = pick_idx;
+  assign deq_valid  = pick_valid_q && !stage_b_q;
+  assign deq_tenant = pick_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -520,6 +584,11 @@ module imd_sched
   // the output. Only a dispatch can fill a lane, and none happens in between.
   logic [NumLanes-1:0] lane_ready;
   logic [      CtxW:0] lane_key          [NumLanes];
+  // lanes carry no data through the tree
+  logic                lane_data         [NumLanes];
+  // verilator lint_off UNUSEDSIGNAL
+  logic                lane_pick_data;
+  // verilator lint_on UNUSEDSIGNAL
   logic                lane_pick_valid;
   logic [LaneIdxW-1:0] lane_pick;
   logic                lane_pick_valid_q;
@@ -529,6 +598,7 @@ module imd_sched
     for (int unsigned l = 0; l < NumLanes; l++) begin
       lane_ready[l] = disp_ready_i[l];
       lane_key[l]   = lane_busy_i[l];
+      lane_data[l]  = 1'b0;
     end
   end
 
@@ -538,8 +608,10 @@ module imd_sched
   ) u_lane_pick (
       .valid_i(lane_ready),
       .key_i  (lane_key),
+      .data_i (lane_data),
       .valid_o(lane_pick_valid),
-      .idx_o  (lane_pick)
+      .idx_o  (lane_pick),
+      .data_o (lane_pick_data)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -580,7 +652,7 @@ module imd_sched
       stage_b_q <= deq_valid;
       if (deq_valid) begin
         stage_b_tenant_q <= deq_tenant;
-        stage_b_entry_q  <= head_q[deq_tenant];
+        stage_b_entry_q  <= pick_head_q;
       end
       out_valid_q <= stage_b_q;
       if (stage_b_q) begin
@@ -671,7 +743,8 @@ module imd_sched
   else $error("imd_sched: no lane with a free context for a dispatch");
   tenant_chosen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    deq_valid |-> eligible_q[deq_tenant] && (count_q[deq_tenant] != '0));
+    deq_valid |-> (count_q[deq_tenant] != '0) && (piece_raddr == head_q[deq_tenant]))
+  else $error("imd_sched: dequeue of an empty queue or of a stale head");
   dispatch_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deq_valid |=> !deq_valid);
   no_double_refill :
