@@ -244,19 +244,20 @@ module imd_ingress
   end
 
   // ADMISSION
-  admit_t                      blk_floor   [NumTenants];
-  admit_t                      blk_cap     [NumTenants];
-  admit_t                      rec_floor   [NumTenants];
-  admit_t                      rec_cap     [NumTenants];
-  admit_t                      piece_floor [NumTenants];
-  admit_t                      piece_cap   [NumTenants];
+  admit_t                      blk_floor                                               [NumTenants];
+  admit_t                      blk_cap                                                 [NumTenants];
+  admit_t                      rec_floor                                               [NumTenants];
+  admit_t                      rec_cap                                                 [NumTenants];
+  admit_t                      piece_floor                                             [NumTenants];
+  admit_t                      piece_cap                                               [NumTenants];
   tenant_idx_t                 beat_tidx;
   logic                        blk_grant;
   logic                        rec_grant;
   logic                        piece_grant;
   logic                        blk_take;
   logic                        piece_take;
-  logic        [PieceCntW-1:0] piece_need;
+  logic        [PieceCntW-1:0] piece_units;  // pieces of the segment if it is accepted
+  logic                        piece_ok;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
@@ -318,7 +319,7 @@ module imd_ingress
       .cap_i       (piece_cap),
       .shared_i    (global_cfg_i.piece_shared),
       .req_tenant_i(beat_tidx),
-      .req_units_i (piece_need),
+      .req_units_i (piece_units),
       .grant_o     (piece_grant),
       .take_i      (piece_take),
       .ret_valid_i (piece_free_valid_i),
@@ -417,9 +418,12 @@ module imd_ingress
   assign stored         = beat_valid_q && !drop && keep_any && (status_out == StOk);
   assign n_blocks_next  = (beat_first_q ? '0 : seg_n_blocks_q) + SegBlocksW'(blk_take);
 
-  // Pieces are admitted at the last beat, all of the segment's at once.
-  assign piece_need     = ((status_out == StOk) && (len_next != '0)) ? piece_count(len_next) : '0;
-  assign piece_take     = seg_end && (piece_need != '0) && piece_grant;
+  // Pieces are admitted at the last beat, all of the segment's at once. The
+  // request is made whatever the beat's status, and the status only gates the
+  // take, so the piece admission runs beside the block admission.
+  assign piece_units    = piece_count(len_next);
+  assign piece_ok       = (status_out == StOk);
+  assign piece_take     = seg_end && piece_ok && (piece_units != '0) && piece_grant;
 
   // Blocks and chunk writes
   assign ring_push      = blk_take;
@@ -522,7 +526,7 @@ module imd_ingress
   // SEGMENT RECORD
   status_e status_final;
 
-  assign status_final = ((piece_need != '0) && !piece_grant) ? StNoBuffer : status_out;
+  assign status_final = (piece_ok && !piece_grant) ? StNoBuffer : status_out;
 
   always_comb begin
     segq_in              = '0;
@@ -536,7 +540,7 @@ module imd_ingress
     segq_in.hdr.rec      = beat_first_q ? (rec_vld ? rec_t'(rec_id) : '0) : seg_rec_q;
     segq_in.hdr.seq      = beat_first_q ? seq_q[beat_tidx] : seg_seq_q;
     segq_in.hdr.unrec    = beat_first_q ? (rec_vld ? unrec_q[beat_tidx] : '0) : seg_unrec_q;
-    segq_in.hdr.n_pieces = (status_final == StOk) ? piece_need : '0;
+    segq_in.hdr.n_pieces = (status_final == StOk) ? piece_units : '0;
     segq_in.wr_mark      = wr_push_cnt_q + wr_count_t'(wrq_push);
     segq_in.n_blocks     = n_blocks_next;
     segq_in.first        = beat_first_q ? ring_next : seg_first_q;

@@ -21,43 +21,65 @@ module imd_ingress_admit #(
 );
 
   localparam int unsigned SumW = CountW + 1;
+  localparam int unsigned PoolW = CountW + 2;
 
   typedef logic [SumW-1:0] sum_t;
+  typedef logic [PoolW-1:0] pool_sum_t;
 
-  logic [CountW-1:0] held_q[NumTenants];
-  logic [CountW-1:0] pool_q;
+  logic      [CountW-1:0] held_q                          [NumTenants];
+  logic      [CountW-1:0] pool_q;
 
   // GRANT
   // Units below the floor come from the floor, the rest from the shared pool.
-  sum_t held;
-  sum_t floor_units;
-  sum_t pool_units;
-  sum_t held_after;
-  sum_t floor_room;
+  // The pool's share is max(held_after, floor) - max(held, floor), so the
+  // pool test is done as pool + held_after <= shared + max(held, floor),
+  // with both sides summed in parallel instead of after the floor split.
+  sum_t                   held;
+  sum_t                   floor_sel;
+  sum_t                   held_after;
+  sum_t                   held_floor;  // max(held, floor)
+  logic      [CountW-1:0] pool_units;
+  pool_sum_t              pool_need;
+  pool_sum_t              pool_room;
+  logic                   no_pool;
 
   assign held = sum_t'(held_q[req_tenant_i]);
+  assign floor_sel = sum_t'(floor_i[req_tenant_i]);
   assign held_after = held + sum_t'(req_units_i);
-  assign floor_room  = (held < sum_t'(floor_i[req_tenant_i])) ?
-                       sum_t'(floor_i[req_tenant_i]) - held : '0;
-  assign floor_units = (sum_t'(req_units_i) < floor_room) ? sum_t'(req_units_i) : floor_room;
-  assign pool_units = sum_t'(req_units_i) - floor_units;
-  assign grant_o     = (pool_units == '0)
-                    || ((held_after <= sum_t'(cap_i[req_tenant_i]))
-                        && (sum_t'(pool_q) + pool_units <= sum_t'(shared_i)));
+  assign held_floor = (held < floor_sel) ? floor_sel : held;
+  assign no_pool = (req_units_i == '0) || (held_after <= floor_sel);
+  assign pool_units = no_pool ? '0 : CountW'(held_after - held_floor);
+  assign pool_need = pool_sum_t'(pool_q) + pool_sum_t'(held_after);
+  assign pool_room = pool_sum_t'(shared_i) + pool_sum_t'(held_floor);
+  assign grant_o      = no_pool
+                     || ((held_after <= sum_t'(cap_i[req_tenant_i])) && (pool_need <= pool_room));
 
   // COUNTS
   // A returned unit goes back to the pool while the tenant, counting a grant in
   // the same cycle, is above its floor. The pool then stays the sum over tenants
-  // of the units held above the floor.
-  logic              pool_ret;
+  // of the units held above the floor. Both outcomes of the grant are prepared
+  // ahead of it, so the grant only selects.
+  logic              taken;
+  logic              ret_same;
   sum_t              ret_held;
-  logic [CountW-1:0] pool_next;
+  logic              ret_above_take;
+  logic              ret_above_keep;
+  logic [CountW-1:0] pool_take;
+  logic [CountW-1:0] pool_take_next;
+  logic [CountW-1:0] pool_keep_next;
+  logic [CountW-1:0] held_take_next;
 
-  assign pool_next = pool_q + ((take_i && grant_o) ? CountW'(pool_units) : '0);
+  assign taken = take_i && grant_o;
+  assign ret_same = ret_valid_i && (req_tenant_i == ret_tenant_i);
+  assign ret_held = sum_t'(held_q[ret_tenant_i]);
+  assign ret_above_take = ret_held + ((req_tenant_i == ret_tenant_i) ? sum_t'(req_units_i) : '0)
+                        > sum_t'(floor_i[ret_tenant_i]);
+  assign ret_above_keep = ret_held > sum_t'(floor_i[ret_tenant_i]);
 
-  assign ret_held = sum_t'(held_q[ret_tenant_i])
-                  + ((take_i && (req_tenant_i == ret_tenant_i)) ? sum_t'(req_units_i) : '0);
-  assign pool_ret = ret_valid_i && (ret_held > sum_t'(floor_i[ret_tenant_i]));
+  assign pool_take = pool_q + pool_units;
+  assign pool_take_next = pool_take - CountW'(ret_valid_i && ret_above_take && (pool_take != '0));
+  assign pool_keep_next = pool_q - CountW'(ret_valid_i && ret_above_keep && (pool_q != '0));
+  assign held_take_next = CountW'(held_after) - CountW'(ret_same);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,11 +89,13 @@ module imd_ingress_admit #(
       pool_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTenants; t++) begin
-        held_q[t] <= held_q[t]
-                   + ((take_i && (32'(req_tenant_i) == t)) ? CountW'(req_units_i) : '0)
-                   - CountW'(ret_valid_i && (32'(ret_tenant_i) == t));
+        if (taken && (32'(req_tenant_i) == t)) begin
+          held_q[t] <= held_take_next;
+        end else begin
+          held_q[t] <= held_q[t] - CountW'(ret_valid_i && (32'(ret_tenant_i) == t));
+        end
       end
-      pool_q <= pool_next - CountW'(pool_ret && (pool_next != '0));
+      pool_q <= taken ? pool_take_next : pool_keep_next;
     end
   end
 
@@ -80,10 +104,12 @@ module imd_ingress_admit #(
   take_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> grant_o);
   ret_held_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid_i |-> (ret_held != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ret_valid_i |-> (ret_held + ((take_i && ret_same) ? sum_t'(req_units_i) : '0)) != '0)
   else $error("imd_ingress_admit: return by tenant %0d that holds nothing", ret_tenant_i);
   pool_ret_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pool_ret |-> (pool_next != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ret_valid_i && (taken ? ret_above_take : ret_above_keep) |-> (taken ? (pool_take != '0) : (pool_q != '0)));
 `endif
 
 endmodule
