@@ -6,35 +6,29 @@ module imd_cpl
     parameter type cpl_req_t = imd_pkg::cpl_req_t,
     parameter type cpl_rsp_t = imd_pkg::cpl_rsp_t
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    output logic                             init_done_o,
-    input  logic                             rc_valid_i,
-    input  rec_create_t                      rc_i,
-    output logic                             rc_ready_o,
-    input  logic                             sdone_valid_i,
-    input  rec_t                             sdone_rec_i,
-    output logic                             sdone_ready_o,
-    input  logic                             pend_valid_i,
-    input  piece_end_t                       pend_i,
-    output logic                             pend_ready_o,
-    input  rptcnt_t                          acked_i            [Cfg.NumTenants],
-    input  logic        [Cfg.NumTenants-1:0] ring_err_i,
-    output cpl_req_t                         m_cpl_req_o,
-    input  cpl_rsp_t                         m_cpl_rsp_i,
-    output logic                             rec_free_valid_o,
-    output rec_t                             rec_free_rec_o,
-    output tenant_t                          rec_free_tenant_o,
-    output logic                             seg_pin_valid_o,
-    output tenant_t                          seg_pin_tenant_o,
-    output logic                             seg_pin_slot_o,
-    output logic                             retire_valid_o,
-    output tenant_t                          retire_tenant_o,
-    output logic                             retire_slot_o,
-    output logic                             retire_hold_o,  // migrated, releases the other slot
-    output logic                             drop_count_valid_o,                   // counters
-    output tenant_t                          drop_count_tenant_o,
-    output count_t                           drop_count_o
+    input logic clk_i,
+    input logic rst_ni,
+    output logic init_done_o,
+    input logic rc_valid_i,
+    input rec_create_t rc_i,
+    output logic rc_ready_o,
+    input logic sdone_valid_i,
+    input rec_t sdone_rec_i,
+    output logic sdone_ready_o,
+    input logic pend_valid_i,
+    input piece_end_t pend_i,
+    output logic pend_ready_o,
+    input rptcnt_t acked_i[Cfg.NumTenants],
+    input logic [Cfg.NumTenants-1:0] ring_err_i,
+    output cpl_req_t m_cpl_req_o,
+    input cpl_rsp_t m_cpl_rsp_i,
+    output logic rec_free_valid_o,
+    output rec_t rec_free_rec_o,
+    output tenant_t rec_free_tenant_o,
+    output logic retire_valid_o,
+    output tenant_t retire_tenant_o,
+    output logic retire_slot_o,
+    output logic retire_hold_o  // migrated, releases the other slot
 );
 
   localparam int unsigned NumT = Cfg.NumTenants;
@@ -137,47 +131,67 @@ module imd_cpl
   logic                out_room;
   logic  [OutCntW-1:0] out_count;
 
-  logic  [   NumT-1:0] load_gnt;
-  tidx_t               load_idx;
-  logic                load_any;
-  logic  [   NumT-1:0] emit_gnt;
-  tidx_t               emit_idx;
-  logic                emit_any;
+  logic                load_pick;
+  tidx_t               load_pick_idx;
+  logic                load_cand;
+  tidx_t               load_cand_tenant;
+  ridx_t               load_cand_rec;
+  logic                emit_pick;
+  tidx_t               emit_pick_idx;
+  logic                emit_cand;
+  tidx_t               emit_cand_tenant;
+  ridx_t               emit_cand_rec;
   logic  [        3:0] op_req;
   logic  [        3:0] op_gnt;
   logic  [        1:0] op_idx;
   logic                op_any;
   logic                take_rc;
   logic                take_other;
+  logic                take_load;
+  logic                take_emit;
 
   assign out_room = (32'(out_count) + 32'(p1_valid_q && p1_op_q == OpEmit)) < OutDepth;
 
-  imd_rr_arb #(
-      .N(NumT)
-  ) u_load_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (need_load_q),
-      .accept_i(take_other && op_gnt[ReqLoad]),
-      .gnt_o   (load_gnt),
-      .idx_o   (load_idx),
-      .valid_o (load_any)
+  // The tenant heads to load and to emit are chosen one cycle ahead of the
+  // op and held, so the round-robin search and the head mux stay off the
+  // table address. A held head stays valid until its op, because only that
+  // op moves it and the flags that made it eligible stay set until then.
+  imd_cpl_pick #(
+      .N      (NumT),
+      .RecIdxW(RIdxW)
+  ) u_load_pick (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (init_q),
+      .req_i     (need_load_q),
+      .head_i    (head_rec_q),
+      .take_i    (take_load),
+      .pick_o    (load_pick),
+      .pick_idx_o(load_pick_idx),
+      .valid_o   (load_cand),
+      .idx_o     (load_cand_tenant),
+      .rec_o     (load_cand_rec)
   );
 
-  imd_rr_arb #(
-      .N(NumT)
-  ) u_emit_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (ready),
-      .accept_i(take_other && op_gnt[ReqEmit]),
-      .gnt_o   (emit_gnt),
-      .idx_o   (emit_idx),
-      .valid_o (emit_any)
+  imd_cpl_pick #(
+      .N      (NumT),
+      .RecIdxW(RIdxW)
+  ) u_emit_pick (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (init_q),
+      .req_i     (ready),
+      .head_i    (head_rec_q),
+      .take_i    (take_emit),
+      .pick_o    (emit_pick),
+      .pick_idx_o(emit_pick_idx),
+      .valid_o   (emit_cand),
+      .idx_o     (emit_cand_tenant),
+      .rec_o     (emit_cand_rec)
   );
 
-  assign op_req[ReqLoad]  = init_q && load_any;
-  assign op_req[ReqEmit]  = init_q && emit_any && out_room;
+  assign op_req[ReqLoad]  = init_q && load_cand;
+  assign op_req[ReqEmit]  = init_q && emit_cand && out_room;
   assign op_req[ReqPend]  = init_q && pend_valid_i;
   assign op_req[ReqSdone] = init_q && sdone_valid_i;
 
@@ -185,6 +199,8 @@ module imd_cpl
   // any piece end or state hand-off that names it.
   assign take_rc    = init_q && rc_valid_i;
   assign take_other = !take_rc && op_any;
+  assign take_load  = take_other && op_gnt[ReqLoad];
+  assign take_emit  = take_other && op_gnt[ReqEmit];
 
   imd_rr_arb #(
       .N(4)
@@ -218,13 +234,13 @@ module imd_cpl
       case (op_idx)
         2'(ReqLoad): begin
           p0_op     = OpLoad;
-          p0_rec    = head_rec_q[load_idx];
-          p0_tenant = load_idx;
+          p0_rec    = load_cand_rec;
+          p0_tenant = load_cand_tenant;
         end
         2'(ReqEmit): begin
           p0_op     = OpEmit;
-          p0_rec    = head_rec_q[emit_idx];
-          p0_tenant = emit_idx;
+          p0_rec    = emit_cand_rec;
+          p0_tenant = emit_cand_tenant;
         end
         2'(ReqPend): begin
           p0_op     = OpPend;
@@ -300,8 +316,8 @@ module imd_cpl
       .we_i   (next_we),
       .waddr_i(next_waddr),
       .wdata_i(p1_rec_q),
-      .re_i   (p0_valid && (p0_op == OpEmit)),
-      .raddr_i(p0_rec),
+      .re_i   (take_emit),
+      .raddr_i(emit_cand_rec),
       .rdata_o(next_rdata)
   );
 
@@ -471,11 +487,11 @@ module imd_cpl
         ack_ok_q[t] <= ($signed(acked_i[t] - snap_q[t]) >= 0);
       end
 
-      if (take_other && op_gnt[ReqLoad]) begin
-        need_load_q[load_idx] <= 1'b0;
+      if (load_pick) begin
+        need_load_q[load_pick_idx] <= 1'b0;
       end
-      if (take_other && op_gnt[ReqEmit]) begin
-        busy_q[emit_idx] <= 1'b1;
+      if (emit_pick) begin
+        busy_q[emit_pick_idx] <= 1'b1;
       end
 
       if (p1_valid_q) begin
@@ -559,49 +575,30 @@ module imd_cpl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_sel_q          <= 1'b0;
-      rec_free_valid_o    <= 1'b0;
-      rec_free_rec_o      <= '0;
-      rec_free_tenant_o   <= '0;
-      retire_valid_o      <= 1'b0;
-      retire_tenant_o     <= '0;
-      retire_slot_o       <= 1'b0;
-      retire_hold_o       <= 1'b0;
-      drop_count_valid_o  <= 1'b0;
-      drop_count_tenant_o <= '0;
-      drop_count_o        <= '0;
+      beat_sel_q        <= 1'b0;
+      rec_free_valid_o  <= 1'b0;
+      rec_free_rec_o    <= '0;
+      rec_free_tenant_o <= '0;
+      retire_valid_o    <= 1'b0;
+      retire_tenant_o   <= '0;
+      retire_slot_o     <= 1'b0;
+      retire_hold_o     <= 1'b0;
     end else begin
       if (beat_fire) begin
         beat_sel_q <= !beat_sel_q;
       end
-      rec_free_valid_o    <= beat_fire && beat_sel_q;
-      rec_free_rec_o      <= out_rec.rec;
-      rec_free_tenant_o   <= out_rec.tenant;
-      retire_valid_o      <= beat_fire && beat_sel_q && out_rec.slot_vld;
-      retire_tenant_o     <= out_rec.tenant;
-      retire_slot_o       <= out_rec.slot;
-      retire_hold_o       <= out_rec.beat0.flags[FlagMigrate];
-      drop_count_valid_o  <= beat_fire && beat_sel_q && (out_rec.beat1.n_drops != '0);
-      drop_count_tenant_o <= out_rec.tenant;
-      drop_count_o        <= out_rec.beat1.n_drops;
-    end
-  end
-
-  // Image pin at creation
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_pin_valid_o  <= 1'b0;
-      seg_pin_tenant_o <= '0;
-      seg_pin_slot_o   <= 1'b0;
-    end else begin
-      seg_pin_valid_o  <= p1_valid_q && (p1_op_q == OpCreate) && p1_rc_q.slot_vld;
-      seg_pin_tenant_o <= p1_rc_q.tenant;
-      seg_pin_slot_o   <= p1_rc_q.slot;
+      rec_free_valid_o  <= beat_fire && beat_sel_q;
+      rec_free_rec_o    <= out_rec.rec;
+      rec_free_tenant_o <= out_rec.tenant;
+      retire_valid_o    <= beat_fire && beat_sel_q && out_rec.slot_vld;
+      retire_tenant_o   <= out_rec.tenant;
+      retire_slot_o     <= out_rec.slot;
+      retire_hold_o     <= out_rec.beat0.flags[FlagMigrate];
     end
   end
 
   logic unused;
-  assign unused = ^{load_gnt, emit_gnt, out_ready, p1_rc_q.rec, p1_pend_q.rec, sdone_rec_i};
+  assign unused = ^{out_ready, p1_rc_q.rec, p1_pend_q.rec, sdone_rec_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -651,6 +648,15 @@ module imd_cpl
   ) && $stable(
       out_rec
   ));
+  load_cand_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_cand |-> !loaded_q[load_cand_tenant] && list_cnt_q[load_cand_tenant] != '0
+                    && head_rec_q[load_cand_tenant] == load_cand_rec);
+  emit_cand_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit_cand |-> loaded_q[emit_cand_tenant] && busy_q[emit_cand_tenant]
+                    && done_q[emit_cand_tenant] && sdone_ok_q[emit_cand_tenant]
+                    && head_rec_q[emit_cand_tenant] == emit_cand_rec);
   one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_rc, pend_ready_o, sdone_ready_o}

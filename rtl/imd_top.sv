@@ -143,10 +143,6 @@ module imd_top
   logic        seg_pin_valid;
   tenant_t     seg_pin_tenant;
   logic        seg_pin_slot;
-  // Segment counts come from the flow store, ahead of its unpin events
-  logic        unused_cpl_seg_valid;
-  tenant_t     unused_cpl_seg_tenant;
-  logic        unused_cpl_seg_slot;
   logic        retire_valid;
   tenant_t     retire_tenant;
   logic        retire_slot;
@@ -165,24 +161,18 @@ module imd_top
   tenant_t     seg_count_tenant;
   logic        rpt_count_valid;
   tenant_t     rpt_count_tenant;
-  logic        drop_count_valid;
-  tenant_t     drop_count_tenant;
-  count_t      drop_count;
   logic        read_count_valid;
   tenant_t     read_count_tenant;
   logic [8:0]  read_count;
   logic        piece_count_valid;
   tenant_t     piece_count_tenant;
   logic        cpl_fire;
-  logic        unused_drop_count;
 
   // Pieces are counted as they leave ingress, records as they leave the
-  // block. Drops are taken from the records, so the completion unit's own
-  // drop count is not used.
+  // block, and drops are taken from the records.
   assign piece_count_valid  = piece_valid && piece_ready;
   assign piece_count_tenant = piece.tenant;
   assign cpl_fire           = m_cpl_req_o.tvalid && m_cpl_rsp_i.tready;
-  assign unused_drop_count  = ^{drop_count_valid, drop_count_tenant, drop_count};
 
   // Ingress opens only when every sweep has ended
   assign init_done = segbuf_init_done && flowctx_init_done && sched_init_done && cpl_init_done;
@@ -515,16 +505,10 @@ module imd_top
     .rec_free_valid_o    (rec_free_valid),
     .rec_free_rec_o      (rec_free_rec),
     .rec_free_tenant_o   (rec_free_tenant),
-    .seg_pin_valid_o     (unused_cpl_seg_valid),
-    .seg_pin_tenant_o    (unused_cpl_seg_tenant),
-    .seg_pin_slot_o      (unused_cpl_seg_slot),
     .retire_valid_o      (retire_valid),
     .retire_tenant_o     (retire_tenant),
     .retire_slot_o       (retire_slot),
-    .retire_hold_o       (retire_hold),
-    .drop_count_valid_o  (drop_count_valid),
-    .drop_count_tenant_o (drop_count_tenant),
-    .drop_count_o        (drop_count)
+    .retire_hold_o       (retire_hold)
   );
 
   // REGISTER BLOCK

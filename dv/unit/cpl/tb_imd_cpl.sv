@@ -87,8 +87,8 @@ package tb_cpl_pkg;
       for (int unsigned t = 0; t < NumT; t++) begin
         list[t].delete();
         // start near the wrap so the signed compare is exercised
-        enq[t]       = 32'hFFFF_FC00 + $urandom_range(0, 2048);
-        acked[t]     = enq[t];
+        enq[t]   = 32'hFFFF_FC00 + $urandom_range(0, 2048);
+        acked[t] = enq[t];
         batch[t].delete();
         ack_stall[t] = 1'b0;
         seq[t]       = '0;
@@ -144,54 +144,42 @@ module tb_imd_cpl;
   logic                   pend_valid;
   piece_end_t             pend;
   logic                   pend_ready;
-  rptcnt_t                acked             [NumT];
+  rptcnt_t                acked           [NumT];
   logic        [NumT-1:0] ring_err;
   cpl_req_t               cpl_req;
   cpl_rsp_t               cpl_rsp;
   logic                   rec_free_valid;
   rec_t                   rec_free_rec;
   tenant_t                rec_free_tenant;
-  logic                   seg_pin_valid;
-  tenant_t                seg_pin_tenant;
-  logic                   seg_pin_slot;
   logic                   retire_valid;
   tenant_t                retire_tenant;
   logic                   retire_slot;
-  logic                   drop_count_valid;
-  tenant_t                drop_count_tenant;
-  count_t                 drop_count;
 
   imd_cpl #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_ni),
-      .init_done_o        (init_done),
-      .rc_valid_i         (rc_valid),
-      .rc_i               (rc),
-      .rc_ready_o         (rc_ready),
-      .sdone_valid_i      (sdone_valid),
-      .sdone_rec_i        (sdone_rec),
-      .sdone_ready_o      (sdone_ready),
-      .pend_valid_i       (pend_valid),
-      .pend_i             (pend),
-      .pend_ready_o       (pend_ready),
-      .acked_i            (acked),
-      .ring_err_i         (ring_err),
-      .m_cpl_req_o        (cpl_req),
-      .m_cpl_rsp_i        (cpl_rsp),
-      .rec_free_valid_o   (rec_free_valid),
-      .rec_free_rec_o     (rec_free_rec),
-      .rec_free_tenant_o  (rec_free_tenant),
-      .seg_pin_valid_o    (seg_pin_valid),
-      .seg_pin_tenant_o   (seg_pin_tenant),
-      .seg_pin_slot_o     (seg_pin_slot),
-      .retire_valid_o     (retire_valid),
-      .retire_tenant_o    (retire_tenant),
-      .retire_slot_o      (retire_slot),
-      .drop_count_valid_o (drop_count_valid),
-      .drop_count_tenant_o(drop_count_tenant),
-      .drop_count_o       (drop_count)
+      .clk_i            (clk),
+      .rst_ni           (rst_ni),
+      .init_done_o      (init_done),
+      .rc_valid_i       (rc_valid),
+      .rc_i             (rc),
+      .rc_ready_o       (rc_ready),
+      .sdone_valid_i    (sdone_valid),
+      .sdone_rec_i      (sdone_rec),
+      .sdone_ready_o    (sdone_ready),
+      .pend_valid_i     (pend_valid),
+      .pend_i           (pend),
+      .pend_ready_o     (pend_ready),
+      .acked_i          (acked),
+      .ring_err_i       (ring_err),
+      .m_cpl_req_o      (cpl_req),
+      .m_cpl_rsp_i      (cpl_rsp),
+      .rec_free_valid_o (rec_free_valid),
+      .rec_free_rec_o   (rec_free_rec),
+      .rec_free_tenant_o(rec_free_tenant),
+      .retire_valid_o   (retire_valid),
+      .retire_tenant_o  (retire_tenant),
+      .retire_slot_o    (retire_slot)
   );
 
   cpl_model model;
@@ -199,11 +187,8 @@ module tb_imd_cpl;
   seg_rec pend_pool[$];  // records with pieces or a state hand-off still to come
   piece_end_t pend_q[$];
   rec_t sdone_q[$];
-  int unsigned pin_exp_q[$];  // {tenant, slot} of pins and retires in order
-  int unsigned retire_exp_q[$];
+  int unsigned retire_exp_q[$];  // {tenant, slot} of retires in order
   int unsigned free_exp_q[$];
-  count_t drops_exp_q[$];
-  int unsigned drops_tenant_q[$];
   int unsigned emitted;
   int unsigned drops_taken;
   int unsigned refused_emitted;
@@ -337,8 +322,14 @@ module tb_imd_cpl;
     if (s.rc.n_pieces == 0) begin
       head = b1.head;
       if (16'(b1.head - s.ready_acked[15:0]) > 16'(model.acked[t][15:0] - s.ready_acked[15:0])) begin
-        fail($sformatf("tenant %0d rec %0d head %h outside the acknowledged counts %h to %h", t,
-                       s.rc.rec, b1.head, s.ready_acked[15:0], model.acked[t][15:0]));
+        fail($sformatf(
+             "tenant %0d rec %0d head %h outside the acknowledged counts %h to %h",
+             t,
+             s.rc.rec,
+             b1.head,
+             s.ready_acked[15:0],
+             model.acked[t][15:0]
+             ));
       end
     end
     // The flag is sampled when the record is built, which can be any cycle
@@ -377,10 +368,6 @@ module tb_imd_cpl;
     end
     free_exp_q.push_back({t[15:0], 16'(s.rc.rec)});
     if (s.rc.slot_vld) retire_exp_q.push_back({t[15:0], 15'd0, s.rc.slot});
-    if (s.n_drops != 0) begin
-      drops_exp_q.push_back(count_t'(s.n_drops));
-      drops_tenant_q.push_back(t);
-    end
     model.by_rec[s.rc.rec] = null;
     emitted++;
     if (s.rc.n_pieces == 0) refused_emitted++;
@@ -394,7 +381,6 @@ module tb_imd_cpl;
       model.by_rec[s.rc.rec] = s;
       model.list[s.rc.tenant].push_back(s);
       if (s.pieces_left != 0 || s.rc.need_state) pend_pool.push_back(s);
-      if (s.rc.slot_vld) pin_exp_q.push_back({16'(s.rc.tenant), 15'd0, s.rc.slot});
       model.live++;
     end
 
@@ -477,21 +463,10 @@ module tb_imd_cpl;
         model.live--;
       end
     end
-    if (seg_pin_valid) begin
-      if (pin_exp_q.size() == 0 || pin_exp_q.pop_front() != {16'(seg_pin_tenant), 15'd0, seg_pin_slot}) begin
-        fail("seg_pin out of order");
-      end
-    end
     if (retire_valid) begin
       if (retire_exp_q.size() == 0
           || retire_exp_q.pop_front() != {16'(retire_tenant), 15'd0, retire_slot}) begin
         fail("retire out of order");
-      end
-    end
-    if (drop_count_valid) begin
-      if (drops_exp_q.size() == 0 || drops_exp_q.pop_front() != drop_count
-          || drops_tenant_q.pop_front() != 32'(drop_count_tenant)) begin
-        fail("drop count pulse wrong");
       end
     end
   endtask
@@ -503,7 +478,7 @@ module tb_imd_cpl;
     if (rst_ni) begin
       sample_outputs();
     end else if (cpl_req.tvalid || rc_ready || pend_ready || sdone_ready || rec_free_valid
-                 || seg_pin_valid || retire_valid || drop_count_valid || init_done) begin
+                 || retire_valid || init_done) begin
       fail("output active in reset");
     end
     cycle++;
@@ -517,11 +492,8 @@ module tb_imd_cpl;
     pend_pool.delete();
     pend_q.delete();
     sdone_q.delete();
-    pin_exp_q.delete();
     retire_exp_q.delete();
     free_exp_q.delete();
-    drops_exp_q.delete();
-    drops_tenant_q.delete();
     beat1_next   = 1'b0;
     last_stalled = 1'b0;
     repeat (cycles) step();
@@ -539,13 +511,11 @@ module tb_imd_cpl;
       if (model.live == 0 && rc_q.size() == 0) break;
     end
     repeat (20) step();
-    if (model.live != 0 || pin_exp_q.size() != 0 || retire_exp_q.size() != 0
-        || free_exp_q.size() != 0 || drops_exp_q.size() != 0) begin
+    if (model.live != 0 || retire_exp_q.size() != 0 || free_exp_q.size() != 0) begin
       fail($sformatf(
-           "%s: %0d records never completed (pins %0d retires %0d frees %0d)",
+           "%s: %0d records never completed (retires %0d frees %0d)",
            phase,
            model.live,
-           pin_exp_q.size(),
            retire_exp_q.size(),
            free_exp_q.size()
            ));
