@@ -10,6 +10,8 @@ rtl/imd_ingress_cut.sv
 rtl/imd_ingress.sv
 rtl/imd_flowctx_stamp.sv
 rtl/imd_flowctx_pins.sv
+rtl/imd_flowctx_hdr.sv
+rtl/imd_flowctx_gen.sv
 rtl/imd_flowctx.sv
 rtl/imd_sched_pick.sv
 rtl/imd_sched.sv

@@ -69,9 +69,9 @@ module imd_flowctx
     logic      open;
     tenant_t   owner;
     gen_t      gen;
-    logic      pinned;  // counts on slot, cleared when the sweep leaves a drained slot
+    logic      pinned;       // counts on slot, cleared when the sweep leaves a drained slot
     logic      slot;
-    epoch_t    epoch;   // image of the saved state
+    epoch_t    epoch;        // image of the saved state
     ac_state_t state;
     logic      state_valid;
     logic      gap;
@@ -119,29 +119,16 @@ module imd_flowctx
   assign init_done_o = !init_busy_q;
 
   // TENANT STATE
-  gen_t                  cur_gen_q     [NumTenants];
-  gen_t                  oldest_q      [NumTenants];  // oldest generation a context may hold
-  gen_t                  snap_q        [NumTenants];  // generations at the start of the sweep pass
-  logic [  FlowCntW-1:0] flows_q       [NumTenants];  // open flows
-  logic [NumTenants-1:0] reset_pend_q;
-  logic [NumTenants-1:0] reset_apply;
-  logic                  reset_blocked;
-
-  always_comb begin
-    for (int unsigned t = 0; t < NumTenants; t++) begin
-      reset_apply[t] = (reset_pend_q[t] || tenant_reset_i[t]) && (phase_q == PhSideWrite)
-                       && (gen_t'(cur_gen_q[t] + 1'b1) != oldest_q[t]);
-    end
-  end
-
-  assign reset_blocked = (reset_pend_q != '0);
+  gen_t                     cur_gen                          [NumTenants];
+  logic      [FlowCntW-1:0] flows                            [NumTenants];
+  logic                     reset_blocked;
 
   // CONTEXT RAM
-  logic      ram_req;
-  logic      ram_we;
-  flow_idx_t ram_addr;
-  ctx_t      ram_wdata;
-  ctx_t      ram_rdata;
+  logic                     ram_req;  // set up a cycle ahead
+  logic                     ram_we;
+  flow_idx_t                ram_addr;
+  ctx_t                     ram_wdata;
+  ctx_t                     ram_rdata;
 
   imd_ram_sp #(
       .Depth(NumFlows),
@@ -156,21 +143,21 @@ module imd_flowctx
   );
 
   // OUTPUT QUEUES
-  logic         [1:0] unused_rc_count;
-  logic         [1:0] unused_sgo_count;
-  logic         [1:0] unused_sdone_count;
-  logic               rc_push;
-  rec_create_t        rc_data;
-  logic               rc_in_ready;
-  logic               stamp_push;
-  seg_stamp_t         stamp_data;
-  logic               stamp_in_ready;
-  logic               sgo_push;
-  state_go_t          sgo_data;
-  logic               sgo_in_ready;
-  logic               sdone_push;
-  rec_t               sdone_data;
-  logic               sdone_in_ready;
+  logic        [1:0] unused_rc_count;
+  logic        [1:0] unused_sgo_count;
+  logic        [1:0] unused_sdone_count;
+  logic              rc_push;
+  rec_create_t       rc_data;
+  logic              rc_in_ready;
+  logic              stamp_push;
+  seg_stamp_t        stamp_data;
+  logic              stamp_in_ready;
+  logic              sgo_push;
+  state_go_t         sgo_data;
+  logic              sgo_in_ready;
+  logic              sdone_push;
+  rec_t              sdone_data;
+  logic              sdone_in_ready;
 
   imd_fifo #(
       .data_t(rec_create_t),
@@ -234,16 +221,36 @@ module imd_flowctx
       .sp_ready_i   (sp_ready_i)
   );
 
+  // HEADER OP REGISTERS
+  logic                     a_valid_q;  // header op in flight this frame
+  seg_hdr_t                 a_hdr_q;
+  logic                     a_done_q;  // computed, waiting for its write
+  logic                     a_park_q;
+  rec_t                     a_park_pred_q;  // predecessor the segment parks behind
+
+  // SIDE OP REGISTERS
+  side_e                    b_kind_q;
+  fstate_t                  b_fs_q;
+  flow_idx_t                b_flow_q;
+  logic                     b_succ_v_q;
+  flow_idx_t                sweep_idx_q;
+
   // ISSUE
-  // Each FIFO takes at most one entry per four-cycle frame, so space seen at
-  // issue is still there when the result is pushed two cycles later.
-  logic                hdr_issue;
-  logic                side_take_fstate;
-  logic                side_take_sweep;
-  logic [NumLanes-1:0] fs_req;
-  logic [NumLanes-1:0] fs_gnt;
-  logic [LaneIdxW-1:0] fs_idx;
-  logic                fs_any;
+  // Every RAM access is set up one cycle ahead in flops, because the macro
+  // pins load each net many times over. So the header is taken in the last
+  // cycle of the frame before, and the final state is chosen in the header
+  // read cycle and taken in the side read cycle. A lane holds its final state
+  // until it is taken. Each FIFO takes at most one entry per frame and only
+  // drains in between, so space seen at issue is still there at the push.
+  logic                     hdr_issue;
+  logic                     side_take_fstate;
+  logic                     side_take_sweep;
+  logic      [NumLanes-1:0] fs_req;
+  logic      [NumLanes-1:0] fs_gnt;
+  logic      [LaneIdxW-1:0] fs_idx;
+  logic                     fs_any;
+  logic                     fs_pick;
+  logic      [NumLanes-1:0] fs_gnt_q;
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -257,46 +264,29 @@ module imd_flowctx
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (fs_req),
-      .accept_i(side_take_fstate),
+      .accept_i(fs_pick),
       .gnt_o   (fs_gnt),
       .idx_o   (fs_idx),
       .valid_o (fs_any)
   );
 
-  assign hdr_issue = (phase_q == PhHdrRead) && !init_busy_q && !reset_blocked && hdr_valid_i
+  assign hdr_issue = (phase_q == PhSideWrite) && !init_busy_q && !reset_blocked && hdr_valid_i
                      && rc_in_ready && stamp_in_ready;
   assign hdr_ready_o = hdr_issue;
-  assign side_take_fstate = (phase_q == PhSideRead) && !init_busy_q && fs_any
-                            && sgo_in_ready && sdone_in_ready;
-  assign side_take_sweep = (phase_q == PhSideRead) && !init_busy_q && !side_take_fstate;
+  assign fs_pick = (phase_q == PhHdrRead) && !init_busy_q && fs_any && sgo_in_ready
+                   && sdone_in_ready;
+  assign side_take_fstate = (phase_q == PhSideRead) && (b_kind_q == SideFstate);
+  assign side_take_sweep = (phase_q == PhSideRead) && (b_kind_q == SideSweep);
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      fstate_ready_o[l] = side_take_fstate && fs_gnt[l];
+      fstate_ready_o[l] = side_take_fstate && fs_gnt_q[l];
     end
   end
 
-  // HEADER OP REGISTERS
-  logic                           a_valid_q;  // header op in flight this frame
-  seg_hdr_t                       a_hdr_q;
-  logic                           a_done_q;  // computed, waiting for its write
-  ctx_t                           a_ctx_q;  // context after the header op
-  logic                           a_park_q;
-  rec_t                           a_park_pred_q;  // predecessor the segment parks behind
-
-  // SIDE OP REGISTERS
-  side_e                          b_kind_q;
-  fstate_t                        b_fs_q;
-  flow_idx_t                      b_flow_q;
-  logic                           b_succ_v_q;
-  logic                           b_done_q;
-  logic                           b_we_q;
-  ctx_t                           b_ctx_q;
-  flow_idx_t                      sweep_idx_q;
-
   // SUCCESSOR TABLE
-  logic      [Cfg.NumRecords-1:0] succ_valid_q;
-  rec_t                           succ_rdata;
+  logic [Cfg.NumRecords-1:0] succ_valid_q;
+  rec_t                      succ_rdata;
 
   imd_ram_1r1w #(
       .Depth(Cfg.NumRecords),
@@ -307,56 +297,17 @@ module imd_flowctx
       .waddr_i(a_park_pred_q[clog2_min1(Cfg.NumRecords)-1:0]),
       .wdata_i(a_hdr_q.rec),
       .re_i   (side_take_fstate),
-      .raddr_i(fstate_i[fs_idx].rec[clog2_min1(Cfg.NumRecords)-1:0]),
+      .raddr_i(b_fs_q.rec[clog2_min1(Cfg.NumRecords)-1:0]),
       .rdata_o(succ_rdata)
   );
-
-  // RAM PORT
-  always_comb begin
-    ram_req   = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    if (init_busy_q) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = init_idx_q;
-    end else begin
-      unique case (phase_q)
-        PhHdrRead: begin
-          ram_req  = hdr_issue;
-          ram_addr = flow_idx_t'(hdr_i.flow);
-        end
-        PhSideRead: begin
-          ram_req  = side_take_fstate || side_take_sweep;
-          ram_addr = side_take_fstate ? flow_idx_t'(fstate_i[fs_idx].flow) : sweep_idx_q;
-        end
-        PhHdrWrite: begin
-          ram_req   = a_done_q;
-          ram_we    = 1'b1;
-          ram_addr  = flow_idx_t'(a_hdr_q.flow);
-          ram_wdata = a_ctx_q;
-        end
-        default: begin
-          ram_req   = b_done_q && b_we_q;
-          ram_we    = 1'b1;
-          ram_addr  = b_flow_q;
-          ram_wdata = b_ctx_q;
-        end
-      endcase
-    end
-  end
 
   // HEADER OP
   // Computed in the cycle after the read from the RAM's registered output.
   ctx_t            a_cur;
   ctx_t            a_next;
   tenant_t         a_tenant;
-  logic            a_live;
-  logic            a_own;
+  logic            a_compute;
   logic            a_accept;
-  logic            a_reopen;
-  logic            a_make_gap;
   logic            a_has_pieces;
   logic            a_park;
   status_e         a_status;
@@ -368,170 +319,45 @@ module imd_flowctx
   logic      [2:0] a_pin_v;
   logic            a_flow_inc;
   logic            a_flow_dec;
-  logic            a_cur_slot;
-  epoch_t          a_cur_epoch;
-  logic            a_on_old;
-  logic            a_old_live;
-  logic            a_move;
   logic            a_migrate;
 
-  assign a_cur    = ram_rdata;
-  assign a_tenant = a_hdr_q.tenant;
+  assign a_cur        = ram_rdata;
+  assign a_tenant     = a_hdr_q.tenant;
+  assign a_compute    = (phase_q == PhSideRead) && a_valid_q;
+  assign a_has_pieces = (a_hdr_q.n_pieces != '0);
 
-  // EPOCHS
-  // A flow on the old image of its tenant migrates with a segment of 64
-  // bytes or more while that image drains. A drained or unpinned flow moves
-  // to the current image with a gap. Shorter segments stay on the old image.
-  assign a_cur_slot  = cur_slot_i[ten_idx_t'(a_tenant)];
-  assign a_cur_epoch = epoch_t'(slot_info_i[ten_idx_t'(a_tenant)][a_cur_slot].epoch);
-  assign a_on_old    = a_cur.pinned && (a_cur.epoch != a_cur_epoch);
-  assign a_old_live  = (slot_info_i[ten_idx_t'(a_tenant)][a_cur.slot].state == SlotDraining)
-                       && !slot_retired_i[ten_idx_t'(a_tenant)][a_cur.slot]
-                       && (epoch_t'(slot_info_i[ten_idx_t'(a_tenant)][a_cur.slot].epoch)
-                           == a_cur.epoch);
-
-  always_comb begin
-    a_live       = a_cur.open && (a_cur.gen == cur_gen_q[ten_idx_t'(a_cur.owner)]);
-    a_own        = a_live && (a_cur.owner == a_tenant);
-    a_has_pieces = (a_hdr_q.n_pieces != '0);
-    a_accept     = 1'b0;
-    a_reopen     = 1'b0;
-    a_make_gap   = 1'b0;
-    a_status     = a_hdr_q.status;
-    a_next       = a_cur;
-    a_seg_off    = '0;
-    a_start      = RootState;
-    a_start_gap  = 1'b0;
-    a_park       = 1'b0;
-    a_flags      = '0;
-    a_flags[FlagOpen]  = a_hdr_q.open;
-    a_flags[FlagClose] = a_hdr_q.close;
-    a_pin_v      = '0;
-    a_flow_inc   = 1'b0;
-    a_flow_dec   = 1'b0;
-    a_move       = 1'b0;
-    a_migrate    = 1'b0;
-    for (int unsigned i = 0; i < 3; i++) begin
-      a_pins[i] = '0;
-    end
-
-    // checks
-    if (a_hdr_q.status != StOk) begin
-      a_make_gap = a_own;
-    end else if (tenant_stop_i[ten_idx_t'(a_tenant)]) begin
-      a_status   = StImageErr;
-      a_make_gap = a_own;
-    end else if (!cur_valid_i[ten_idx_t'(a_tenant)]) begin
-      a_status   = StNoImage;
-      a_make_gap = a_own;
-    end else if (a_hdr_q.open) begin
-      if (a_live && !a_own) begin
-        a_status = StNotOwner;
-      end else if (!a_own && (flows_q[ten_idx_t'(a_tenant)] >= tenant_cfg_i[ten_idx_t'(a_tenant)].flow_max)) begin
-        a_status = StFlowQuota;
-      end else begin
-        a_accept = 1'b1;
-        a_reopen = 1'b1;
-      end
-    end else if (!a_live) begin
-      a_status = StNotOpen;
-    end else if (!a_own) begin
-      a_status = StNotOwner;
-    end else begin
-      a_accept = 1'b1;
-    end
-
-    // gap
-    if (a_make_gap) begin
-      a_next.state       = RootState;
-      a_next.state_valid = 1'b1;
-      a_next.gap         = 1'b1;
-      a_next.pend_valid  = 1'b0;
-      a_next.next_off    = a_cur.next_off + off_t'(a_hdr_q.len);
-    end
-
-    // open
-    if (a_reopen) begin
-      if (a_cur.open && a_cur.pinned) begin
-        a_pin_v[0]       = 1'b1;
-        a_pins[0].tenant = a_cur.owner;
-        a_pins[0].slot   = a_cur.slot;
-        a_pins[0].inc    = 1'b0;
-      end
-      a_pin_v[1]         = 1'b1;
-      a_pins[1].tenant   = a_tenant;
-      a_pins[1].slot     = cur_slot_i[ten_idx_t'(a_tenant)];
-      a_pins[1].inc      = 1'b1;
-      a_flow_inc         = !a_own;
-      a_next.open        = 1'b1;
-      a_next.owner       = a_tenant;
-      a_next.gen         = cur_gen_q[ten_idx_t'(a_tenant)];
-      a_next.pinned      = 1'b1;
-      a_next.slot        = a_cur_slot;
-      a_next.epoch       = a_cur_epoch;
-      a_next.state       = RootState;
-      a_next.state_valid = 1'b1;
-      a_next.gap         = 1'b0;
-      a_next.pend_valid  = 1'b0;
-      a_next.next_off    = '0;
-    end
-
-    // move to the current image
-    if (a_accept && !a_reopen) begin
-      a_move    = !a_cur.pinned || (a_on_old && !a_old_live);
-      a_migrate = !a_move && a_on_old && a_has_pieces && (a_hdr_q.len >= len_t'(BridgeMin));
-    end
-    if (a_move) begin
-      if (a_cur.pinned) begin
-        a_pin_v[0]       = 1'b1;
-        a_pins[0].tenant = a_tenant;
-        a_pins[0].slot   = a_cur.slot;
-        a_pins[0].inc    = 1'b0;
-      end
-      // chain restarts from the root with a gap
-      a_next.state = RootState;
-      {a_next.state_valid, a_next.gap, a_next.pend_valid} = 3'b110;
-    end
-    if (a_move || a_migrate) begin
-      a_pin_v[1]         = 1'b1;
-      a_pins[1].tenant   = a_tenant;
-      a_pins[1].slot     = a_cur_slot;
-      a_pins[1].inc      = 1'b1;
-      a_next.pinned      = 1'b1;
-      a_next.slot        = a_cur_slot;
-      a_next.epoch       = a_cur_epoch;
-    end
-    a_flags[FlagMigrate] = a_migrate;
-
-    // chain member
-    if (a_accept) begin
-      a_seg_off       = a_next.next_off;
-      a_next.next_off = a_next.next_off + off_t'(a_hdr_q.len);
-      if (a_has_pieces) begin
-        if (a_next.state_valid) begin
-          a_start          = a_next.state;
-          a_start_gap      = a_next.gap;
-          a_flags[FlagGap] = a_next.gap;
-        end else begin
-          a_park = 1'b1;
-        end
-        a_next.gap         = 1'b0;
-        a_next.state_valid = 1'b0;
-        a_next.pend_valid  = 1'b1;
-        a_next.pend        = a_hdr_q.rec;
-      end
-    end
-
-    // close
-    if (a_accept && a_hdr_q.close) begin
-      a_next.open        = 1'b0;
-      a_pin_v[2]         = 1'b1;
-      a_pins[2].tenant   = a_tenant;
-      a_pins[2].slot     = a_next.slot;
-      a_pins[2].inc      = 1'b0;
-      a_flow_dec         = 1'b1;
-    end
-  end
+  imd_flowctx_hdr #(
+      .Cfg     (Cfg),
+      .ctx_t   (ctx_t),
+      .FlowCntW(FlowCntW)
+  ) u_hdr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (a_compute),
+      .hdr_i         (a_hdr_q),
+      .ctx_i         (a_cur),
+      .tenant_cfg_i  (tenant_cfg_i),
+      .tenant_stop_i (tenant_stop_i),
+      .cur_valid_i   (cur_valid_i),
+      .cur_slot_i    (cur_slot_i),
+      .slot_info_i   (slot_info_i),
+      .slot_retired_i(slot_retired_i),
+      .cur_gen_i     (cur_gen),
+      .flows_i       (flows),
+      .ctx_o         (a_next),
+      .accept_o      (a_accept),
+      .status_o      (a_status),
+      .flags_o       (a_flags),
+      .seg_off_o     (a_seg_off),
+      .start_o       (a_start),
+      .start_gap_o   (a_start_gap),
+      .park_o        (a_park),
+      .pin_valid_o   (a_pin_v),
+      .pins_o        (a_pins),
+      .flow_inc_o    (a_flow_inc),
+      .flow_dec_o    (a_flow_dec),
+      .migrate_o     (a_migrate)
+  );
 
   // SIDE OP
   // A header op of the same frame on the same flow wrote its context after
@@ -548,17 +374,17 @@ module imd_flowctx
   ac_state_t b_state;
 
   assign b_fwd   = a_done_q && (flow_idx_t'(a_hdr_q.flow) == b_flow_q);
-  assign b_cur   = b_fwd ? a_ctx_q : ram_rdata;
+  assign b_cur   = b_fwd ? ram_wdata : ram_rdata;
   assign b_state = b_fs_q.ok ? b_fs_q.state : RootState;
 
   always_comb begin
-    b_live = b_cur.open && (b_cur.gen == cur_gen_q[ten_idx_t'(b_cur.owner)]);
+    b_live = b_cur.open && (b_cur.gen == cur_gen[ten_idx_t'(b_cur.owner)]);
     b_succ_hit = b_succ_v_q || (a_done_q && a_park_q && (a_park_pred_q == b_fs_q.rec));
     b_succ_rec = (a_done_q && a_park_q && (a_park_pred_q == b_fs_q.rec)) ? a_hdr_q.rec : succ_rdata;
     b_save     = (b_kind_q == SideFstate) && !b_succ_hit && b_live
                  && (b_cur.owner == b_fs_q.tenant) && b_cur.pend_valid
                  && (b_cur.pend == b_fs_q.rec);
-    b_stale = (b_kind_q == SideSweep) && b_cur.open && (b_cur.gen != cur_gen_q[ten_idx_t'(b_cur.owner)]);
+    b_stale = (b_kind_q == SideSweep) && b_cur.open && (b_cur.gen != cur_gen[ten_idx_t'(b_cur.owner)]);
     b_leave = (b_kind_q == SideSweep) && b_live && b_cur.pinned && b_cur.state_valid
               && slot_retired_i[ten_idx_t'(b_cur.owner)][b_cur.slot];
     b_next = b_cur;
@@ -576,6 +402,54 @@ module imd_flowctx
     end
   end
 
+  // RAM PORT
+  // Set up in the cycle before the access. The write data register holds the
+  // header op's result through its write cycle, where the side op reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req  <= 1'b0;
+      ram_we   <= 1'b0;
+      ram_addr <= '0;
+    end else if (init_busy_q) begin
+      ram_req  <= 1'b1;
+      ram_we   <= 1'b1;
+      ram_addr <= init_idx_q;
+    end else begin
+      unique case (phase_q)
+        PhSideWrite: begin
+          ram_req  <= hdr_issue;
+          ram_we   <= 1'b0;
+          ram_addr <= flow_idx_t'(hdr_i.flow);
+        end
+        PhHdrRead: begin
+          ram_req  <= 1'b1;
+          ram_we   <= 1'b0;
+          ram_addr <= fs_pick ? flow_idx_t'(fstate_i[fs_idx].flow) : sweep_idx_q;
+        end
+        PhSideRead: begin
+          ram_req  <= a_valid_q;
+          ram_we   <= 1'b1;
+          ram_addr <= flow_idx_t'(a_hdr_q.flow);
+        end
+        default: begin
+          ram_req  <= b_save || b_stale || b_leave;
+          ram_we   <= 1'b1;
+          ram_addr <= b_flow_q;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_busy_q) begin
+      ram_wdata <= '0;
+    end else if (phase_q == PhSideRead) begin
+      ram_wdata <= a_next;
+    end else if (phase_q == PhHdrWrite) begin
+      ram_wdata <= b_next;
+    end
+  end
+
   // PIPELINE REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -584,36 +458,32 @@ module imd_flowctx
       a_park_q    <= 1'b0;
       b_kind_q    <= SideNone;
       b_succ_v_q  <= 1'b0;
-      b_done_q    <= 1'b0;
-      b_we_q      <= 1'b0;
       sweep_idx_q <= '0;
+      fs_gnt_q    <= '0;
     end else begin
       unique case (phase_q)
         PhHdrRead: begin
-          a_valid_q <= hdr_issue;
-          b_done_q  <= 1'b0;
+          b_kind_q <= fs_pick ? SideFstate : !init_busy_q ? SideSweep : SideNone;
+          fs_gnt_q <= fs_gnt;
         end
         PhSideRead: begin
           a_done_q <= a_valid_q;
           a_park_q <= a_valid_q && a_park;
           a_valid_q <= 1'b0;
-          b_kind_q <= side_take_fstate ? SideFstate : side_take_sweep ? SideSweep : SideNone;
-          b_succ_v_q <= side_take_fstate && succ_valid_q[fstate_i[fs_idx].rec[clog2_min1(
+          b_succ_v_q <= side_take_fstate && succ_valid_q[b_fs_q.rec[clog2_min1(
               Cfg.NumRecords
           )-1:0]];
           if (side_take_sweep) begin
             sweep_idx_q <= (32'(sweep_idx_q) == NumFlows - 1) ? '0 : sweep_idx_q + 1'b1;
           end
         end
-        PhHdrWrite: begin
-          b_done_q <= (b_kind_q != SideNone);
-          b_we_q   <= b_save || b_stale || b_leave;
+        PhSideWrite: begin
+          a_valid_q <= hdr_issue;
+          a_done_q  <= 1'b0;
+          a_park_q  <= 1'b0;
+          b_kind_q  <= SideNone;
         end
         default: begin
-          a_done_q <= 1'b0;
-          a_park_q <= 1'b0;
-          b_kind_q <= SideNone;
-          b_done_q <= 1'b0;
         end
       endcase
     end
@@ -623,18 +493,14 @@ module imd_flowctx
     if (hdr_issue) begin
       a_hdr_q <= hdr_i;
     end
-    if (phase_q == PhSideRead) begin
-      a_ctx_q       <= a_next;
-      a_park_pred_q <= a_cur.pend;
-      if (side_take_fstate) begin
-        b_fs_q   <= fstate_i[fs_idx];
-        b_flow_q <= flow_idx_t'(fstate_i[fs_idx].flow);
-      end else begin
-        b_flow_q <= sweep_idx_q;
-      end
+    if (fs_pick) begin
+      b_fs_q <= fstate_i[fs_idx];
     end
-    if (phase_q == PhHdrWrite) begin
-      b_ctx_q <= b_next;
+    if (phase_q == PhHdrRead) begin
+      b_flow_q <= fs_pick ? flow_idx_t'(fstate_i[fs_idx].flow) : sweep_idx_q;
+    end
+    if (phase_q == PhSideRead) begin
+      a_park_pred_q <= a_cur.pend;
     end
   end
 
@@ -706,41 +572,30 @@ module imd_flowctx
   assign sweep_last  = (phase_q == PhHdrWrite) && (b_kind_q == SideSweep)
                        && (32'(b_flow_q) == NumFlows - 1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_pend_q <= '0;
-      for (int unsigned t = 0; t < NumTenants; t++) begin
-        cur_gen_q[t] <= '0;
-        oldest_q[t]  <= '0;
-        snap_q[t]    <= '0;
-        flows_q[t]   <= '0;
-      end
-    end else begin
-      for (int unsigned t = 0; t < NumTenants; t++) begin
-        reset_pend_q[t] <= (reset_pend_q[t] || tenant_reset_i[t]) && !reset_apply[t];
-        if (reset_apply[t]) begin
-          cur_gen_q[t] <= cur_gen_q[t] + 1'b1;
-          flows_q[t]   <= '0;
-        end else if ((phase_q == PhSideRead) && a_valid_q && (a_tenant == tenant_t'(t))) begin
-          flows_q[t] <= flows_q[t] + FlowCntW'(a_flow_inc) - FlowCntW'(a_flow_dec);
-        end
-        if (sweep_first) begin
-          snap_q[t] <= cur_gen_q[t];
-        end
-        if (sweep_last) begin
-          oldest_q[t] <= snap_q[t];
-        end
-      end
-    end
-  end
+  imd_flowctx_gen #(
+      .Cfg     (Cfg),
+      .FlowCntW(FlowCntW)
+  ) u_gen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tenant_reset_i (tenant_reset_i),
+      .reset_slot_i   (phase_q == PhSideWrite),
+      .count_i        (a_compute),
+      .count_tenant_i (a_tenant),
+      .flow_inc_i     (a_flow_inc),
+      .flow_dec_i     (a_flow_dec),
+      .sweep_first_i  (sweep_first),
+      .sweep_last_i   (sweep_last),
+      .cur_gen_o      (cur_gen),
+      .flows_o        (flows),
+      .reset_blocked_o(reset_blocked)
+  );
 
   // PIN EVENTS AND SEGMENT COUNTS
-  logic     a_compute;
   logic     a_counted;
   logic     sweep_unpin;
   pin_evt_t sweep_pin;
 
-  assign a_compute        = (phase_q == PhSideRead) && a_valid_q;
   assign a_counted        = a_accept && a_hdr_q.rec_vld;
   assign sweep_unpin      = (phase_q == PhHdrWrite) && ((b_stale && b_cur.pinned) || b_leave);
   assign sweep_pin.tenant = b_cur.owner;
@@ -767,9 +622,6 @@ module imd_flowctx
       .seg_cnt_slot_o  (seg_cnt_slot_o)
   );
 
-  logic [FlowW-1:0] unused_fs_flow;
-  assign unused_fs_flow = b_fs_q.flow;
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   hdr_hold :
@@ -790,24 +642,19 @@ module imd_flowctx
   else $error("imd_flowctx: predecessor already has a successor");
   fs_flow_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    side_take_fstate |-> (32'(fstate_i[fs_idx].flow) < NumFlows));
+    side_take_fstate |-> (32'(b_fs_q.flow) < NumFlows));
+  for (genvar l = 0; l < NumLanes; l++) begin : g_fs_held
+    fs_pick_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_take_fstate && fs_gnt_q[l] |-> fstate_valid_i[l] && (fstate_i[l] == b_fs_q))
+    else $error("imd_flowctx: final state of lane %0d changed after its choice", l);
+  end
   rc_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rc_push |-> rc_in_ready);
   sgo_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sgo_push |-> sgo_in_ready);
   sdone_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sdone_push |-> sdone_in_ready);
-  move_is_accepted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (phase_q == PhSideRead) && a_valid_q && (a_move || a_migrate) |-> a_accept && !(a_move && a_migrate));
-  epoch_names_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (phase_q == PhSideRead) && a_valid_q && a_own && a_cur.pinned && cur_valid_i[ten_idx_t'(a_tenant)]
-      |-> ((a_cur.epoch == a_cur_epoch) == (a_cur.slot == a_cur_slot)))
-  else $error("imd_flowctx: epoch and slot of a pinned flow disagree");
-  accepted_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (phase_q == PhSideRead) && a_valid_q && a_accept |-> a_next.pinned);
   seg_cnt_with_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_cnt_valid_o |-> (phase_q == PhHdrWrite) && rc_push && rc_data.slot_vld);

@@ -1,6 +1,7 @@
 # Flow context store unit tests
 FLOWCTX_SRC := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_ram_1r1w.sv rtl/imd_fifo.sv rtl/imd_rr_arb.sv \
-  rtl/imd_flowctx_stamp.sv rtl/imd_flowctx_pins.sv rtl/imd_flowctx.sv dv/unit/flowctx/tb_flowctx.sv
+  rtl/imd_flowctx_stamp.sv rtl/imd_flowctx_pins.sv rtl/imd_flowctx_hdr.sv \
+  rtl/imd_flowctx_gen.sv rtl/imd_flowctx.sv dv/unit/flowctx/tb_flowctx.sv
 # The bench's initial process is still one large C++ function, which takes
 # gcc about eight minutes at -O1 and under a minute at -O0. The runs are short
 # either way.
