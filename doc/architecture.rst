@@ -36,7 +36,7 @@ Units
    * - ``imd_segbuf``
      - eight single-port banks interleaved by 32-byte chunk, free-block list, reference counts, lane fetch and release ports
    * - ``imd_flowctx``
-     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (piece stamping in ``imd_flowctx_stamp``)
+     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (header op in ``imd_flowctx_hdr``, generations and flow counts in ``imd_flowctx_gen``, pin events in ``imd_flowctx_pins``, piece stamping in ``imd_flowctx_stamp``)
    * - ``imd_sched``
      - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch
    * - ``imd_lane``
@@ -52,7 +52,7 @@ Units
    * - ``imd_image``
      - image slots, load, activate, attach, drain, slot counts, tenant stop and reset
    * - ``imd_cpl``
-     - segment records in per-tenant arrival order, completion stream
+     - segment records in per-tenant arrival order, completion stream (head choice in ``imd_cpl_pick``)
    * - ``imd_regs``
      - APB register block, commands, interrupt, counters
 
@@ -241,6 +241,12 @@ Front end
   forwarding between the two, so frames never overlap. The sweep closes and
   unpins contexts of retired generations, and a tenant reset waits while the
   next generation number could still be held by a context.
+- Every access to the context RAM is set up in flops one cycle ahead,
+  because its address and enable nets load every macro of the array. The
+  header is therefore taken in the last cycle of the frame before the one
+  that reads its context, and the final state is chosen among the lanes in
+  the frame's first cycle and taken in its second. A lane holds its final
+  state until it is taken, so the choice cannot go stale.
 - The flow store counts every accepted segment on its image slot in the
   cycle of its frame's first pin event, ahead of any unpin the segment makes.
   The completion unit only releases the count at retirement. A count taken
@@ -327,7 +333,15 @@ Back end
 - The DMA keeps at most eight ring bursts and four image reads outstanding,
   and ignores any response for which it has nothing outstanding.
 - The completion unit keeps each tenant's records as a linked list in arrival
-  order, so only the head of each tenant is examined.
+  order, so only the head of each tenant is examined. Record creation, piece
+  ends, state hand-offs, head loads and emissions share one read of the
+  record table per cycle, and creation goes first.
+- The next head to load and the next head to emit are each chosen round
+  robin over the tenants one cycle ahead and held in a register until the
+  table read takes them, so that search stays off the table address. A held
+  head cannot move, because only its own load or emission moves it. The
+  hold adds one cycle to every record's latency and costs no throughput,
+  because a new head is chosen in the cycle the held one is taken.
 
 Budgets
 -------
