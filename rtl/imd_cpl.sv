@@ -575,25 +575,25 @@ module imd_cpl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_sel_q        <= 1'b0;
-      rec_free_valid_o  <= 1'b0;
-      rec_free_rec_o    <= '0;
-      rec_free_tenant_o <= '0;
-      retire_valid_o    <= 1'b0;
-      retire_tenant_o   <= '0;
-      retire_slot_o     <= 1'b0;
-      retire_hold_o     <= 1'b0;
+      beat_sel_q          <= 1'b0;
+      rec_free_valid_o    <= 1'b0;
+      rec_free_rec_o      <= '0;
+      rec_free_tenant_o   <= '0;
+      retire_valid_o      <= 1'b0;
+      retire_tenant_o     <= '0;
+      retire_slot_o       <= 1'b0;
+      retire_hold_o       <= 1'b0;
     end else begin
       if (beat_fire) begin
         beat_sel_q <= !beat_sel_q;
       end
-      rec_free_valid_o  <= beat_fire && beat_sel_q;
-      rec_free_rec_o    <= out_rec.rec;
-      rec_free_tenant_o <= out_rec.tenant;
-      retire_valid_o    <= beat_fire && beat_sel_q && out_rec.slot_vld;
-      retire_tenant_o   <= out_rec.tenant;
-      retire_slot_o     <= out_rec.slot;
-      retire_hold_o     <= out_rec.beat0.flags[FlagMigrate];
+      rec_free_valid_o    <= beat_fire && beat_sel_q;
+      rec_free_rec_o      <= out_rec.rec;
+      rec_free_tenant_o   <= out_rec.tenant;
+      retire_valid_o      <= beat_fire && beat_sel_q && out_rec.slot_vld;
+      retire_tenant_o     <= out_rec.tenant;
+      retire_slot_o       <= out_rec.slot;
+      retire_hold_o       <= out_rec.beat0.flags[FlagMigrate];
     end
   end
 
