@@ -10,6 +10,8 @@ rtl/imd_ingress_cut.sv
 rtl/imd_ingress.sv
 rtl/imd_flowctx_stamp.sv
 rtl/imd_flowctx_pins.sv
+rtl/imd_flowctx_hdr.sv
+rtl/imd_flowctx_gen.sv
 rtl/imd_flowctx.sv
 rtl/imd_sched_pick.sv
 rtl/imd_sched.sv
@@ -30,6 +32,7 @@ rtl/imd_report.sv
 rtl/imd_dma.sv
 rtl/imd_image_load.sv
 rtl/imd_image.sv
+rtl/imd_cpl_pick.sv
 rtl/imd_cpl.sv
 rtl/imd_counter_bank.sv
 rtl/imd_counters.sv
