@@ -26,6 +26,7 @@ rtl/imd_xbar.sv
 rtl/imd_xbar_rsp.sv
 rtl/imd_rulemem.sv
 rtl/imd_report_drop.sv
+rtl/imd_report_take.sv
 rtl/imd_report.sv
 rtl/imd_dma.sv
 rtl/imd_image_load.sv

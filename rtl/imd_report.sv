@@ -141,29 +141,14 @@ module imd_report
     assign take_ok[t]  = disc_ok[t] && (disc_pend_q[t] == '0) && (used_q[t] == '0);
   end
 
-  // Lanes are not taken from until the first cycle after reset has ended
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
   // COLLECTION
-  logic      [        NumL-1:0] lane_req;
-  logic      [        NumL-1:0] lane_gnt;
-  logic      [$clog2(NumL)-1:0] lane_idx;
-  logic                         lane_any;
-  logic                         mark_room;
-  logic      [    MarkCntW-1:0] mark_count;
-  logic                         take_drop_room;
-  logic      [             2:0] take_drop_count;
-  logic                         take_valid_q;
-  lane_rpt_t                    take_q;
-  tidx_t                        take_tenant;
+  logic                     mark_room;
+  logic      [MarkCntW-1:0] mark_count;
+  logic                     take_drop_room;
+  logic      [         2:0] take_drop_count;
+  logic                     take_valid_q;
+  lane_rpt_t                take_q;
+  tidx_t                    take_tenant;
 
   assign mark_room = (32'(mark_count) + 32'(take_valid_q && take_q.kind == RptMarker)) < MarkDepth;
   assign take_drop_room = (32'(take_drop_count) + 32'(take_valid_q)) < DropDepth;
@@ -180,40 +165,20 @@ module imd_report
     end
   end
 
-  always_comb begin
-    for (int unsigned l = 0; l < NumL; l++) begin
-      if (rpt_i[l].kind == RptMarker) begin
-        lane_req[l] = live_q && rpt_valid_i[l] && mark_room;
-      end else begin
-        lane_req[l] = live_q && rpt_valid_i[l] && !entry_block[tidx_t'(rpt_i[l].tenant)];
-      end
-      rpt_take_o[l] = lane_gnt[l];
-    end
-  end
-
-  imd_rr_arb #(
-      .N(NumL)
-  ) u_lane_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (lane_req),
-      .accept_i(1'b1),
-      .gnt_o   (lane_gnt),
-      .idx_o   (lane_idx),
-      .valid_o (lane_any)
+  imd_report_take #(
+      .Cfg(Cfg)
+  ) u_take (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tenant_cfg_i (tenant_cfg_i),
+      .entry_block_i(entry_block),
+      .mark_room_i  (mark_room),
+      .rpt_valid_i  (rpt_valid_i),
+      .rpt_i        (rpt_i),
+      .rpt_take_o   (rpt_take_o),
+      .take_valid_o (take_valid_q),
+      .take_o       (take_q)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      take_valid_q <= 1'b0;
-      take_q       <= '0;
-    end else begin
-      take_valid_q <= lane_any;
-      if (lane_any) begin
-        take_q <= rpt_i[lane_idx];
-      end
-    end
-  end
 
   assign take_tenant = tidx_t'(take_q.tenant);
 
@@ -779,11 +744,6 @@ module imd_report
 `ifndef SYNTHESIS
   depth_pow2 :
   assert property (@(posedge clk_i) (QDepth & (QDepth - 1)) == 0);
-  take_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_gnt));
-  lane_tenant_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_any |-> 32'(rpt_i[lane_idx].tenant) < NumT);
   mark_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_push |-> mark_ready);
   wr_out_bound :

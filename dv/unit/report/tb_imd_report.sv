@@ -140,6 +140,12 @@ package tb_report_pkg;
     bit          offering;
     int unsigned serial;
     logic [NumT-1:0] tenant_mask;
+    // fixed-tenant mode: one tenant, a report with fixed_rate percent per
+    // cycle, offered whenever one is pending
+    bit          fixed;
+    int unsigned fixed_tenant;
+    int unsigned fixed_rate;
+    int unsigned fixed_count;
 
     function new(int unsigned lane, host_model host);
       this.lane   = lane;
@@ -150,6 +156,35 @@ package tb_report_pkg;
     function void reset();
       for (int unsigned c = 0; c < CtxPerLane; c++) ctx_q[c].delete();
       offering = 1'b0;
+      fixed    = 1'b0;
+    endfunction
+
+    // A backlogged lane keeps a few reports pending. Every eighth report of
+    // the lane is followed by its piece-end marker.
+    function bit fixed_report();
+      lane_rpt_t r;
+      if (fixed_rate >= 100 ? ctx_q[0].size() >= 4 : !chance(fixed_rate)) return 1'b0;
+      r        = '0;
+      r.kind   = RptEntry;
+      r.tenant = tenant_t'(fixed_tenant);
+      r.rec    = rec_t'(lane * 16);
+      r.flow   = flow_t'($urandom());
+      r.seq    = seq_t'($urandom());
+      r.rule   = rule_t'({lane[3:0], serial[15:0]});
+      r.offset = $urandom();
+      serial++;
+      ctx_q[0].push_back(r);
+      fixed_count++;
+      if (fixed_count % 8 == 0) begin
+        r           = '0;
+        r.kind      = RptMarker;
+        r.tenant    = tenant_t'(fixed_tenant);
+        r.rec       = rec_t'(lane * 16);
+        r.n_reports = count_t'(8);
+        r.status    = StOk;
+        ctx_q[0].push_back(r);
+      end
+      return 1'b1;
     endfunction
 
     function bit idle();
@@ -190,6 +225,13 @@ package tb_report_pkg;
     function void drive(output logic valid, output lane_rpt_t item, input bit enable,
                         input logic [NumT-1:0] held, input int unsigned rate);
       int unsigned picks[$];
+      if (fixed) begin
+        valid     = (ctx_q[0].size() != 0);
+        offering  = valid;
+        offer_ctx = 0;
+        item      = valid ? ctx_q[0][0] : '0;
+        return;
+      end
       if (enable) begin
         for (int unsigned c = 0; c < CtxPerLane; c++) begin
           if (ctx_q[c].size() == 0 && chance(rate)) new_piece(c, held);
@@ -302,6 +344,8 @@ module tb_imd_report;
   int unsigned gen_rate;
   int unsigned pend_count;
   int unsigned takes_per_tenant[NumT];
+  int unsigned offered_per_tenant[NumT];  // reports made by fixed-tenant lanes
+  int unsigned marker_takes;
   int unsigned held_cycles     [NumT];
   int unsigned count_pulses;
   int unsigned takes_total;
@@ -321,6 +365,9 @@ module tb_imd_report;
     for (int unsigned l = 0; l < NumL; l++) begin
       logic      v;
       lane_rpt_t r;
+      if (lanes[l].fixed && generate_on && rst_ni && lanes[l].fixed_report()) begin
+        offered_per_tenant[lanes[l].fixed_tenant]++;
+      end
       lanes[l].drive(v, r, generate_on && rst_ni, tenant_held, gen_rate);
       rpt_valid[l] = v;
       rpt[l]       = r;
@@ -391,6 +438,7 @@ module tb_imd_report;
           takes_total++;
         end else begin
           piece_end_t p;
+          marker_takes++;
           p.rec       = r.rec;
           p.tenant    = r.tenant;
           p.n_reports = r.n_reports;
@@ -633,6 +681,109 @@ module tb_imd_report;
     draining    = 1'b0;
   endtask
 
+  // COLLECTION FAIRNESS
+  // Tenant 0 offers a report every cycle on all lanes but the last few, and
+  // each other tenant offers on one lane of its own at its rate. Over a
+  // window, each tenant must collect at least 90% of its weighted share of
+  // the reports collected, where a tenant that asks for less than its share
+  // is given what it asks for and its rest is shared out again by weight.
+  localparam int unsigned FairLights = (NumL >= 8) ? 4 : 2;
+  localparam int unsigned FairWindow = 4000;
+
+  function automatic int unsigned weight_of(int unsigned t);
+    return (host.cfg[t].rpt_quantum == 0) ? 1 : 32'(host.cfg[t].rpt_quantum);
+  endfunction
+
+  // weights and rates of tenant 0 and up to four others
+  task automatic fairness(string name, int unsigned weights[5], int unsigned rates[5]);
+    int unsigned takes_before[FairLights + 1];
+    int unsigned backlog     [FairLights + 1];
+    int unsigned offered     [FairLights + 1];
+    int unsigned got         [FairLights + 1];
+    real         expect_share[FairLights + 1];
+    bit          fixed_share [FairLights + 1];
+    real         left;
+    int unsigned total;
+    int unsigned markers_before;
+    bit          changed;
+
+    drain_and_check({name, ", before"});
+    draining = 1'b1;
+    for (int unsigned t = 0; t <= FairLights; t++) begin
+      host.cfg[t].rpt_quantum = 8'(weights[t]);
+      host.cfg[t].ring_log2   = 4'd10;
+      host.cfg[t].trunc       = 1'b0;
+    end
+    for (int unsigned l = 0; l < NumL; l++) begin
+      int unsigned t;
+      t = (l < NumL - FairLights) ? 0 : l - (NumL - FairLights) + 1;
+      lanes[l].fixed        = 1'b1;
+      lanes[l].fixed_tenant = t;
+      lanes[l].fixed_rate   = rates[t];
+      lanes[l].fixed_count  = 0;
+    end
+    repeat (500) step();
+
+    for (int unsigned t = 0; t <= FairLights; t++) begin
+      takes_before[t] = takes_per_tenant[t];
+      offered_per_tenant[t] = 0;
+      backlog[t] = 0;
+    end
+    markers_before = marker_takes;
+    for (int unsigned l = 0; l < NumL; l++) begin
+      foreach (lanes[l].ctx_q[0][i]) begin
+        if (lanes[l].ctx_q[0][i].kind == RptEntry) backlog[lanes[l].fixed_tenant]++;
+      end
+    end
+    repeat (FairWindow) step();
+
+    // weighted shares, water-filled over the tenants that ask for less
+    total = 0;
+    for (int unsigned t = 0; t <= FairLights; t++) begin
+      got[t] = takes_per_tenant[t] - takes_before[t];
+      offered[t] = offered_per_tenant[t] + backlog[t];
+      total += got[t];
+      fixed_share[t] = 1'b0;
+    end
+    left = real'(total);
+    do begin
+      int unsigned weight_sum;
+      weight_sum = 0;
+      for (int unsigned t = 0; t <= FairLights; t++) if (!fixed_share[t]) weight_sum += weight_of(t);
+      changed = 1'b0;
+      for (int unsigned t = 0; t <= FairLights; t++) begin
+        if (!fixed_share[t]) begin
+          expect_share[t] = left * real'(weight_of(t)) / real'(weight_sum);
+          if (rates[t] < 100 && real'(offered[t]) < expect_share[t]) begin
+            expect_share[t] = real'(offered[t]);
+            fixed_share[t] = 1'b1;
+            left -= real'(offered[t]);
+            changed = 1'b1;
+            break;
+          end
+        end
+      end
+    end while (changed);
+
+    $display("%s: %0d reports and %0d markers in %0d cycles", name, total,
+             marker_takes - markers_before, FairWindow);
+    for (int unsigned t = 0; t <= FairLights; t++) begin
+      $display("  tenant %0d: weight %0d, rate %0d%%, offered %0d, collected %0d, share %0.1f", t,
+               weight_of(t), rates[t], offered[t], got[t], expect_share[t]);
+      if (real'(got[t]) < 0.9 * expect_share[t]) begin
+        fail($sformatf("%s: tenant %0d collected %0d, below 90%% of its share %0.1f", name, t,
+                       got[t], expect_share[t]));
+      end
+    end
+    if (real'(total + marker_takes - markers_before) < 0.95 * real'(FairWindow)) begin
+      fail($sformatf("%s: %0d takes in %0d cycles, the collection port is not the limit", name,
+                     total + marker_takes - markers_before, FairWindow));
+    end
+
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].fixed = 1'b0;
+    drain_and_check({name, ", after"});
+  endtask
+
   int unsigned others_before;
   int unsigned others_after;
 
@@ -708,6 +859,20 @@ module tb_imd_report;
     for (int unsigned l = 0; l < NumL; l++) lanes[l].tenant_mask = '1;
     gen_rate = 30;
     drain_and_check("one tenant");
+
+    // collection fairness: equal weights, unequal weights, and the others
+    // below their share but above one lane's turn
+    dma_ready_pct = 100;
+    if (FairLights == 4) begin
+      fairness("equal weights", '{8, 8, 8, 8, 8}, '{100, 100, 100, 100, 100});
+      fairness("unequal weights", '{4, 16, 8, 12, 4}, '{100, 100, 100, 100, 100});
+      fairness("others at a low rate", '{4, 8, 8, 8, 8}, '{100, 15, 15, 15, 15});
+    end else begin
+      fairness("equal weights", '{8, 8, 8, 0, 0}, '{100, 100, 100, 0, 0});
+      fairness("unequal weights", '{4, 8, 12, 0, 0}, '{100, 100, 100, 0, 0});
+      fairness("others at a low rate", '{4, 8, 8, 0, 0}, '{100, 30, 30, 0, 0});
+    end
+    dma_ready_pct = 80;
 
     // reset in mid-traffic
     full_reset($urandom_range(1, 5));

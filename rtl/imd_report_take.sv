@@ -1,0 +1,165 @@
+// Report collection from the lanes, weighted by tenant with a deficit in reports.
+module imd_report_take
+  import imd_pkg::*;
+#(
+    parameter imd_cfg_t Cfg = ImdCfgFull
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
+    input logic [Cfg.NumTenants-1:0] entry_block_i,  // entries of these tenants wait
+    input logic mark_room_i,
+    // lanes
+    input logic rpt_valid_i[Cfg.NumLanes],
+    input lane_rpt_t rpt_i[Cfg.NumLanes],
+    output logic rpt_take_o[Cfg.NumLanes],
+    // taken report or marker, one cycle after its take
+    output logic take_valid_o,
+    output lane_rpt_t take_o
+);
+
+  localparam int unsigned NumT = Cfg.NumTenants;
+  localparam int unsigned NumL = Cfg.NumLanes;
+  localparam int unsigned TIdxW = clog2_min1(NumT);
+  localparam int unsigned LIdxW = clog2_min1(NumL);
+  // A take is charged the cycle after its grant, so a tenant can go below
+  // zero. Takes while no asking tenant has credit are charged as well, down
+  // to the floor.
+  localparam int unsigned DeficitW = 10;
+  localparam int DeficitFloor = -4;
+
+  typedef logic [TIdxW-1:0] tidx_t;
+  typedef logic signed [DeficitW-1:0] deficit_t;
+
+  // Lanes are not taken from until the first cycle after reset has ended
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // LANE CHOICE
+  // Lanes whose tenant still has a positive deficit go first. Only when no
+  // such lane asks is any asking lane taken, and the deficits are refilled.
+  logic      [ NumT-1:0] credit_q;  // deficit above zero
+  logic      [ NumL-1:0] lane_req;
+  logic      [ NumL-1:0] lane_first;
+  logic      [ NumL-1:0] arb_req;
+  logic      [ NumL-1:0] lane_gnt;
+  logic      [LIdxW-1:0] lane_idx;
+  logic                  lane_any;
+  logic                  refill;
+  logic                  refill_q;
+  logic                  take_valid_q;
+  lane_rpt_t             take_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumL; l++) begin
+      if (rpt_i[l].kind == RptMarker) begin
+        lane_req[l] = live_q && rpt_valid_i[l] && mark_room_i;
+      end else begin
+        lane_req[l] = live_q && rpt_valid_i[l] && !entry_block_i[tidx_t'(rpt_i[l].tenant)];
+      end
+      lane_first[l] = lane_req[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
+      rpt_take_o[l] = lane_gnt[l];
+    end
+  end
+
+  // A refill reaches the deficits two cycles after the round ends, so the
+  // cycle after a refill starts no second one.
+  assign arb_req = (lane_first != '0) ? lane_first : lane_req;
+  assign refill  = (lane_req != '0) && (lane_first == '0) && !refill_q;
+
+  imd_rr_arb #(
+      .N(NumL)
+  ) u_lane_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (arb_req),
+      .accept_i(1'b1),
+      .gnt_o   (lane_gnt),
+      .idx_o   (lane_idx),
+      .valid_o (lane_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_valid_q <= 1'b0;
+      take_q       <= '0;
+      refill_q     <= 1'b0;
+    end else begin
+      take_valid_q <= lane_any;
+      if (lane_any) begin
+        take_q <= rpt_i[lane_idx];
+      end
+      refill_q <= refill;
+    end
+  end
+
+  assign take_valid_o = take_valid_q;
+  assign take_o       = take_q;
+
+  // DEFICITS
+  // Every taken report costs its tenant one. A refill adds each tenant's
+  // quantum and clips the deficit at one quantum, which is all that an idle
+  // tenant keeps. Markers are weighed like reports but cost nothing.
+  logic  charge_valid;
+  tidx_t charge_tenant;
+
+  assign charge_valid  = take_valid_q && (take_q.kind == RptEntry);
+  assign charge_tenant = tidx_t'(take_q.tenant);
+
+  for (genvar t = 0; t < NumT; t++) begin : g_deficit
+    deficit_t deficit_q;
+    deficit_t quantum;
+    deficit_t topped;
+    deficit_t deficit_raw;
+    deficit_t deficit_next;
+    logic     charge;
+
+    assign quantum = (tenant_cfg_i[t].rpt_quantum == 8'd0) ? deficit_t'(1)
+                   : deficit_t'({2'b00, tenant_cfg_i[t].rpt_quantum});
+    assign topped = (deficit_q + quantum > quantum) ? quantum : deficit_q + quantum;
+    assign charge = charge_valid && (32'(charge_tenant) == t);
+    assign deficit_raw = (refill_q ? topped : deficit_q) - deficit_t'(charge);
+    assign deficit_next = (deficit_raw < deficit_t'(DeficitFloor)) ? deficit_t'(DeficitFloor)
+                        : deficit_raw;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        deficit_q   <= '0;
+        credit_q[t] <= 1'b0;
+      end else begin
+        deficit_q   <= deficit_next;
+        credit_q[t] <= (deficit_next > deficit_t'(0));
+      end
+    end
+
+    // ASSERTIONS
+`ifndef SYNTHESIS
+    deficit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deficit_q <= deficit_t'(255) && deficit_q >= deficit_t'(DeficitFloor));
+`endif
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  take_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_gnt));
+  take_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_any |-> rpt_valid_i[lane_idx] && lane_req[lane_idx]);
+  lane_tenant_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_any |-> 32'(rpt_i[lane_idx].tenant) < NumT);
+  first_served_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_first != '0 |-> (lane_gnt & lane_first) != '0);
+`endif
+
+endmodule
