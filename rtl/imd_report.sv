@@ -451,14 +451,39 @@ module imd_report
     end
   end
 
+  // The queue write is registered, because the pointer select would sit in
+  // front of the macro's address setup. An entry is read at least three
+  // cycles after its write pointer moves, so the late write is never missed.
+  logic                     ram_we_q;
+  logic      [RamAddrW-1:0] ram_waddr_q;
+  rpt_word_t                ram_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_we_q    <= 1'b0;
+      ram_waddr_q <= '0;
+    end else begin
+      ram_we_q <= enq_write;
+      if (enq_write) begin
+        ram_waddr_q <= {take_tenant, wr_ptr_q[take_tenant][QIdxW-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enq_write) begin
+      ram_wdata_q <= enq_word;
+    end
+  end
+
   imd_ram_1r1w #(
       .Depth(RamDepth),
       .Width($bits(rpt_word_t))
   ) u_queue_ram (
       .clk_i  (clk_i),
-      .we_i   (enq_write),
-      .waddr_i({take_tenant, wr_ptr_q[take_tenant][QIdxW-1:0]}),
-      .wdata_i(enq_word),
+      .we_i   (ram_we_q),
+      .waddr_i(ram_waddr_q),
+      .wdata_i(ram_wdata_q),
       .re_i   (rd_issue),
       .raddr_i(rd_addr),
       .rdata_o(rd_word)
@@ -582,12 +607,13 @@ module imd_report
 
     // An entry counts from the cycle after its take, which keeps the lane
     // choice out of the per-tenant counters. Full is raised one entry early
-    // for the entry still uncounted.
+    // for the entry still uncounted. A read leaves the count one cycle after
+    // its issue, which keeps the burst FIFO out of the hold.
     assign enq_here = enq_entry && (32'(take_tenant) == t);
     assign take_here = enq_here;
     assign write_here = enq_write && (32'(take_tenant) == t);
     assign burst_here = s2_fire && (32'(s2_tenant_q) == t);
-    assign read_here = rd_issue && (32'(bfifo_out.tenant) == t);
+    assign read_here = rd_pending_q && (32'(rd_pending_tenant_q) == t);
     assign done_here = wr_done_valid_i && (32'(done_tenant) == t);
     assign resp_here = resp_valid && resp_pop && (32'(resp_tenant) == t);
     assign ok_here = resp_here && resp_ok_valid;
@@ -761,6 +787,9 @@ module imd_report
   burst_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s2_fire |-> 32'(s2_n) <= 32'(qptr_t'(wr_ptr_q[s2_tenant_q] - rd_ptr_q[s2_tenant_q])));
+  read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_we_q && rd_issue |-> rd_addr != ram_waddr_q);
   burst_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fire |-> 32'(s2_n) <= MaxBurst);
   no_4k_cross :
