@@ -324,6 +324,16 @@ Back end
 - The report path takes one report or marker per cycle from the lanes and
   holds a tenant while fewer than NumLanes entries of its 32-entry queue are
   free. Markers take the tenant's enqueued count as their snapshot.
+- The lane choice is weighted by a deficit per tenant in reports, kept in its
+  own unit (``imd_report_take``). A per-tenant credit bit is registered, so
+  each lane looks up one bit of its offer's tenant, and the choice falls back
+  to all asking lanes when no lane has credit. The charge and the refill are
+  applied one cycle late, which is why a deficit can fall below zero.
+- The queue RAM is written one cycle after the take, so the write pointer
+  select ends in flops and not at the macro's address pins. A queue read
+  leaves the occupancy one cycle after its issue, which keeps the burst FIFO
+  out of the full and hold decisions. Both only make the hold later to
+  release, never earlier.
 - The DMA keeps at most eight ring bursts and four image reads outstanding,
   and ignores any response for which it has nothing outstanding.
 - The completion unit keeps each tenant's records as a linked list in arrival

@@ -852,6 +852,30 @@ Each report is one 16-byte ring entry. Bytes are little-endian in host memory.
    * - 127:112
      - reserved, zero
 
+Collection
+~~~~~~~~~~
+
+The report path takes at most one report or piece-end marker per cycle from
+the lanes. Each tenant has a deficit counted in reports. A lane whose offer
+belongs to a tenant with a positive deficit is taken before every other lane,
+and lanes of equal standing are taken round robin. Every report taken costs
+its tenant one. Markers are weighed like the reports of their tenant but cost
+nothing.
+
+When lanes ask and none of their tenants has a positive deficit, one of them
+is taken round robin and a refill starts. A refill adds its quantum
+(``rpt_quantum``, 0 counts as 1) to every tenant's deficit and clips the sum
+at one quantum. It takes effect two cycles after it starts, and no refill
+starts in the cycle after another. Reports taken before a refill takes effect
+are charged as well, and a deficit never falls below -4. Deficits are zero
+after reset and are not changed by a tenant reset.
+
+An idle tenant therefore keeps at most one quantum. Tenants whose lanes keep
+offering reports share the collected reports in proportion to their quanta,
+whatever the number of lanes each one occupies. A tenant that offers fewer
+reports than its share has every one of them taken, and the rest of its share
+goes to the others in proportion to their quanta.
+
 Ring
 ~~~~
 
