@@ -202,8 +202,8 @@ Memories
      - 16,384 x 96 bits
      - single-port wrapper
    * - report queues
-     - NumTenants x 32 entries x 128 bits
-     - single-port wrapper
+     - NumTenants x 32 entries x 92 bits
+     - 32 fakeregfile_128x64, one write and one read port
    * - piece records, segment records
      - 1,024 entries each
      - wrappers
