@@ -141,29 +141,14 @@ module imd_report
     assign take_ok[t]  = disc_ok[t] && (disc_pend_q[t] == '0) && (used_q[t] == '0);
   end
 
-  // Lanes are not taken from until the first cycle after reset has ended
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
   // COLLECTION
-  logic      [        NumL-1:0] lane_req;
-  logic      [        NumL-1:0] lane_gnt;
-  logic      [$clog2(NumL)-1:0] lane_idx;
-  logic                         lane_any;
-  logic                         mark_room;
-  logic      [    MarkCntW-1:0] mark_count;
-  logic                         take_drop_room;
-  logic      [             2:0] take_drop_count;
-  logic                         take_valid_q;
-  lane_rpt_t                    take_q;
-  tidx_t                        take_tenant;
+  logic                     mark_room;
+  logic      [MarkCntW-1:0] mark_count;
+  logic                     take_drop_room;
+  logic      [         2:0] take_drop_count;
+  logic                     take_valid_q;
+  lane_rpt_t                take_q;
+  tidx_t                    take_tenant;
 
   assign mark_room = (32'(mark_count) + 32'(take_valid_q && take_q.kind == RptMarker)) < MarkDepth;
   assign take_drop_room = (32'(take_drop_count) + 32'(take_valid_q)) < DropDepth;
@@ -180,40 +165,20 @@ module imd_report
     end
   end
 
-  always_comb begin
-    for (int unsigned l = 0; l < NumL; l++) begin
-      if (rpt_i[l].kind == RptMarker) begin
-        lane_req[l] = live_q && rpt_valid_i[l] && mark_room;
-      end else begin
-        lane_req[l] = live_q && rpt_valid_i[l] && !entry_block[tidx_t'(rpt_i[l].tenant)];
-      end
-      rpt_take_o[l] = lane_gnt[l];
-    end
-  end
-
-  imd_rr_arb #(
-      .N(NumL)
-  ) u_lane_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (lane_req),
-      .accept_i(1'b1),
-      .gnt_o   (lane_gnt),
-      .idx_o   (lane_idx),
-      .valid_o (lane_any)
+  imd_report_take #(
+      .Cfg(Cfg)
+  ) u_take (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tenant_cfg_i (tenant_cfg_i),
+      .entry_block_i(entry_block),
+      .mark_room_i  (mark_room),
+      .rpt_valid_i  (rpt_valid_i),
+      .rpt_i        (rpt_i),
+      .rpt_take_o   (rpt_take_o),
+      .take_valid_o (take_valid_q),
+      .take_o       (take_q)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      take_valid_q <= 1'b0;
-      take_q       <= '0;
-    end else begin
-      take_valid_q <= lane_any;
-      if (lane_any) begin
-        take_q <= rpt_i[lane_idx];
-      end
-    end
-  end
 
   assign take_tenant = tidx_t'(take_q.tenant);
 
@@ -486,14 +451,39 @@ module imd_report
     end
   end
 
+  // The queue write is registered, because the pointer select would sit in
+  // front of the macro's address setup. An entry is read at least three
+  // cycles after its write pointer moves, so the late write is never missed.
+  logic                     ram_we_q;
+  logic      [RamAddrW-1:0] ram_waddr_q;
+  rpt_word_t                ram_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_we_q    <= 1'b0;
+      ram_waddr_q <= '0;
+    end else begin
+      ram_we_q <= enq_write;
+      if (enq_write) begin
+        ram_waddr_q <= {take_tenant, wr_ptr_q[take_tenant][QIdxW-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enq_write) begin
+      ram_wdata_q <= enq_word;
+    end
+  end
+
   imd_ram_1r1w #(
       .Depth(RamDepth),
       .Width($bits(rpt_word_t))
   ) u_queue_ram (
       .clk_i  (clk_i),
-      .we_i   (enq_write),
-      .waddr_i({take_tenant, wr_ptr_q[take_tenant][QIdxW-1:0]}),
-      .wdata_i(enq_word),
+      .we_i   (ram_we_q),
+      .waddr_i(ram_waddr_q),
+      .wdata_i(ram_wdata_q),
       .re_i   (rd_issue),
       .raddr_i(rd_addr),
       .rdata_o(rd_word)
@@ -617,12 +607,13 @@ module imd_report
 
     // An entry counts from the cycle after its take, which keeps the lane
     // choice out of the per-tenant counters. Full is raised one entry early
-    // for the entry still uncounted.
+    // for the entry still uncounted. A read leaves the count one cycle after
+    // its issue, which keeps the burst FIFO out of the hold.
     assign enq_here = enq_entry && (32'(take_tenant) == t);
     assign take_here = enq_here;
     assign write_here = enq_write && (32'(take_tenant) == t);
     assign burst_here = s2_fire && (32'(s2_tenant_q) == t);
-    assign read_here = rd_issue && (32'(bfifo_out.tenant) == t);
+    assign read_here = rd_pending_q && (32'(rd_pending_tenant_q) == t);
     assign done_here = wr_done_valid_i && (32'(done_tenant) == t);
     assign resp_here = resp_valid && resp_pop && (32'(resp_tenant) == t);
     assign ok_here = resp_here && resp_ok_valid;
@@ -779,11 +770,6 @@ module imd_report
 `ifndef SYNTHESIS
   depth_pow2 :
   assert property (@(posedge clk_i) (QDepth & (QDepth - 1)) == 0);
-  take_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_gnt));
-  lane_tenant_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_any |-> 32'(rpt_i[lane_idx].tenant) < NumT);
   mark_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_push |-> mark_ready);
   wr_out_bound :
@@ -801,6 +787,9 @@ module imd_report
   burst_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s2_fire |-> 32'(s2_n) <= 32'(qptr_t'(wr_ptr_q[s2_tenant_q] - rd_ptr_q[s2_tenant_q])));
+  read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_we_q && rd_issue |-> rd_addr != ram_waddr_q);
   burst_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fire |-> 32'(s2_n) <= MaxBurst);
   no_4k_cross :
