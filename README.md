@@ -52,7 +52,8 @@ order.
   truncate modes.
 - Rule memory of 16 banks in 32 halves with the two-iteration crossbar and
   the region check on every read.
-- Report path with per-tenant queues and ring bursts of up to 16 entries,
+- Report path with collection from the lanes weighted by tenant (a deficit
+  in reports), per-tenant queues and ring bursts of up to 16 entries,
   issued once a tenant has a full quantum queued or its oldest entry has
   waited 32 cycles. Reports lost to a ring error, a disabled ring or a
   tenant reset are counted as dropped in their own records.
@@ -95,11 +96,11 @@ units in `imd_top` have not been timed.
 
 | Unit | Cells | Area (um2, with macros) | Worst slack |
 | --- | --- | --- | --- |
-| `imd_sched` | 87,076 | 27,717 | -606.0 ps |
-| `imd_cpl` | 34,269 | 13,753 | -255.8 ps |
-| `imd_ingress` | 64,578 | 11,058 | -199.3 ps |
-| `imd_report` | 135,594 | 26,049 | -173.1 ps |
-| `imd_flowctx` | 43,927 | 88,238 | -58.6 ps |
+| `imd_sched` | 86,403 | 27,690 | +137.1 ps |
+| `imd_cpl` | 37,145 | 14,098 | +331.7 ps |
+| `imd_ingress` | 60,637 | 10,615 | +48.4 ps |
+| `imd_report` | 148,213 | 27,533 | +183.3 ps |
+| `imd_flowctx` | 44,133 | 88,222 | +732.3 ps |
 | `imd_lane` (one of 16) | 100,533 | 14,741 | +264.6 ps |
 | `imd_regs` with the counters | 281,482 | 42,425 | +845.8 ps |
 | `imd_segbuf` | 88,443 | 36,483 | +667.1 ps |
@@ -107,8 +108,8 @@ units in `imd_top` have not been timed.
 | `imd_rulemem` | 305,619 | 214,807 | +693.9 ps |
 | `imd_image` | 86,510 | 11,244 | +774.2 ps |
 
-The last two rows were measured before the image unit gained attach and
-drain, and `imd_ingress` before the cutter's header and read-ahead change.
+The `imd_rulemem` row was measured before the image unit gained attach and
+drain, which do not change the rule memory.
 `imd_rulemem` is mapped with ABC's area script, because the speed script did
 not finish it in 45 minutes.
 
@@ -116,17 +117,18 @@ not finish it in 45 minutes.
 
 | Item | Reason |
 | --- | --- |
-| timing | five units have negative slack before placement (table above); the paths between units, including the cutter's header path into the flow store, are not timed; no layout |
-| image size | a 2,000-pattern image of 1 to 64 bytes is 1.7 times the budget, because every pattern end without children is a bitmap line of its own (a path node holds no rule IDs) and a path node holds at most 36 states and four pointers |
+| timing | every unit meets 2.222 ns alone before placement, `imd_ingress` by only 48.4 ps on a path between two of its ports; the paths between units, including the cutter's header path into the flow store, are not timed, and address nets of up to 48 macro pins are unbuffered before placement; no layout |
+| image size | a 2,000-pattern image of 1 to 64 bytes is 1.7 times the budget, because every pattern end without children is a bitmap line of its own (a path node holds no rule IDs) and a path node holds at most 36 states and four pointers. A path node that ends on a leaf holding its one rule ID inline was built and gave 3,521 lines, but it lowered `matcher_throughput_min2` to 12.71 reads per cycle for a cause not found, so it was not kept. By a count of the same pattern set, only layouts with tagged pointer slots (2,957 lines) or two chains per line (about 2,550) meet the budget with a margin; neither is built |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path |
 | throughput with long segments | the top-level test reaches 10.80 node reads per cycle on segments of 256 to 1,500 bytes, because its own block-floor hold keeps too few segments in flight |
 | isolation under full load | the isolation runs load the rule memory to about 9.6 reads per cycle, and the reads adversary is within 90% only over 100,000 cycles, because charges reach the counters every 256 reads |
 | latency load | the latency runs reach 67.9% and 64.1% load against 69% |
-| report collection | lanes are taken round robin, not weighted by tenant, and a truncating tenant's output already started when it is held sends its whole list |
+| truncate mode | a truncating tenant's output already started when it is held sends its whole list |
+| report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
 | drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit |
 | bridge piece cost | every segment of 64 bytes or more takes one more piece record and one dispatch, also when it does not migrate |
-| file size | `imd_flowctx.sv` and `imd_lane.sv` hold slightly over 600 lines of logic |
+| file size | `imd_lane.sv` holds slightly over 600 lines of logic |
 | planted faults | 29 rows: 26 killed, one proved equivalent with eqy, two waived with their reasons in `dv/mutants/table.tsv`; M03 was retired because the cutter's header line was rewritten, and no replacement row has been drawn yet, nor rows for the new files; several line numbers in the table are stale, the runner finds each line by its text |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
