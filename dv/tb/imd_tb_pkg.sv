@@ -91,6 +91,10 @@ package imd_tb_pkg;
   int errors;
   int rm_grants;
   longint rm_reads[64];  // granted reads inside the region, per tenant
+  longint blk_returned[64];  // blocks back in the free list, per tenant
+  longint piece_returned[64];  // piece records back from the scheduler, per tenant
+  int ctx_held[64];  // contexts dispatched and not yet released, per tenant
+  longint ctx_busy_sum;  // busy contexts of all lanes, summed over cycles
   bit release_next;  // reset ends at the next edge, ports act in the first cycle after it
   bit check_reset_ports;  // port levels while in reset, checked by the reset test
   bit verbose = $test$plusargs("VERBOSE");
@@ -961,6 +965,10 @@ package imd_tb_pkg;
     int set_lines[64];
     int blk_shared = ImdCfg.NumBlocks / 4;
     bit throttle = 1;  // keep every tenant within its floors, so no refusal depends on timing
+    bit held_by_release;  // blocks and pieces count as held until the design returns them
+    longint blk_sent[64];
+    longint piece_sent[64];
+    longint throttle_cycles[64];
     int blk_budget[64];
     int blk_cap[64] = '{default: -1};
     int rec_budget[64];
@@ -1268,9 +1276,15 @@ package imd_tb_pkg;
       if (throttle && s.tenant < Tenants && !sb.loose[s.tenant])
         while (sb.out_records[s.tenant] > 0 &&
                (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
-                sb.out_blocks[s.tenant] + r.blocks > blk_budget[s.tenant] ||
-                sb.out_pieces[s.tenant] + r.pieces > piece_budget[s.tenant]))
+                blocks_held(s.tenant) + r.blocks > blk_budget[s.tenant] ||
+                pieces_held(s.tenant) + r.pieces > piece_budget[s.tenant])) begin
+          throttle_cycles[s.tenant]++;
           @(posedge vif.clk);
+        end
+      if (s.tenant < Tenants) begin
+        blk_sent[s.tenant] += r.blocks;
+        piece_sent[s.tenant] += r.pieces;
+      end
       // Stage the bytes only now, because other threads share the model's
       // staging buffer while this one waits for its budget.
       foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
@@ -1292,6 +1306,18 @@ package imd_tb_pkg;
       end
       seg.queue.put(s);
     endtask
+
+    // Held blocks and pieces, either until the record leaves or, when the
+    // test relies on it, until the design returns them. Only tests that
+    // refuse nothing may count returns, because a refused segment's pieces
+    // are never taken.
+    function int blocks_held(int t);
+      return held_by_release ? int'(blk_sent[t] - blk_returned[t]) : sb.out_blocks[t];
+    endfunction
+
+    function int pieces_held(int t);
+      return held_by_release ? int'(piece_sent[t] - piece_returned[t]) : sb.out_pieces[t];
+    endfunction
 
     function imd_segment make(int t, int flow, bit open, bit close, int len, int alphabet = 4);
       imd_segment s = new(t, flow, open, close);
@@ -1384,3 +1410,88 @@ package imd_tb_pkg;
     endtask
   endclass
 endpackage
+
+// Block and piece-record returns seen at the ingress, counted per tenant a
+// few cycles late, so that a segment sent on a count never arrives before
+// the ingress has taken the return into the tenant's allotment.
+module imd_tb_admit_mon
+  import imd_pkg::*;
+#(
+    parameter int Delay = 8
+) (
+    input logic    clk_i,
+    input logic    freed_valid_i,
+    input tenant_t freed_tenant_i,
+    input logic    piece_free_valid_i,
+    input tenant_t piece_free_tenant_i
+);
+  logic    blk_vld_q  [Delay];
+  tenant_t blk_t_q    [Delay];
+  logic    piece_vld_q[Delay];
+  tenant_t piece_t_q  [Delay];
+
+  always_ff @(posedge clk_i) begin
+    blk_vld_q[0]   <= freed_valid_i;
+    blk_t_q[0]     <= freed_tenant_i;
+    piece_vld_q[0] <= piece_free_valid_i;
+    piece_t_q[0]   <= piece_free_tenant_i;
+    for (int i = 1; i < Delay; i++) begin
+      blk_vld_q[i]   <= blk_vld_q[i-1];
+      blk_t_q[i]     <= blk_t_q[i-1];
+      piece_vld_q[i] <= piece_vld_q[i-1];
+      piece_t_q[i]   <= piece_t_q[i-1];
+    end
+    if (blk_vld_q[Delay-1] === 1'b1 && int'(blk_t_q[Delay-1]) < 64) imd_tb_pkg::blk_returned[blk_t_q[Delay-1]]++;
+    if (piece_vld_q[Delay-1] === 1'b1 && int'(piece_t_q[Delay-1]) < 64)
+      imd_tb_pkg::piece_returned[piece_t_q[Delay-1]]++;
+  end
+endmodule
+
+bind imd_ingress imd_tb_admit_mon u_tb_admit_mon (
+    .clk_i              (clk_i),
+    .freed_valid_i      (freed_valid_i),
+    .freed_tenant_i     (freed_tenant_i),
+    .piece_free_valid_i (piece_free_valid_i),
+    .piece_free_tenant_i(piece_free_tenant_i)
+);
+
+// Contexts in use, per tenant from dispatches and releasing charges, and in
+// total from the lanes' busy counts
+module imd_tb_ctx_mon
+  import imd_pkg::*;
+#(
+    parameter imd_cfg_t Cfg = ImdCfgFull
+) (
+    input logic                 clk_i,
+    input logic                 disp_valid_i [Cfg.NumLanes],
+    input dispatch_t            disp_i       [Cfg.NumLanes],
+    input logic                 disp_ready_i [Cfg.NumLanes],
+    input logic      [CtxW:0]   lane_busy_i  [Cfg.NumLanes],
+    input logic                 charge_valid_i [Cfg.NumLanes],
+    input charge_t              charge_i     [Cfg.NumLanes],
+    input logic                 charge_ready_i [Cfg.NumLanes]
+);
+  always_ff @(posedge clk_i) begin
+    automatic longint busy = 0;
+    for (int l = 0; l < Cfg.NumLanes; l++) begin
+      busy += longint'(lane_busy_i[l]);
+      if (disp_valid_i[l] === 1'b1 && disp_ready_i[l] === 1'b1) imd_tb_pkg::ctx_held[disp_i[l].piece.tenant]++;
+      if (charge_valid_i[l] === 1'b1 && charge_ready_i[l] === 1'b1 && charge_i[l].ctx_free)
+        imd_tb_pkg::ctx_held[charge_i[l].tenant]--;
+    end
+    imd_tb_pkg::ctx_busy_sum += busy;
+  end
+endmodule
+
+bind imd_sched imd_tb_ctx_mon #(
+    .Cfg(Cfg)
+) u_tb_ctx_mon (
+    .clk_i         (clk_i),
+    .disp_valid_i  (disp_valid_o),
+    .disp_i        (disp_o),
+    .disp_ready_i  (disp_ready_i),
+    .lane_busy_i   (lane_busy_i),
+    .charge_valid_i(charge_valid_i),
+    .charge_i      (charge_i),
+    .charge_ready_i(charge_ready_o)
+);

@@ -650,6 +650,8 @@ package imd_tb_tests_pkg;
     int min_len = 256;
     int max_len = 512;
     int flows_per_tenant = 32;
+    int min_pct = 50;             // context minimum in percent of the weighted share
+    bit own_images;
     imd_segment measured[$];
     longint cyc_start, cyc_end;
     longint rm_start[64], rm_end[64];
@@ -715,8 +717,10 @@ package imd_tb_tests_pkg;
 
     // Floors of blocks, records and pieces in proportion to the weight,
     // caps at the floors, and nothing for the tenants left idle. The context
-    // minimum is the weighted share of the whole pool and the maximum twice
-    // that, so the active tenants can fill every lane.
+    // maximum is twice the weighted share of the whole pool, so the active
+    // tenants can fill every lane. The minimum is half the share, because
+    // minimums that add up to the pool reserve contexts for every tenant
+    // short of its minimum, even while it has no piece to start.
     task setup_tenants();
       int units = 0;
       int used = 0;
@@ -736,8 +740,9 @@ package imd_tb_tests_pkg;
         int w = weight[t] / 256;
         int share = (ImdCfg.NumBlocks - 64) * w / units;
         c.read_quantum = weight[t];
-        c.ctx_min = ImdCfg.NumLanes * ImdCfg.NumCtx * w / units;
-        c.ctx_max = 2 * c.ctx_min > 255 ? 255 : 2 * c.ctx_min;
+        c.ctx_max = 2 * ImdCfg.NumLanes * ImdCfg.NumCtx * w / units;
+        if (c.ctx_max > 255) c.ctx_max = 255;
+        c.ctx_min = ImdCfg.NumLanes * ImdCfg.NumCtx * w * min_pct / (100 * units);
         c.blk_floor = share;
         c.blk_cap = share;
         c.rec_floor = share;
@@ -755,17 +760,21 @@ package imd_tb_tests_pkg;
       env.global_setup();
     endtask
 
-    // Throughput runs on one 2,000-pattern image with path nodes, loaded by
-    // tenant 0 and attached by the others, because two such images exceed
-    // the rule memory. Isolation and latency give every tenant its own copy
-    // of a 300-pattern image, so that they do not depend on attach.
+    // Throughput and isolation run on one 2,000-pattern image with path
+    // nodes, loaded by tenant 0 and attached by the others, because two such
+    // images exceed the rule memory. Random text makes about one read per
+    // byte on it. Latency gives every tenant its own copy of a 300-pattern
+    // image, on which about a third of the bytes step at the cached root
+    // without a read, so the lanes' one step per cycle then bounds the load
+    // of the rule memory near 11 reads per cycle.
     task setup_images();
+      bit shared = mode != "latency" && !own_images;
       env.paths = 1;
-      big = big_set(100000, mode == "throughput" ? 2000 : 300);
+      big = big_set(100000, shared ? 2000 : 300);
       if (adversary != "none") adv_set = adversary_set();
       for (int t = 0; t < tenants_used; t++) begin
         if (t == adv) env.load(t, 0, adv_set, alloc(env.set_lines[adv_set]));
-        else if (t == 0 || mode != "throughput") env.load(t, 0, big, alloc(env.set_lines[big]));
+        else if (t == 0 || !shared) env.load(t, 0, big, alloc(env.set_lines[big]));
         else env.attach(t, 0, 0, 0);
         env.activate(t, 0);
       end
@@ -835,11 +844,42 @@ package imd_tb_tests_pkg;
       real by_port = lowest_share(rm_start, rm_end, "granted reads");
       longint total = 0;
       for (int t = 0; t < tenants_used; t++) total += rm_end[t] - rm_start[t];
-      $display("perf: adversary %s, %s weights, lowest share %0.1f%% by the read counters, %0.1f%% by the granted reads (target 90%%), %0.2f reads per cycle",
+      $display("perf: adversary %s, %s weights, lowest share %0.1f%% by the read counters, %0.1f%% by the granted reads (target 90%%), %0.2f reads per cycle, %0.2f bytes per cycle beside the adversary",
                adversary, unequal ? "unequal" : "equal", 100.0 * by_counter, 100.0 * by_port,
-               real'(total) / real'(cyc_end - cyc_start));
+               real'(total) / real'(cyc_end - cyc_start), real'(bytes_end - bytes_start) / real'(cyc_end - cyc_start));
       if (by_counter < 0.9) tb_error($sformatf("isolation: a tenant got %0.1f%% of its weighted share", 100.0 * by_counter));
       if (by_port < 0.9) tb_error($sformatf("isolation: a tenant was granted %0.1f%% of its weighted share", 100.0 * by_port));
+    endtask
+
+    // Load over time, one line per interval and one per tenant
+    task trace(int every);
+      longint reads_last[64], bytes_last[64], throttle_last[64];
+      longint busy_last = ctx_busy_sum;
+      for (int t = 0; t < tenants_used; t++) begin
+        reads_last[t] = rm_reads[t];
+        bytes_last[t] = env.seg.tenant_bytes[t];
+        throttle_last[t] = env.throttle_cycles[t];
+      end
+      while (!stop) begin
+        longint reads = 0;
+        longint bytes = 0;
+        env.idle(every);
+        for (int t = 0; t < tenants_used; t++) begin
+          reads += rm_reads[t] - reads_last[t];
+          bytes += env.seg.tenant_bytes[t] - bytes_last[t];
+        end
+        $display("trace: cycle %0d, %0.2f reads per cycle, %0.2f bytes per cycle, %0.1f contexts busy", env.cycle,
+                 real'(reads) / every, real'(bytes) / every, real'(ctx_busy_sum - busy_last) / every);
+        for (int t = 0; t < tenants_used; t++) begin
+          $display("trace:   tenant %0d reads %0d bytes %0d contexts %0d blocks %0d pieces %0d records %0d held back %0d cycles",
+                   t, rm_reads[t] - reads_last[t], env.seg.tenant_bytes[t] - bytes_last[t], ctx_held[t],
+                   env.blocks_held(t), env.pieces_held(t), env.sb.out_records[t], env.throttle_cycles[t] - throttle_last[t]);
+          reads_last[t] = rm_reads[t];
+          bytes_last[t] = env.seg.tenant_bytes[t];
+          throttle_last[t] = env.throttle_cycles[t];
+        end
+        busy_last = ctx_busy_sum;
+      end
     endtask
 
     task run_backlog(int warmup, int window);
@@ -906,6 +946,8 @@ package imd_tb_tests_pkg;
     task body();
       int window = 20000;
       int segments = 1250;
+      int trace_every = 0;
+      void'($value$plusargs("TRACE=%d", trace_every));
       void'($value$plusargs("WINDOW=%d", window));
       void'($value$plusargs("SEGMENTS=%d", segments));
       if (mode == "isolation") tenants_used = 8;
@@ -913,6 +955,8 @@ package imd_tb_tests_pkg;
       void'($value$plusargs("SEG_MIN=%d", min_len));
       void'($value$plusargs("SEG_MAX=%d", max_len));
       void'($value$plusargs("FLOWS=%d", flows_per_tenant));
+      void'($value$plusargs("MIN_PCT=%d", min_pct));
+      own_images = $test$plusargs("OWN_IMAGES");
       if (flows_per_tenant < 1 || flows_per_tenant > 64) tb_error("perf: FLOWS must be 1 to 64");
       // Latency uses seven measured tenants, and the floors of an eighth
       // only when it is the adversary.
@@ -936,6 +980,12 @@ package imd_tb_tests_pkg;
       env.watchdog_cycles = 200000;
       setup_tenants();
       setup_images();
+      // Blocks and pieces count as held until the design returns them, so
+      // a tenant is held back only when its floors are really in use.
+      env.held_by_release = !$test$plusargs("HOLD_TO_RECORD");
+      if (trace_every > 0) fork
+        trace(trace_every);
+      join_none
       if (mode == "latency") run_latency(segments);
       else run_backlog(4000, window);
       env.wait_done();
