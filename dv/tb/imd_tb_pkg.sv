@@ -1281,6 +1281,8 @@ package imd_tb_pkg;
           throttle_cycles[s.tenant]++;
           @(posedge vif.clk);
         end
+      if (held_by_release && s.tenant < Tenants && (blocks_held(s.tenant) < 0 || pieces_held(s.tenant) < 0))
+        tb_error($sformatf("tenant %0d: more blocks or pieces returned than sent", s.tenant));
       if (s.tenant < Tenants) begin
         blk_sent[s.tenant] += r.blocks;
         piece_sent[s.tenant] += r.pieces;
@@ -1420,6 +1422,7 @@ module imd_tb_admit_mon
     parameter int Delay = 8
 ) (
     input logic    clk_i,
+    input logic    rst_ni,
     input logic    freed_valid_i,
     input tenant_t freed_tenant_i,
     input logic    piece_free_valid_i,
@@ -1430,8 +1433,18 @@ module imd_tb_admit_mon
   logic    piece_vld_q[Delay];
   tenant_t piece_t_q  [Delay];
 
-  always_ff @(posedge clk_i) begin
-    blk_vld_q[0]   <= freed_valid_i;
+  // The stages are reset, so no return is counted from their power-up
+  // values.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Delay; i++) begin
+        blk_vld_q[i]   <= 1'b0;
+        blk_t_q[i]     <= '0;
+        piece_vld_q[i] <= 1'b0;
+        piece_t_q[i]   <= '0;
+      end
+    end else begin
+      blk_vld_q[0]   <= freed_valid_i;
     blk_t_q[0]     <= freed_tenant_i;
     piece_vld_q[0] <= piece_free_valid_i;
     piece_t_q[0]   <= piece_free_tenant_i;
@@ -1441,14 +1454,16 @@ module imd_tb_admit_mon
       piece_vld_q[i] <= piece_vld_q[i-1];
       piece_t_q[i]   <= piece_t_q[i-1];
     end
-    if (blk_vld_q[Delay-1] === 1'b1 && int'(blk_t_q[Delay-1]) < 64) imd_tb_pkg::blk_returned[blk_t_q[Delay-1]]++;
-    if (piece_vld_q[Delay-1] === 1'b1 && int'(piece_t_q[Delay-1]) < 64)
-      imd_tb_pkg::piece_returned[piece_t_q[Delay-1]]++;
+      if (blk_vld_q[Delay-1] === 1'b1 && int'(blk_t_q[Delay-1]) < 64) imd_tb_pkg::blk_returned[blk_t_q[Delay-1]]++;
+      if (piece_vld_q[Delay-1] === 1'b1 && int'(piece_t_q[Delay-1]) < 64)
+        imd_tb_pkg::piece_returned[piece_t_q[Delay-1]]++;
+    end
   end
 endmodule
 
 bind imd_ingress imd_tb_admit_mon u_tb_admit_mon (
     .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
     .freed_valid_i      (freed_valid_i),
     .freed_tenant_i     (freed_tenant_i),
     .piece_free_valid_i (piece_free_valid_i),
