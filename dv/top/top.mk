@@ -71,12 +71,15 @@ $(eval $(call toptest,top_irq,top_build_small,36,+TEST=irq))
 
 # Performance at full size, each judged against its target
 $(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughput))
-# Segments of 64 to 256 bytes, so the block floors hold a piece for every context
+# Segments of 64 to 256 bytes
 $(eval $(call toptest,top_throughput_short,top_build_full,41,+TEST=perf +PERF=throughput +SEG_MIN=64 +SEG_MAX=256))
 $(eval $(call toptest,top_isolation_reads,top_build_full,42,+TEST=perf +PERF=isolation +ADVERSARY=reads))
 $(eval $(call toptest,top_isolation_reads_unequal,top_build_full,43,+TEST=perf +PERF=isolation +ADVERSARY=reads +UNEQUAL))
 $(eval $(call toptest,top_isolation_matches,top_build_full,44,+TEST=perf +PERF=isolation +ADVERSARY=matches))
 $(eval $(call toptest,top_isolation_matches_unequal,top_build_full,45,+TEST=perf +PERF=isolation +ADVERSARY=matches +UNEQUAL))
+# Each tenant on its own copy of a 300-pattern image, on which random text
+# makes about 0.65 reads per byte
+$(eval $(call toptest,top_isolation_reads_own,top_build_full,42,+TEST=perf +PERF=isolation +ADVERSARY=reads +OWN_IMAGES))
 # A window of 100,000 cycles, so the reads not yet charged to the counters
 # are small beside each share
 $(eval $(call toptest,top_isolation_reads_long,top_build_full,42,+TEST=perf +PERF=isolation +ADVERSARY=reads +WINDOW=100000,1200))
