@@ -649,7 +649,8 @@ package imd_tb_tests_pkg;
     bit stop;
     int min_len = 256;
     int max_len = 512;
-    int flows_per_tenant = 32;
+    int flows_per_tenant = 32;    // at weight 256, in proportion to the weight
+    int flows[64];
     int min_pct = 50;             // context minimum in percent of the weighted share
     bit own_images;
     imd_segment measured[$];
@@ -749,8 +750,9 @@ package imd_tb_tests_pkg;
         c.rec_cap = share;
         c.piece_floor = share;
         c.piece_cap = share;
+        flows[t] = flows_per_tenant * w > 64 ? 64 : flows_per_tenant * w;
         c.ring_log2 = 12;
-        c.flow_max = flows_per_tenant;
+        c.flow_max = flows[t];
         used += share;
         env.tenant_setup(t, c);
       end
@@ -782,11 +784,11 @@ package imd_tb_tests_pkg;
 
     // One backlog per tenant, on its own flows in turn. Segments of one flow
     // are scanned one after another, so the flow count bounds the contexts
-    // a tenant can use.
+    // a tenant can use, and a heavier tenant gets more flows.
     task backlog(int t);
       for (int n = 0; !stop; n++) begin
-        int flow = t * 64 + n % flows_per_tenant;
-        bit open = n < flows_per_tenant;
+        int flow = t * 64 + n % flows[t];
+        bit open = n < flows[t];
         int len = rand_range(min_len, max_len);
         env.send(t == adv ? adversary_text(t, flow, open, len) : random_text(t, flow, open, len));
       end
