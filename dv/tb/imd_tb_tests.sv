@@ -719,9 +719,8 @@ package imd_tb_tests_pkg;
     // Floors of blocks, records and pieces in proportion to the weight,
     // caps at the floors, and nothing for the tenants left idle. The context
     // maximum is twice the weighted share of the whole pool, so the active
-    // tenants can fill every lane. The minimum is half the share, because
-    // minimums that add up to the pool reserve contexts for every tenant
-    // short of its minimum, even while it has no piece to start.
+    // tenants can fill every lane. The minimum is half the share, so that
+    // the minimums add up to well below the pool as software must keep them.
     task setup_tenants();
       int units = 0;
       int used = 0;
