@@ -33,7 +33,10 @@ module imd_lane_end
 
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned ReadsW = 9;
-  localparam int unsigned ChargeEvery = 256;
+  // A context charges every 32 reads, so that the deficits and read counters
+  // trail the grants by little. At full load the 16 lanes then offer about one
+  // charge every two cycles, against one per cycle taken by the scheduler.
+  localparam int unsigned ChargeEvery = 32;
 
   logic    [ ReadsW-1:0] reads_q    [NumCtx];  // reads not yet charged
   logic    [ NumCtx-1:0] fs_done_q;
