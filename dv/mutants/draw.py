@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import fnmatch
 import glob
 import hashlib
 import os
@@ -15,21 +16,31 @@ from table import read_table, write_table
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 # UNIT FILES AND THEIR TESTS
+# A file takes the first entry that matches it. The shared parts (FIFO,
+# arbiter and RAM wrappers) are tested in the segment buffer, which uses all
+# of them. Ingress rows run the reduced bench with its cycle watchdog, because
+# the bench's own limit is in simulated time.
 UNITS = [
-    ("rtl/imd_ingress*.sv", "ingress", "ingress_small"),
+    ("rtl/imd_ingress*.sv", "ingress", "ingress_small_watchdog"),
     ("rtl/imd_segbuf*.sv", "segbuf", "segbuf_small"),
     ("rtl/imd_flowctx*.sv", "flowctx", "flowctx_random"),
-    ("rtl/imd_sched.sv", "sched", "sched_random"),
+    ("rtl/imd_sched*.sv", "sched", "sched_random"),
+    ("rtl/imd_lane_path.sv", "lane", "matcher_path_random"),
     ("rtl/imd_lane*.sv", "lane", "matcher_random"),
     ("rtl/imd_outwalk.sv", "lane", "matcher_random"),
     ("rtl/imd_bank.sv", "rulemem", "rulemem_small"),
     ("rtl/imd_xbar*.sv", "rulemem", "rulemem_small"),
     ("rtl/imd_rulemem.sv", "rulemem", "rulemem_small"),
-    ("rtl/imd_report.sv", "report", "report_unit"),
+    ("rtl/imd_report*.sv", "report", "report_unit"),
     ("rtl/imd_dma.sv", "dma", "dma_unit"),
     ("rtl/imd_image*.sv", "image", "image_small"),
     ("rtl/imd_cpl.sv", "cpl", "cpl_unit"),
     ("rtl/imd_regs.sv", "regs", "regs_small"),
+    ("rtl/imd_counter*.sv", "regs", "regs_small"),
+    ("rtl/imd_fifo.sv", "segbuf", "segbuf_small"),
+    ("rtl/imd_rr_arb.sv", "segbuf", "segbuf_small"),
+    ("rtl/imd_ram_*.sv", "segbuf", "segbuf_small"),
+    ("rtl/imd_top.sv", "top", "top_random_1"),
 ]
 
 # OPERATORS
@@ -173,9 +184,13 @@ def mutate(stripped, region):
 
 def candidates():
     rows = []
+    seen = set()
     for glob_pattern, unit, test in UNITS:
         for path in sorted(glob_files(glob_pattern)):
             rel = os.path.relpath(path, ROOT)
+            if rel in seen:
+                continue
+            seen.add(rel)
             with open(path) as f:
                 whole = [l.strip() for l in f.read().split("\n")]
             for number, text, stripped, region, klass in scan(path):
@@ -210,16 +225,42 @@ def shuf(keys, count, source):
     return [k for k in out.stdout.split("\n") if k]
 
 
+def renumber(table_path):
+    """The runner finds a line by its text, so the number is only a pointer."""
+    table = read_table(table_path)
+    for row in table:
+        path = os.path.join(ROOT, row["file"])
+        if not os.path.exists(path):
+            continue
+        with open(path) as f:
+            hits = [n for n, text in enumerate(f.read().split("\n"), 1) if text.strip() == row["old"]]
+        if len(hits) == 1 and str(hits[0]) != row["line"]:
+            print(f"{row['id']} {row['file']}: line {row['line']} is now {hits[0]}")
+            row["line"] = str(hits[0])
+        elif len(hits) != 1:
+            print(f"{row['id']} {row['file']}: line found {len(hits)} times, left as {row['line']}")
+    write_table(table_path, table)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="imaichi-dpi-mutants-1")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--table", default=os.path.join(os.path.dirname(__file__), "table.tsv"))
+    parser.add_argument("--files", default="", help="space separated globs that limit the draw")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
+    parser.add_argument("--renumber", action="store_true",
+                        help="refresh the line numbers of the rows from their text")
     args = parser.parse_args()
 
+    if args.renumber:
+        return renumber(args.table)
+
     pool = candidates()
+    if args.files:
+        pool = [r for r in pool if any(fnmatch.fnmatch(r["file"], g) for g in args.files.split())]
     if args.list:
         for row in pool:
             print(f"{row['klass']:8} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")

@@ -8,7 +8,9 @@ HEADER = """\
 # wall-clock time-out is no kill.
 #
 # Rows are appended by draw.py and results are written by run.py --update.
-# Rows M01 to M30 were drawn with the seed imaichi-dpi-mutants-1.
+# Rows M01 to M30 were drawn with the seed imaichi-dpi-mutants-1, M31 with
+# imaichi-dpi-mutants-2 and M32 on with imaichi-dpi-mutants-3, one row for
+# each file that had none (draw.py --files).
 # A row leaves the table only when it does not build or its line is gone.
 # A surviving row carries either a test that kills it, a proof of equivalence
 # or a waiver in the note column. At most two rows are waived.
