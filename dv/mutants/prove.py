@@ -16,13 +16,13 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 
 EQY = """\
 [gold]
-read_slang {defines} -f {gold}/rtl/imd.f --top {top}
+read_slang {defines} -f {gold}/rtl/imd.f {gold_extra} --top {top}
 prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang {defines} -f {gate}/rtl/imd.f --top {top}
+read_slang {defines} -f {gate}/rtl/imd.f {gate_extra} --top {top}
 prep -top {top}
 memory_map
 opt_clean
@@ -44,6 +44,11 @@ def main():
     parser.add_argument("--depth", type=int, default=2)
     parser.add_argument("--strategy", choices=sorted(STRATEGIES), default="sat")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--param", action="append", default=[],
+                        help="NAME=VALUE of the top module, as the instance sets it")
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--extra", action="append", default=[],
+                        help="more source files, relative to the tree")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
     args = parser.parse_args()
 
@@ -70,8 +75,11 @@ def main():
 
         config = os.path.join(work, "mutant.eqy")
         with open(config, "w") as f:
-            f.write(EQY.format(defines="-D IMD_SMALL" if args.small else "", gold=gold,
-                               gate=gate, top=args.top,
+            defines = (["IMD_SMALL"] if args.small else []) + args.define
+            options = " ".join([f"-D {d}" for d in defines] + [f"-G {p}" for p in args.param])
+            f.write(EQY.format(defines=options, gold=gold, gate=gate, top=args.top,
+                               gold_extra=" ".join(os.path.join(gold, e) for e in args.extra),
+                               gate_extra=" ".join(os.path.join(gate, e) for e in args.extra),
                                strategy=STRATEGIES[args.strategy].format(depth=args.depth)))
         proc = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
                               capture_output=True, text=True, timeout=args.timeout)
@@ -80,7 +88,8 @@ def main():
             f.write(proc.stdout + proc.stderr)
         proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
         print(f"{args.id}: {'equivalent' if proved else 'not proved'} ({args.top}, "
-              f"{'reduced' if args.small else 'full'} configuration), log {log}")
+              f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
+              f"log {log}")
         return 0 if proved else 1
     finally:
         shutil.rmtree(work, ignore_errors=True)
