@@ -18,7 +18,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 # UNIT FILES AND THEIR TESTS
 # A file takes the first entry that matches it. The shared parts (FIFO,
 # arbiter and RAM wrappers) are tested in the segment buffer, which uses all
-# of them. Ingress rows run the reduced bench with its cycle watchdog, because
+# of them, the RAM wrappers on the macro models because nearly all their
+# candidate lines are in the macro tiling. Ingress rows run the reduced bench with its cycle watchdog, because
 # the bench's own limit is in simulated time.
 UNITS = [
     ("rtl/imd_ingress*.sv", "ingress", "ingress_small_watchdog"),
@@ -39,7 +40,7 @@ UNITS = [
     ("rtl/imd_counter*.sv", "regs", "regs_small"),
     ("rtl/imd_fifo.sv", "segbuf", "segbuf_small"),
     ("rtl/imd_rr_arb.sv", "segbuf", "segbuf_small"),
-    ("rtl/imd_ram_*.sv", "segbuf", "segbuf_small"),
+    ("rtl/imd_ram_*.sv", "segbuf", "segbuf_full_macros"),
     ("rtl/imd_top.sv", "top", "top_random_1"),
 ]
 

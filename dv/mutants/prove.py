@@ -16,14 +16,14 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 
 EQY = """\
 [gold]
-read_slang {defines} -f {gold}/rtl/imd.f {gold_extra} --top {top}
-prep -top {top}
+read_slang {defines} -f {gold}/rtl/imd.f {gold_extra} --top {top}{hierarchy}
+{blackbox}prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang {defines} -f {gate}/rtl/imd.f {gate_extra} --top {top}
-prep -top {top}
+read_slang {defines} -f {gate}/rtl/imd.f {gate_extra} --top {top}{hierarchy}
+{blackbox}prep -top {top}
 memory_map
 opt_clean
 
@@ -47,6 +47,8 @@ def main():
     parser.add_argument("--param", action="append", default=[],
                         help="NAME=VALUE of the top module, as the instance sets it")
     parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--blackbox", action="append", default=[],
+                        help="module pattern kept as a black box, such as the RAM wrappers")
     parser.add_argument("--extra", action="append", default=[],
                         help="more source files, relative to the tree")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
@@ -77,7 +79,10 @@ def main():
         with open(config, "w") as f:
             defines = (["IMD_SMALL"] if args.small else []) + args.define
             options = " ".join([f"-D {d}" for d in defines] + [f"-G {p}" for p in args.param])
-            f.write(EQY.format(defines=options, gold=gold, gate=gate, top=args.top,
+            # A black box needs its own module, so the hierarchy is kept
+            blackbox = "".join(f"blackbox {m}*\n" for m in args.blackbox)
+            hierarchy = " --keep-hierarchy" if args.blackbox else ""
+            f.write(EQY.format(defines=options, gold=gold, gate=gate, top=args.top, blackbox=blackbox, hierarchy=hierarchy,
                                gold_extra=" ".join(os.path.join(gold, e) for e in args.extra),
                                gate_extra=" ".join(os.path.join(gate, e) for e in args.extra),
                                strategy=STRATEGIES[args.strategy].format(depth=args.depth)))
