@@ -63,77 +63,39 @@ module imd_tb_fakeregfile #(
 endmodule
 
 // MACRO NAMES
-module fakeram7_64x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  5:0] addr_in,
-    input  logic [255:0] wd_in,
-    output logic [255:0] rd_out
-);
-  imd_tb_fakeram #(.Depth(64), .Width(256)) u_model (.*);
+`define IMD_TB_FAKERAM(name, depth, addr_w, width) \
+module name ( \
+    input  logic               clk, \
+    input  logic               ce_in, \
+    input  logic               we_in, \
+    input  logic [addr_w-1:0]  addr_in, \
+    input  logic [ width-1:0]  wd_in, \
+    output logic [ width-1:0]  rd_out \
+); \
+  imd_tb_fakeram #(.Depth(depth), .Width(width)) u_model (.*); \
 endmodule
 
-module fakeram7_256x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [255:0] wd_in,
-    output logic [255:0] rd_out
-);
-  imd_tb_fakeram #(.Depth(256), .Width(256)) u_model (.*);
+`define IMD_TB_FAKEREGFILE(name, depth, addr_w, width) \
+module name ( \
+    input  logic               rclk, \
+    input  logic               wclk, \
+    input  logic               ren_in, \
+    input  logic [addr_w-1:0]  raddr_in, \
+    output logic [ width-1:0]  rdata_out, \
+    input  logic               wen_in, \
+    input  logic [addr_w-1:0]  waddr_in, \
+    input  logic [ width-1:0]  wdata_in, \
+    input  logic [ width-1:0]  wmask_in \
+); \
+  imd_tb_fakeregfile #(.Depth(depth), .Width(width)) u_model (.*); \
 endmodule
 
-module fakeram7_2048x39 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [10:0] addr_in,
-    input  logic [38:0] wd_in,
-    output logic [38:0] rd_out
-);
-  imd_tb_fakeram #(.Depth(2048), .Width(39)) u_model (.*);
-endmodule
+`IMD_TB_FAKERAM(fakeram7_64x256, 64, 6, 256)
+`IMD_TB_FAKERAM(fakeram7_256x256, 256, 8, 256)
+`IMD_TB_FAKERAM(fakeram7_2048x39, 2048, 11, 39)
+`IMD_TB_FAKEREGFILE(fakeregfile_32x46, 32, 5, 46)
+`IMD_TB_FAKEREGFILE(fakeregfile_64x64, 64, 6, 64)
+`IMD_TB_FAKEREGFILE(fakeregfile_128x64, 128, 7, 64)
 
-module fakeregfile_32x46 (
-    input  logic        rclk,
-    input  logic        wclk,
-    input  logic        ren_in,
-    input  logic [ 4:0] raddr_in,
-    output logic [45:0] rdata_out,
-    input  logic        wen_in,
-    input  logic [ 4:0] waddr_in,
-    input  logic [45:0] wdata_in,
-    input  logic [45:0] wmask_in
-);
-  imd_tb_fakeregfile #(.Depth(32), .Width(46)) u_model (.*);
-endmodule
-
-module fakeregfile_64x64 (
-    input  logic        rclk,
-    input  logic        wclk,
-    input  logic        ren_in,
-    input  logic [ 5:0] raddr_in,
-    output logic [63:0] rdata_out,
-    input  logic        wen_in,
-    input  logic [ 5:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in
-);
-  imd_tb_fakeregfile #(.Depth(64), .Width(64)) u_model (.*);
-endmodule
-
-module fakeregfile_128x64 (
-    input  logic        rclk,
-    input  logic        wclk,
-    input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
-    output logic [63:0] rdata_out,
-    input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in
-);
-  imd_tb_fakeregfile #(.Depth(128), .Width(64)) u_model (.*);
-endmodule
+`undef IMD_TB_FAKERAM
+`undef IMD_TB_FAKEREGFILE
