@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import json
 import os
 import shutil
 import subprocess
@@ -35,6 +36,89 @@ STRATEGIES = {
     "pdr": "[strategy pdr]\nuse sby\nengine abc pdr\n",
 }
 
+# FROM RESET
+# eqy cuts both designs at registers of the same name, so it cannot prove a
+# changed reset value. This check builds one miter of the two whole designs
+# and proves with PDR that their outputs agree in every cycle after a reset
+# in the first cycle. RAM contents start free and independent.
+MITER = """\
+read_slang {defines} -f {gold}/rtl/imd.f --top {top}
+prep -top {top}
+chformal -remove
+memory_map
+opt_clean
+rename {top} gold
+design -stash gold
+read_slang {defines} -f {gate}/rtl/imd.f --top {top}
+prep -top {top}
+chformal -remove
+memory_map
+opt_clean
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter
+hierarchy -top miter
+write_rtlil miter.il
+write_json miter.json
+"""
+
+SBY = """\
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+read -formal reset_top.sv
+prep -top reset_top
+
+[files]
+miter.il
+reset_top.sv
+"""
+
+
+def reset_top(ports):
+    """Wrapper that holds rst_ni low in the first cycle and checks the miter after it."""
+    decls = []
+    conns = []
+    for name, port in ports.items():
+        if name == "trigger":
+            continue
+        width = len(port["bits"])
+        bits = f"[{width - 1}:0] " if width > 1 else ""
+        decls.append(f"    {port['direction']} logic {bits}{name}")
+        conns.append(f"      .{name}({name})")
+    conns.append("      .trigger(trigger)")
+    return ("module reset_top (\n" + ",\n".join(decls) + "\n);\n"
+            "  logic trigger;\n  logic first = 1'b1;\n\n"
+            "  always_ff @(posedge in_clk_i) first <= 1'b0;\n\n"
+            "  always_comb begin\n    if (first) assume (!in_rst_ni);\n"
+            "    if (!first) assert (!trigger);\n  end\n\n"
+            "  miter u_miter (\n" + ",\n".join(conns) + "\n  );\nendmodule\n")
+
+
+def prove_from_reset(work, options, gold, gate, top, timeout):
+    with open(os.path.join(work, "miter.ys"), "w") as f:
+        f.write(MITER.format(defines=options, gold=gold, gate=gate, top=top))
+    proc = subprocess.run(["yosys", "-q", "-s", "miter.ys"], cwd=work, capture_output=True, text=True,
+                          timeout=timeout)
+    if proc.returncode != 0:
+        return False, proc.stdout + proc.stderr
+    with open(os.path.join(work, "miter.json")) as f:
+        ports = json.load(f)["modules"]["miter"]["ports"]
+    with open(os.path.join(work, "reset_top.sv"), "w") as f:
+        f.write(reset_top(ports))
+    with open(os.path.join(work, "reset.sby"), "w") as f:
+        f.write(SBY)
+    proc = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, capture_output=True, text=True,
+                          timeout=timeout)
+    return proc.returncode == 0 and "DONE (PASS" in proc.stdout, proc.stdout + proc.stderr
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -42,7 +126,7 @@ def main():
     parser.add_argument("top", help="module holding the mutated line")
     parser.add_argument("--small", action="store_true", help="reduced configuration")
     parser.add_argument("--depth", type=int, default=2)
-    parser.add_argument("--strategy", choices=sorted(STRATEGIES), default="sat")
+    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset"], default="sat")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--param", action="append", default=[],
                         help="NAME=VALUE of the top module, as the instance sets it")
@@ -75,10 +159,20 @@ def main():
             with open(path, "w") as f:
                 f.write(text.replace("rtl/", f"{tree}/rtl/"))
 
+        defines = (["IMD_SMALL"] if args.small else []) + args.define
+        options = " ".join([f"-D {d}" for d in defines] + [f"-G {p}" for p in args.param])
+        log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
+        if args.strategy == "reset":
+            proved, text = prove_from_reset(work, options, gold, gate, args.top, args.timeout)
+            with open(log, "w") as f:
+                f.write(text)
+            print(f"{args.id}: {'equivalent from reset' if proved else 'not proved'} ({args.top}, "
+                  f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
+                  f"log {log}")
+            return 0 if proved else 1
+
         config = os.path.join(work, "mutant.eqy")
         with open(config, "w") as f:
-            defines = (["IMD_SMALL"] if args.small else []) + args.define
-            options = " ".join([f"-D {d}" for d in defines] + [f"-G {p}" for p in args.param])
             # A black box needs its own module, so the hierarchy is kept
             blackbox = "".join(f"blackbox {m}*\n" for m in args.blackbox)
             hierarchy = " --keep-hierarchy" if args.blackbox else ""
@@ -88,7 +182,6 @@ def main():
                                strategy=STRATEGIES[args.strategy].format(depth=args.depth)))
         proc = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
                               capture_output=True, text=True, timeout=args.timeout)
-        log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
         with open(log, "w") as f:
             f.write(proc.stdout + proc.stderr)
         proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
