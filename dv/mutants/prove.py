@@ -4,6 +4,7 @@ import argparse
 import json
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -102,22 +103,33 @@ def reset_top(ports):
             "  miter u_miter (\n" + ",\n".join(conns) + "\n  );\nendmodule\n")
 
 
+def run_limited(cmd, cwd, timeout):
+    """Run a tool in its own process group, so a time-out also ends its children."""
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        out, _ = proc.communicate(timeout=timeout)
+        return proc.returncode, out
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        out, _ = proc.communicate()
+        return None, (out or "") + f"\ntime-out after {timeout} s\n"
+
+
 def prove_from_reset(work, options, gold, gate, top, timeout):
     with open(os.path.join(work, "miter.ys"), "w") as f:
         f.write(MITER.format(defines=options, gold=gold, gate=gate, top=top))
-    proc = subprocess.run(["yosys", "-q", "-s", "miter.ys"], cwd=work, capture_output=True, text=True,
-                          timeout=timeout)
-    if proc.returncode != 0:
-        return False, proc.stdout + proc.stderr
+    status, text = run_limited(["yosys", "-q", "-s", "miter.ys"], work, timeout)
+    if status != 0:
+        return False, text
     with open(os.path.join(work, "miter.json")) as f:
         ports = json.load(f)["modules"]["miter"]["ports"]
     with open(os.path.join(work, "reset_top.sv"), "w") as f:
         f.write(reset_top(ports))
     with open(os.path.join(work, "reset.sby"), "w") as f:
         f.write(SBY)
-    proc = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, capture_output=True, text=True,
-                          timeout=timeout)
-    return proc.returncode == 0 and "DONE (PASS" in proc.stdout, proc.stdout + proc.stderr
+    status, text = run_limited(["sby", "-f", "reset.sby"], work, timeout)
+    return status == 0 and "DONE (PASS" in text, text
 
 
 def main():
@@ -180,11 +192,11 @@ def main():
                                gold_extra=" ".join(os.path.join(gold, e) for e in args.extra),
                                gate_extra=" ".join(os.path.join(gate, e) for e in args.extra),
                                strategy=STRATEGIES[args.strategy].format(depth=args.depth)))
-        proc = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
-                              capture_output=True, text=True, timeout=args.timeout)
+        status, text = run_limited(["eqy", "-f", config, "-d", os.path.join(work, "eqy")], work,
+                                   args.timeout)
         with open(log, "w") as f:
-            f.write(proc.stdout + proc.stderr)
-        proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+            f.write(text)
+        proved = status == 0 and "Successfully proved designs equivalent" in text
         print(f"{args.id}: {'equivalent' if proved else 'not proved'} ({args.top}, "
               f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
               f"log {log}")
