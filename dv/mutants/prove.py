@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 
 import argparse
+import json
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -16,14 +18,14 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 
 EQY = """\
 [gold]
-read_slang {defines} -f {gold}/rtl/imd.f --top {top}
-prep -top {top}
+read_slang {defines} -f {gold}/rtl/imd.f {gold_extra} --top {top}{hierarchy}
+{blackbox}prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang {defines} -f {gate}/rtl/imd.f --top {top}
-prep -top {top}
+read_slang {defines} -f {gate}/rtl/imd.f {gate_extra} --top {top}{hierarchy}
+{blackbox}prep -top {top}
 memory_map
 opt_clean
 
@@ -35,6 +37,100 @@ STRATEGIES = {
     "pdr": "[strategy pdr]\nuse sby\nengine abc pdr\n",
 }
 
+# FROM RESET
+# eqy cuts both designs at registers of the same name, so it cannot prove a
+# changed reset value. This check builds one miter of the two whole designs
+# and proves with PDR that their outputs agree in every cycle after a reset
+# in the first cycle. RAM contents start free and independent.
+MITER = """\
+read_slang {defines} -f {gold}/rtl/imd.f --top {top}
+prep -top {top}
+chformal -remove
+memory_map
+opt_clean
+rename {top} gold
+design -stash gold
+read_slang {defines} -f {gate}/rtl/imd.f --top {top}
+prep -top {top}
+chformal -remove
+memory_map
+opt_clean
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter
+hierarchy -top miter
+write_rtlil miter.il
+write_json miter.json
+"""
+
+SBY = """\
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+read -formal reset_top.sv
+prep -top reset_top
+
+[files]
+miter.il
+reset_top.sv
+"""
+
+
+def reset_top(ports):
+    """Wrapper that holds rst_ni low in the first cycle and checks the miter after it."""
+    decls = []
+    conns = []
+    for name, port in ports.items():
+        if name == "trigger":
+            continue
+        width = len(port["bits"])
+        bits = f"[{width - 1}:0] " if width > 1 else ""
+        decls.append(f"    {port['direction']} logic {bits}{name}")
+        conns.append(f"      .{name}({name})")
+    conns.append("      .trigger(trigger)")
+    return ("module reset_top (\n" + ",\n".join(decls) + "\n);\n"
+            "  logic trigger;\n  logic first = 1'b1;\n\n"
+            "  always_ff @(posedge in_clk_i) first <= 1'b0;\n\n"
+            "  always_comb begin\n    if (first) assume (!in_rst_ni);\n"
+            "    if (!first) assert (!trigger);\n  end\n\n"
+            "  miter u_miter (\n" + ",\n".join(conns) + "\n  );\nendmodule\n")
+
+
+def run_limited(cmd, cwd, timeout):
+    """Run a tool in its own process group, so a time-out also ends its children."""
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        out, _ = proc.communicate(timeout=timeout)
+        return proc.returncode, out
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        out, _ = proc.communicate()
+        return None, (out or "") + f"\ntime-out after {timeout} s\n"
+
+
+def prove_from_reset(work, options, gold, gate, top, timeout):
+    with open(os.path.join(work, "miter.ys"), "w") as f:
+        f.write(MITER.format(defines=options, gold=gold, gate=gate, top=top))
+    status, text = run_limited(["yosys", "-q", "-s", "miter.ys"], work, timeout)
+    if status != 0:
+        return False, text
+    with open(os.path.join(work, "miter.json")) as f:
+        ports = json.load(f)["modules"]["miter"]["ports"]
+    with open(os.path.join(work, "reset_top.sv"), "w") as f:
+        f.write(reset_top(ports))
+    with open(os.path.join(work, "reset.sby"), "w") as f:
+        f.write(SBY)
+    status, text = run_limited(["sby", "-f", "reset.sby"], work, timeout)
+    return status == 0 and "DONE (PASS" in text, text
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -42,8 +138,15 @@ def main():
     parser.add_argument("top", help="module holding the mutated line")
     parser.add_argument("--small", action="store_true", help="reduced configuration")
     parser.add_argument("--depth", type=int, default=2)
-    parser.add_argument("--strategy", choices=sorted(STRATEGIES), default="sat")
+    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset"], default="sat")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--param", action="append", default=[],
+                        help="NAME=VALUE of the top module, as the instance sets it")
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--blackbox", action="append", default=[],
+                        help="module pattern kept as a black box, such as the RAM wrappers")
+    parser.add_argument("--extra", action="append", default=[],
+                        help="more source files, relative to the tree")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
     args = parser.parse_args()
 
@@ -68,19 +171,35 @@ def main():
             with open(path, "w") as f:
                 f.write(text.replace("rtl/", f"{tree}/rtl/"))
 
+        defines = (["IMD_SMALL"] if args.small else []) + args.define
+        options = " ".join([f"-D {d}" for d in defines] + [f"-G {p}" for p in args.param])
+        log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
+        if args.strategy == "reset":
+            proved, text = prove_from_reset(work, options, gold, gate, args.top, args.timeout)
+            with open(log, "w") as f:
+                f.write(text)
+            print(f"{args.id}: {'equivalent from reset' if proved else 'not proved'} ({args.top}, "
+                  f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
+                  f"log {log}")
+            return 0 if proved else 1
+
         config = os.path.join(work, "mutant.eqy")
         with open(config, "w") as f:
-            f.write(EQY.format(defines="-D IMD_SMALL" if args.small else "", gold=gold,
-                               gate=gate, top=args.top,
+            # A black box needs its own module, so the hierarchy is kept
+            blackbox = "".join(f"blackbox {m}*\n" for m in args.blackbox)
+            hierarchy = " --keep-hierarchy" if args.blackbox else ""
+            f.write(EQY.format(defines=options, gold=gold, gate=gate, top=args.top, blackbox=blackbox, hierarchy=hierarchy,
+                               gold_extra=" ".join(os.path.join(gold, e) for e in args.extra),
+                               gate_extra=" ".join(os.path.join(gate, e) for e in args.extra),
                                strategy=STRATEGIES[args.strategy].format(depth=args.depth)))
-        proc = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
-                              capture_output=True, text=True, timeout=args.timeout)
-        log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
+        status, text = run_limited(["eqy", "-f", config, "-d", os.path.join(work, "eqy")], work,
+                                   args.timeout)
         with open(log, "w") as f:
-            f.write(proc.stdout + proc.stderr)
-        proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+            f.write(text)
+        proved = status == 0 and "Successfully proved designs equivalent" in text
         print(f"{args.id}: {'equivalent' if proved else 'not proved'} ({args.top}, "
-              f"{'reduced' if args.small else 'full'} configuration), log {log}")
+              f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
+              f"log {log}")
         return 0 if proved else 1
     finally:
         shutil.rmtree(work, ignore_errors=True)
