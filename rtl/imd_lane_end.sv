@@ -187,6 +187,11 @@ module imd_lane_end
       charge_o
   ));
 
+  // a charge before the end of a piece carries a full period of reads
+  charge_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    charge_valid_o && !charge_o.ctx_free |-> 32'(charge_o.reads) >= ChargeEvery);
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_reads
     reads_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) read_i[c] |-> reads_q[c] != '1);

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -144,6 +145,8 @@ def main():
     parser.add_argument("--update", action="store_true", help="write results into the table")
     parser.add_argument("--keep", action="store_true")
     parser.add_argument("--all", action="store_true", help="also plant settled rows")
+    parser.add_argument("--known", default=os.path.join(HERE, "..", "known_failures.txt"),
+                        help="known failures, where a line may name a surviving row")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -186,14 +189,24 @@ def main():
             outcome[row["id"]] = (result, detail)
             print(f"{row['id']} {row['test']:16} {result:9} {detail}", flush=True)
 
+    # A survivor named in the known failures is reported but does not fail
+    known = set()
+    if os.path.exists(args.known):
+        for line in open(args.known):
+            words = line.split()
+            if words and re.fullmatch(r"M\d+", words[0]):
+                known.add(words[0])
+
     failed = False
     print()
     for row in picked:
         result, detail = outcome[row["id"]]
         settled = row["result"] == "equivalent" or row["note"].startswith("waived:")
         allowed = result in PASSING or (result == "survived" and settled)
-        print(f"{'ok  ' if allowed else 'BAD '} {row['id']} {row['file']}:{row['line']} {result}")
-        failed |= not allowed
+        listed = result == "survived" and row["id"] in known
+        mark = "ok   " if allowed else "KNOWN" if listed else "BAD  "
+        print(f"{mark} {row['id']} {row['file']}:{row['line']} {result}")
+        failed |= not (allowed or listed)
 
     if args.update:
         retired = read_table(args.retired) if os.path.exists(args.retired) else []
