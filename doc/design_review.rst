@@ -25,7 +25,7 @@ First review
      - With eight contexts per lane and the two arbitration iterations in their own stages, a denied context waits two cycles. A loop model gave 14.6 reads per cycle at six stages and 13.4 at eight, under the 14-read target. Two iterations in one stage need about 2.1 ns before crossbar wires.
      - target miss, timing
      - Twelve contexts per lane, one iteration per stage, at most eight stages, 32 bank halves
-     - ``make test-rulemem_full`` (15.30 reads per cycle on uniform random lines) and ``make test-matcher_throughput`` (15.18 on random text). At the top level ``top_throughput_short`` gives 14.22 reads per cycle on segments of 64 to 256 bytes, and ``top_throughput`` 10.80 on segments of 256 to 1,500 bytes, which is a known failure.
+     - ``make test-rulemem_full`` (15.30 reads per cycle on uniform random lines) and ``make test-matcher_throughput`` (15.18 on random text). At the top level ``top_throughput`` gives 15.07 reads per cycle on segments of 256 to 1,500 bytes and ``top_throughput_short`` 14.94 on segments of 64 to 256 bytes.
    * - R2
      - Flow F has S1 (1,500 B) scanning when S2 arrives refused or zero-length. If S2 joins the chain it never yields a final state and S3 hangs. If S2 skips the chain, S1's late state crosses the gap and a match split across S2 is reported.
      - hang, spurious match
@@ -60,7 +60,7 @@ First review
      - Two 1,500 B segments of one flow arrive back to back. S2's piece 0 waits for S1's last piece, so two full pieces run in series.
      - latency target miss
      - A state piece over the last 64 bytes, started from the root and dispatched first
-     - The state piece is cut by ingress and checked in ``ingress_small`` and ``top_long``. ``top_latency`` measures 1,500-byte segments at the 99th percentile, 4,839 cycles at 67.9% load, a known failure on its load check.
+     - The state piece is cut by ingress and checked in ``ingress_small`` and ``top_long``. ``top_latency`` measures 1,500-byte segments at the 99th percentile, 4,867 cycles at 70.0% load.
    * - R9
      - A 1,500 B segment costs about 1.12 reads per payload byte, so 14 reads per cycle is about 45 Gb/s. Patterns of 1 to 64 bytes match about 11% of random bytes, more reports than one per cycle.
      - overstated capacity, report-bound test
@@ -75,7 +75,7 @@ First review
      - A tenant at 70% load keeps about six contexts busy. With its maximum at the fair share, the wait for a context puts the 99th percentile near 16,000 cycles.
      - latency target miss
      - Minimum at part of the fair share, maximum about twice it, least-loaded placement
-     - ``sched_reserve`` (idle tenants get their minimum behind held maximums), ``sched_random`` and ``sched_limits`` (every dispatch and lane choice compared with a cycle model of the scheduler). ``top_latency`` and ``top_latency_adversary`` set each tenant's minimum at its share and its maximum at twice that, and give 4,839 and 5,095 cycles at the 99th percentile, at 67.9% and 64.1% load, known failures on the load check.
+     - ``sched_reserve`` (idle tenants get their minimum behind held maximums), ``sched_random`` and ``sched_limits`` (every dispatch and lane choice compared with a cycle model of the scheduler). ``top_latency`` and ``top_latency_adversary`` set each tenant's minimum at half its share and its maximum at twice its share, and give 4,867 and 5,593 cycles at the 99th percentile, both at 70.0% load.
 
 Second reading
 --------------
@@ -98,12 +98,12 @@ Second reading
      - One tenant reads a single hot line from many contexts of each lane. With four candidates per lane taken oldest first, its contexts fill the candidate slots and another tenant gets 2 to 3 reads per cycle against a share of 7.
      - isolation breach
      - A lane offers at most one candidate per bank half, and each half grants round robin across lanes
-     - ``rulemem_full`` and ``rulemem_small`` hot-line cases, other tenants at 101% to 103% of their all-random rate
+     - ``rulemem_full`` and ``rulemem_small`` hot-line cases, other tenants at 101% to 103% of their all-random rate. At the top level the reads adversary of the isolation runs (row S3) sends the payload with the most reads per byte on its rule set.
    * - S3
      - Context minimums at the full fair share add up to all 192 contexts, so no tenant can exceed its share and the latency target is out of reach. Lending reserved contexts instead breaks the guarantee.
      - latency target miss, isolation breach
      - Minimums are set at part of the share, only unreserved contexts are lent, up to the maximum. Tenants are then served by deficit-weighted round robin in node reads, those below their minimum first.
-     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). At the top level the other tenants get at least 92.7% (equal weights) and 94.7% (unequal) of their share beside a reads adversary over 100,000 cycles (``top_isolation_reads_long``, ``top_isolation_reads_unequal_long``), but only at about 9.6 reads per cycle in all, and 88.9% and 88.3% over 20,000 cycles (``top_isolation_reads``, ``top_isolation_reads_unequal``, known failures).
+     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). At the top level, with a context charging every 32 reads, the other tenants get at least 99.0% (equal weights) and 98.0% (unequal) of their share by the design's read counters beside a reads adversary over 20,000 cycles at about 15 reads per cycle (``top_isolation_reads``, ``top_isolation_reads_unequal``), 99.2% and 99.4% over 100,000 cycles (``top_isolation_reads_long``, ``top_isolation_reads_unequal_long``), and 94.4% with every tenant on its own image (``top_isolation_reads_own``), where the adversary takes about 128% of its share for a cause not found.
    * - S4
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption

@@ -472,6 +472,9 @@ Deficits
 Each tenant has a signed deficit in node reads. It is zero after ``rst_ni``
 and is kept across a tenant reset.
 
+- A context sends a charge after every 32 node reads and at the end of its
+  piece, so the deficit and the read counter of a tenant trail its reads by
+  at most 32 per context it holds.
 - Every charge that a lane sends subtracts its reads from the tenant's
   deficit one cycle after the scheduler takes it. The scheduler takes one
   charge per cycle.

@@ -70,11 +70,13 @@ corner, 2.222 ns, data pins only, before placement.
 | node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.30 | `make test-rulemem_full` |
 | node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 14.98 (0.009 reports per cycle) | `make test-matcher_throughput_min2` |
 | the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.34, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 64 to 256 bytes | 14 | 14.22 | `make test-top_throughput_short` |
-| the same with segments of 256 to 1,500 bytes | 14 | 10.80 | `make test-top_throughput` |
-| lowest share of weighted node reads beside an adversary, equal and unequal weights, 100,000 cycles | 90% | 92.7% and 94.7% (reads adversary), 106.2% and 99.9% (matches adversary, 20,000 cycles) | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long`, `test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
-| the reads adversary over 20,000 cycles | 90% | 88.9% and 88.3% by the read counters | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,839 (at 67.9% load), 5,095 with the adversary (at 64.1% load) | `make test-top_latency`, `test-top_latency_adversary` |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.07 (13.26 bytes per cycle) | `make test-top_throughput` |
+| the same with segments of 64 to 256 bytes | 14 | 14.94 | `make test-top_throughput_short` |
+| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 99.0% and 98.0% (98.8% and 98.2% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
+| the same over 100,000 cycles | 90% | 99.2% and 99.4% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` |
+| the same with every tenant on its own 300-pattern image | 90% | 94.4% (94.6% by the granted reads), at 11.3 reads per cycle | `make test-top_isolation_reads_own` |
+| the same beside a matches adversary, equal and unequal weights | 90% | 111.4% and 106.8% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,867, and 5,593 with the reads adversary, both at 70.0% load with 11 samples above the percentile | `make test-top_latency`, `test-top_latency_adversary` |
 | read shares of the scheduler alone, four phases of weights | 90% | at least 94% | `make test-sched_share` |
 | hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
 | ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` |
@@ -83,10 +85,11 @@ corner, 2.222 ns, data pins only, before placement.
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 345,408 bytes (5,397 lines) | `make test-image_budget` |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
 
-The isolation runs reach about 9.6 node reads per cycle in all, below
-saturation of the rule memory, so they do not yet show isolation under full
-load. The latency runs miss their 69% load check because the testbench holds
-a tenant's next segment until its blocks fit the tenant's floor.
+The isolation runs on the shared 2,000-pattern image load the rule memory to
+about 15 node reads per cycle. With every tenant on its own 300-pattern image
+about a third of the bytes are root steps without a read, so the lanes cap
+the rule memory at about 11.3 reads per cycle, and the reads adversary then
+takes about 128% of its share while every other tenant keeps at least 94%.
 
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
@@ -106,7 +109,7 @@ units in `imd_top` have not been timed.
 | `imd_segbuf` | 88,443 | 36,483 | +667.1 ps |
 | `imd_dma` | 2,636 | 376 | +1,159.2 ps |
 | `imd_rulemem` | 305,619 | 214,807 | +693.9 ps |
-| `imd_image` | 86,510 | 11,244 | +774.2 ps |
+| `imd_image` | 115,529 | 14,929 | +680.4 ps |
 
 The `imd_rulemem` row was measured before the image unit gained attach and
 drain, which do not change the rule memory.
@@ -119,17 +122,18 @@ not finish it in 45 minutes.
 | --- | --- |
 | timing | every unit meets 2.222 ns alone before placement, `imd_ingress` by only 48.4 ps on a path between two of its ports; the paths between units, including the cutter's header path into the flow store, are not timed, and address nets of up to 48 macro pins are unbuffered before placement; no layout |
 | image size | a 2,000-pattern image of 1 to 64 bytes is 1.7 times the budget, because every pattern end without children is a bitmap line of its own (a path node holds no rule IDs) and a path node holds at most 36 states and four pointers. A path node that ends on a leaf holding its one rule ID inline was built and gave 3,521 lines, but it lowered `matcher_throughput_min2` to 12.71 reads per cycle for a cause not found, so it was not kept. By a count of the same pattern set, only layouts with tagged pointer slots (2,957 lines) or two chains per line (about 2,550) meet the budget with a margin; neither is built |
-| throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path |
-| throughput with long segments | the top-level test reaches 10.80 node reads per cycle on segments of 256 to 1,500 bytes, because its own block-floor hold keeps too few segments in flight |
-| isolation under full load | the isolation runs load the rule memory to about 9.6 reads per cycle, and the reads adversary is within 90% only over 100,000 cycles, because charges reach the counters every 256 reads |
-| latency load | the latency runs reach 67.9% and 64.1% load against 69% |
+| throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
+| own-image isolation | with every tenant on its own 300-pattern image the reads adversary takes about 128% of its share of node reads (`top_isolation_reads_own`), while the others keep at least 94%; the cause of the excess is not found |
+| performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
+| RAM macro models | only the segment buffer's RAMs are simulated on models of the macros (`segbuf_small_macros`, `segbuf_full_macros`); the other units' macro tilings, including `fakeregfile_32x46` and `fakeram7_2048x39`, are built only by synthesis |
+| matcher bench feed | the 16-lane matcher bench's reads per cycle depend on how many contexts it keeps fed, which shifts with the image's size and load time |
 | truncate mode | a truncating tenant's output already started when it is held sends its whole list |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
 | drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit |
 | bridge piece cost | every segment of 64 bytes or more takes one more piece record and one dispatch, also when it does not migrate |
 | file size | `imd_lane.sv` holds slightly over 600 lines of logic |
-| planted faults | 29 rows: 26 killed, one proved equivalent with eqy, two waived with their reasons in `dv/mutants/table.tsv`; M03 was retired because the cutter's header line was rewritten, and no replacement row has been drawn yet, nor rows for the new files; several line numbers in the table are stale, the runner finds each line by its text |
+| planted faults | 51 rows in `dv/mutants/table.tsv`: 43 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, and four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`); the whole table takes about 27 minutes on a loaded 8-core machine |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
