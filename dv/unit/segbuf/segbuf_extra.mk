@@ -6,4 +6,4 @@ $(eval $(call vtest,segbuf_small_macros,tb_segbuf,$(SEGBUF_MACRO_SRC),+define+IM
 $(eval $(call vtest,segbuf_full_macros,tb_segbuf,$(SEGBUF_MACRO_SRC),+define+IMD_FAKERAM,2,))
 
 # Reduced segment buffer bench with a cycle watchdog bound in
-$(eval $(call vtest,segbuf_small_watchdog,tb_segbuf,$(SEGBUF_SRC) dv/unit/segbuf/segbuf_watchdog.sv,+define+IMD_SMALL,1,))
+$(eval $(call vtest,segbuf_small_watchdog,tb_segbuf,$(SEGBUF_SRC) dv/unit/common/unit_watchdog.sv dv/unit/segbuf/segbuf_watchdog.sv,+define+IMD_SMALL,1,))
