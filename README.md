@@ -81,6 +81,7 @@ corner, 2.222 ns, data pins only, before placement.
 | hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
 | ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
+| reports collected per tenant beside a tenant that offers a report every cycle on most lanes, three phases of weights and rates | 90% of the weighted share | at least 99.8% (reduced) and 99.6% (full size) | `make test-report_unit`, `make test-report_unit_full` |
 | ring bursts of one tenant on every lane, full load | up to 16 entries | 148 of 152 bursts carry 16 entries; 146 of 152 at full size | `make test-report_unit`, `make test-report_unit_full` |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 345,408 bytes (5,397 lines) | `make test-image_budget` |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
