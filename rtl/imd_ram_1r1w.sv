@@ -13,19 +13,27 @@ module imd_ram_1r1w #(
   output logic [Width-1:0] rdata_o
 );
 
+  // Arrays over MaxFlopBits are built from the platform's macros when
+  // IMD_FAKERAM is defined, and are flops otherwise.
 `ifdef IMD_FAKERAM
-  // FAKEREGFILE MACROS
-  // Arrays over MaxFlopBits are tiled from one register-file shape, chosen
-  // by depth. The row of a read is registered with the read.
   localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned MacroDepth = (Depth <= 32) ? 32 : (Depth <= 64) ? 64 : 128;
-  localparam int unsigned MacroWidth = (Depth <= 32) ? 46 : 64;
-  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
-  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam bit UseMacros = (Depth * Width > MaxFlopBits);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
 
-  if (Depth * Width > MaxFlopBits) begin : g_macro
+  if (UseMacros) begin : g_macro
+`ifdef IMD_FAKERAM
+    // FAKEREGFILE MACROS
+    // Arrays over MaxFlopBits are tiled from one register-file shape, chosen
+    // by depth. The row of a read is registered with the read.
+    localparam int unsigned MacroDepth = (Depth <= 32) ? 32 : (Depth <= 64) ? 64 : 128;
+    localparam int unsigned MacroWidth = (Depth <= 32) ? 46 : 64;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
     logic [MacroAddrW+RowW-1:0] waddr_wide;
     logic [MacroAddrW+RowW-1:0] raddr_wide;
     logic [RowW-1:0] wr_row;
@@ -95,7 +103,10 @@ module imd_ram_1r1w #(
         end
       end
     end
+`endif
   end else begin : g_flops
+    // A read of the address written in the same cycle returns the old data,
+    // as the register-file macro does. Callers forward around it.
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -107,22 +118,6 @@ module imd_ram_1r1w #(
       end
     end
   end
-`else
-  // BEHAVIOURAL MODEL
-  // A read of the address written in the same cycle returns the old data,
-  // as the register-file macro does. Callers forward around it.
-  logic [Width-1:0] mem_q [Depth];
-
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
-    if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
-    end
-  end
-
-`endif
 
   // ASSERTIONS
 `ifndef SYNTHESIS

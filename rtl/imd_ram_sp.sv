@@ -12,19 +12,27 @@ module imd_ram_sp #(
   output logic [Width-1:0] rdata_o
 );
 
+  // Arrays over MaxFlopBits are built from the platform's macros when
+  // IMD_FAKERAM is defined, and are flops otherwise.
 `ifdef IMD_FAKERAM
-  // FAKERAM MACROS
-  // Arrays over MaxFlopBits are tiled from one macro shape, chosen by depth.
-  // The row of a read is registered with the read, as the macro output is.
   localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : (Depth <= 256) ? 256 : 2048;
-  localparam int unsigned MacroWidth = (Depth <= 256) ? 256 : 39;
-  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
-  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam bit UseMacros = (Depth * Width > MaxFlopBits);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
 
-  if (Depth * Width > MaxFlopBits) begin : g_macro
+  if (UseMacros) begin : g_macro
+`ifdef IMD_FAKERAM
+    // FAKERAM MACROS
+    // Arrays over MaxFlopBits are tiled from one macro shape, chosen by depth.
+    // The row of a read is registered with the read, as the macro output is.
+    localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : (Depth <= 256) ? 256 : 2048;
+    localparam int unsigned MacroWidth = (Depth <= 256) ? 256 : 39;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
     logic [MacroAddrW+RowW-1:0] addr_wide;
     logic [RowW-1:0] row;
     logic [RowW-1:0] rd_row_q;
@@ -79,7 +87,9 @@ module imd_ram_sp #(
         end
       end
     end
+`endif
   end else begin : g_flops
+    // Read data holds until the next read, as the macro's does.
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -92,23 +102,6 @@ module imd_ram_sp #(
       end
     end
   end
-`else
-  // BEHAVIOURAL MODEL
-  // The layout flow replaces this array by fakeram macros for arrays over
-  // 4,096 bits. Read data holds until the next read, as the macro's does.
-  logic [Width-1:0] mem_q [Depth];
-
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= mem_q[addr_i];
-      end
-    end
-  end
-
-`endif
 
   // ASSERTIONS
 `ifndef SYNTHESIS
