@@ -226,7 +226,9 @@ Front end
 - Ingress takes one beat per cycle and write-combines two beats into a
   32-byte chunk. A chunk write and a lane fetch that meet on a buffer bank
   take turns, and lanes are served round robin per bank, so a write waits at
-  most one cycle and a fetch at most 2 x NumLanes - 1 cycles. Fetch data
+  most one cycle and a fetch at most 2 x NumLanes - 1 cycles. The write wins
+  the first meeting on a bank after reset, and an access alone on its bank
+  leaves the turn as it is. Fetch data
   returns three cycles after the request is taken.
 - Block releases from the lanes and the reference counts set by ingress
   share one count update per cycle, round robin, so a release waits at most

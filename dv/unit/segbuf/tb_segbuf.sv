@@ -38,6 +38,7 @@ package tb_segbuf_pkg;
   localparam int unsigned FetchLatency = 3;
   localparam int unsigned FreedLatency = 5;
   localparam int unsigned FetchWaitBound = 2 * NumLanes - 1;
+  localparam int unsigned NumSegBanks = 8;  // chunks interleave by chunk[2:0]
 
   typedef struct {
     int unsigned  cycle;
@@ -83,6 +84,7 @@ package tb_segbuf_pkg;
     bit rel_on[NumLanes];
     fetch_exp_t fetch_exp[NumLanes][$];
     freed_exp_t freed_exp[$];
+    bit write_first[NumSegBanks];  // the write wins the next meeting on the bank
 
     // knobs
     int unsigned take_pct;
@@ -138,6 +140,7 @@ package tb_segbuf_pkg;
       end
       wr_wait  = 0;
       ref_wait = 0;
+      foreach (write_first[b]) write_first[b] = 1;
     endfunction
 
     function void fail(string msg);
@@ -232,6 +235,26 @@ package tb_segbuf_pkg;
     // Sample the handshakes of the cycle, just before the clock edge
     function void sample ();
       int unsigned offers = 0;
+
+      // bank turns: a write and a fetch that meet on a bank take turns, the
+      // write first after reset, and a lone access changes no turn
+      for (int unsigned b = 0; b < NumSegBanks; b++) begin
+        bit write_here = vif.wr_valid && (vif.wr_chunk[2:0] == 3'(b));
+        bit fetch_here = 0;
+        bit fetch_won = 0;
+        for (int l = 0; l < NumLanes; l++) begin
+          if (vif.fetch_valid[l] && (vif.fetch_req[l].chunk[2:0] == 3'(b))) begin
+            fetch_here = 1;
+            fetch_won |= vif.fetch_ready[l];
+          end
+        end
+        if (write_here && fetch_here) begin
+          if (vif.wr_ready != write_first[b] || fetch_won == write_first[b])
+            fail($sformatf("bank %0d meeting: write taken %0b, fetch taken %0b, write's turn %0b",
+                           b, vif.wr_ready, fetch_won, write_first[b]));
+          write_first[b] = !write_first[b];
+        end
+      end
 
       // allocation
       if (vif.alloc_take) begin
