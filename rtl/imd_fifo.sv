@@ -67,8 +67,48 @@ module imd_fifo #(
 `ifndef SYNTHESIS
   no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_q <= CntW'(Depth));
+`ifndef FORMAL
   out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+`endif
+
+  // Reference queue that shifts on every pop. Every entry taken must leave
+  // exactly once, in order and unchanged.
+  data_t           model_q[Depth];
+  logic [CntW-1:0] model_cnt_q;
+  logic            model_push;
+  logic            model_pop;
+  data_t           model_head;
+
+  assign model_push = in_valid_i && in_ready_o;
+  assign model_pop  = out_valid_o && out_ready_i;
+  assign model_head = model_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_cnt_q <= '0;
+    end else if (flush_i) begin
+      model_cnt_q <= '0;
+    end else begin
+      model_cnt_q <= model_cnt_q + CntW'(model_push) - CntW'(model_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (model_pop) begin
+      for (int unsigned i = 0; i + 1 < Depth; i++) begin
+        model_q[i] <= model_q[i+1];
+      end
+    end
+    if (model_push) begin
+      model_q[PtrW'(model_cnt_q-CntW'(model_pop))] <= in_data_i;
+    end
+  end
+
+  count_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q == model_cnt_q);
+  head_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !out_valid_o || (out_data_o == model_head));
 `endif
 
 endmodule

@@ -49,9 +49,28 @@ module imd_rr_arb #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   onehot_grant: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(gnt_o) && ((gnt_o & ~req_i) == '0));
+    ((gnt_o & (gnt_o - 1'b1)) == '0) && ((gnt_o & ~req_i) == '0));
   grant_when_req: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (req_i != '0) |-> (gnt_o != '0));
+    (req_i == '0) || (gnt_o != '0));
+
+  // Accepted grants to other requesters while a request waits. The pointer
+  // passes each of them at most once, so no request sees more than N-1.
+  for (genvar i = 0; i < N; i++) begin : g_wait
+    logic [IdxW:0] passed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= '0;
+      end else if (!req_i[i] || (gnt_o[i] && accept_i)) begin
+        passed_q <= '0;
+      end else if (valid_o && accept_i && (passed_q != '1)) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    wait_bounded: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(passed_q) <= N - 1);
+  end
 `endif
 
 endmodule
