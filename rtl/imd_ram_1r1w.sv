@@ -121,9 +121,9 @@ module imd_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  waddr_in_range: assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth))
+  waddr_in_range: assert property (@(posedge clk_i) !we_i || (32'(waddr_i) < Depth))
     else $error("imd_ram_1r1w: write address %0d out of range", waddr_i);
-  raddr_in_range: assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth))
+  raddr_in_range: assert property (@(posedge clk_i) !re_i || (32'(raddr_i) < Depth))
     else $error("imd_ram_1r1w: read address %0d out of range", raddr_i);
 `endif
 

@@ -105,7 +105,7 @@ module imd_ram_sp #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  addr_in_range: assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth))
+  addr_in_range: assert property (@(posedge clk_i) !req_i || (32'(addr_i) < Depth))
     else $error("imd_ram_sp: address %0d out of range", addr_i);
 `endif
 

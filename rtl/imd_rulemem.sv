@@ -156,18 +156,97 @@ module imd_rulemem
   // ASSERTIONS
 `ifndef SYNTHESIS
   write_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_q |-> (32'(wait_q) <= WaitMax + 1))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pend_q || (32'(wait_q) <= WaitMax + 1))
   else $error("imd_rulemem: load write waited %0d cycles", wait_q);
   write_forced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pend_q && (32'(wait_q) == WaitMax + 1)) |-> wr_go);
+    !(pend_q && (32'(wait_q) == WaitMax + 1)) || wr_go);
   write_in_memory :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take |-> (32'(wr_i.line) < MemLines))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_take || (32'(wr_i.line) < MemLines))
   else $error("imd_rulemem: load write to line %0d past the memory", wr_i.line);
+`ifndef FORMAL
   write_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_valid_i && !wr_ready_o) |=> $stable(
       wr_i
   ) || !wr_valid_i);
+`endif
+
+  // RESPONSE SCOREBOARD
+  // Context and region verdict of every offered candidate, carried to its
+  // grant two cycles later and then to the response three cycles after that.
+  // Every grant must give exactly one response on its own lane with its own
+  // context.
+  localparam int unsigned GrantLag = 2;
+  localparam int unsigned RspLag = 3;
+
+  ctx_t                      offer_ctx_q[GrantLag][NumLanes][CandPerLane];
+  logic [   CandPerLane-1:0] offer_err_q[GrantLag][NumLanes];
+  logic [        RspLag-1:0] exp_valid_q[NumLanes];
+  logic [        RspLag-1:0] exp_err_q  [NumLanes];
+  ctx_t                      exp_ctx_q  [NumLanes][RspLag];
+  ctx_t                      grant_ctx  [NumLanes];
+  logic [      NumLanes-1:0] grant_err;
+  logic [      NumLanes-1:0] rsp_matches;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned c = 0; c < CandPerLane; c++) begin
+        offer_ctx_q[0][l][c] <= req_i[l][c].ctx;
+        offer_err_q[0][l][c] <= !((req_i[l][c].line < req_i[l][c].limit)
+            && (32'(req_i[l][c].base) + 32'(req_i[l][c].line) < MemLines));
+        offer_ctx_q[1][l][c] <= offer_ctx_q[0][l][c];
+      end
+      offer_err_q[1][l] <= offer_err_q[0][l];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grant_ctx[l] = '0;
+      grant_err[l] = 1'b0;
+      for (int unsigned c = 0; c < CandPerLane; c++) begin
+        if (gnt_o[l][c]) begin
+          grant_ctx[l] = grant_ctx[l] | offer_ctx_q[1][l][c];
+          grant_err[l] = grant_err[l] | offer_err_q[1][l][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        exp_valid_q[l] <= '0;
+      end
+    end else begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        exp_valid_q[l] <= {exp_valid_q[l][RspLag-2:0], gnt_o[l] != '0};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      exp_err_q[l] <= {exp_err_q[l][RspLag-2:0], grant_err[l]};
+      exp_ctx_q[l][0] <= grant_ctx[l];
+      for (int unsigned s = 1; s < RspLag; s++) begin
+        exp_ctx_q[l][s] <= exp_ctx_q[l][s-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      rsp_matches[l] = (rsp_o[l].valid == exp_valid_q[l][RspLag-1])
+          && (!rsp_o[l].valid
+              || ((rsp_o[l].ctx == exp_ctx_q[l][RspLag-1])
+                  && (rsp_o[l].err == exp_err_q[l][RspLag-1])));
+    end
+  end
+
+  one_response_per_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_matches == '1)
+  else $error("imd_rulemem: response does not match its grant (lanes %b)", ~rsp_matches);
 `endif
 
 endmodule

@@ -149,15 +149,39 @@ module imd_segbuf_freelist #(
     assert (Depth == (1 << PtrW))
     else $fatal(1, "imd_segbuf_freelist: Depth must be a power of two");
   end
+
+  // Identifiers handed out and not yet returned
+  logic [Depth-1:0] out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else begin
+      if (pop_i && pop_valid_o) begin
+        out_q[PtrW'(pop_data_o)] <= 1'b1;
+      end
+      if (push_i) begin
+        out_q[PtrW'(push_data_i)] <= 1'b0;
+      end
+    end
+  end
+
+  pop_is_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(pop_i && pop_valid_o) || !out_q[PtrW'(pop_data_o)])
+  else $error("imd_segbuf_freelist: entry %0d handed out twice", pop_data_o);
+  push_is_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_i || out_q[PtrW'(push_data_i)])
+  else $error("imd_segbuf_freelist: entry %0d returned while free", push_data_i);
   no_push_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |-> !push_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sweep_q && push_i));
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_i |-> (32'(ram_cnt_q) + 32'(out_cnt) + 32'(rd_pend_q) < Depth));
+    !push_i || (32'(ram_cnt_q) + 32'(out_cnt) + 32'(rd_pend_q) < Depth));
   out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pend_q |-> out_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_pend_q || out_in_ready);
   pop_when_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> pop_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || pop_valid_o);
 `endif
 
 endmodule

@@ -313,9 +313,64 @@ module imd_xbar
     end
   end
 
+  // Read row and half rebuilt from the accepted request of each half
+  logic [NumHalves-1:0] read_in_region;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHalves; h++) begin
+      read_in_region[h] = 1'b0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        for (int unsigned c = 0; c < NumCand; c++) begin
+          if (accept[l][c] && (32'(half1_q[l][c]) == h)
+              && (line1_q[l][c] < limit1_q[l][c])
+              && (32'(base1_q[l][c]) + 32'(line1_q[l][c]) < MemLines)
+              && ((32'(row_o[h]) << HalfW) + h == 32'(base1_q[l][c]) + 32'(line1_q[l][c]))) begin
+            read_in_region[h] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Accepted in-region candidates checked against their request fields
+  logic [NumLanes*NumCand-1:0] accept_outside;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned c = 0; c < NumCand; c++) begin
+        accept_outside[l*NumCand+c] = accept[l][c] && ok1_q[l][c]
+            && !((line1_q[l][c] < limit1_q[l][c])
+                 && (32'(base1_q[l][c]) + 32'(line1_q[l][c]) < MemLines)
+                 && (32'({row1_q[l][c], half1_q[l][c]})
+                     == 32'(base1_q[l][c]) + 32'(line1_q[l][c])));
+      end
+    end
+  end
+
+  // Cycles a lane has offered and waited for a grant. Each half's pointer
+  // moves past another lane at most twice before it reaches this one, and
+  // a write hold costs one more cycle.
+  localparam int unsigned GrantWaitMax = 2 * NumHalves * (NumLanes - 1) + 2;
+  localparam int unsigned GrantWaitW = $clog2(GrantWaitMax + 2);
+
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_sva
+    logic [GrantWaitW-1:0] grant_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        grant_wait_q <= '0;
+      end else if ((valid1_q[l] == '0) || (accept[l] != '0)) begin
+        grant_wait_q <= '0;
+      end else if (32'(grant_wait_q) <= GrantWaitMax) begin
+        grant_wait_q <= grant_wait_q + 1'b1;
+      end
+    end
+
+    grant_wait_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(grant_wait_q) <= GrantWaitMax)
+    else $error("imd_xbar: lane %0d offered for %0d cycles without a grant", l, grant_wait_q);
     one_grant_per_lane :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(accept[l]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (accept[l] & (accept[l] - 1'b1)) == '0);
     grant_only_offered :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (accept[l] & ~valid1_q[l]) == '0);
     for (genvar c = 0; c < NumCand; c++) begin : g_cand_sva
@@ -327,18 +382,14 @@ module imd_xbar
       end
       half_of_line :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_i[l][c].valid |->
-          (32'(req_i[l][c].half) == (32'(req_i[l][c].base) + 32'(req_i[l][c].line)) % NumHalves))
+        !req_i[l][c].valid
+          || (32'(req_i[l][c].half) == (32'(req_i[l][c].base) + 32'(req_i[l][c].line)) % NumHalves))
       else
         $error(
             "imd_xbar: lane %0d offers half %0d for line %0d", l, req_i[l][c].half, req_i[l][c].line
         );
-      read_in_region :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (accept[l][c] && ok1_q[l][c]) |->
-          ((line1_q[l][c] < limit1_q[l][c])
-           && (32'(base1_q[l][c]) + 32'(line1_q[l][c]) < MemLines)
-           && (32'({row1_q[l][c], half1_q[l][c]}) == 32'(base1_q[l][c]) + 32'(line1_q[l][c]))))
+      accept_in_region :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !accept_outside[l*NumCand+c])
       else $error("imd_xbar: lane %0d read outside its region", l);
     end
   end
@@ -355,8 +406,11 @@ module imd_xbar
     end
     one_grant_per_half :
     assert property (@(posedge clk_i) disable iff (!rst_ni) takers <= 1);
+    read_only_in_region :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_o[h] || read_in_region[h])
+    else $error("imd_xbar: half %0d read row %0d outside the reader's region", h, row_o[h]);
     hold_blocks_reads :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i[h] |=> !rd_o[h]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !hold_q[h] || !rd_o[h]);
   end
 `endif
 

@@ -99,13 +99,17 @@ module imd_xbar_rsp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_sva
-    one_half_per_lane :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mem_sel_q[l]));
-    select_only_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (mem_sel_q[l] != '0) |-> (mem_valid_q[l] && !mem_err_q[l]));
+  logic [NumLanes-1:0] sel_bad;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      sel_bad[l] = ((mem_sel_q[l] & (mem_sel_q[l] - 1'b1)) != '0)
+          || ((mem_sel_q[l] != '0) && !(mem_valid_q[l] && !mem_err_q[l]));
+    end
   end
+
+  one_half_per_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel_bad == '0);
 `endif
 
 endmodule
