@@ -150,16 +150,69 @@ module imd_report_take
   // ASSERTIONS
 `ifndef SYNTHESIS
   take_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_gnt));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_gnt & (lane_gnt - 1'b1)) == '0);
   take_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_any |-> rpt_valid_i[lane_idx] && lane_req[lane_idx]);
+    !lane_any || (rpt_valid_i[lane_idx] && lane_req[lane_idx]));
   lane_tenant_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_any |-> 32'(rpt_i[lane_idx].tenant) < NumT);
+    !lane_any || (32'(rpt_i[lane_idx].tenant) < NumT));
   first_served_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_first != '0 |-> (lane_gnt & lane_first) != '0);
+    (lane_first == '0) || ((lane_gnt & lane_first) != '0));
+
+  // Entries of other lanes taken while an eligible lane waits. Every other
+  // lane's tenant takes at most its quantum and the charge lag before the
+  // round ends, and the round-robin pointer reaches the lane within NumL
+  // rounds. Markers cost their tenant nothing, so they are not counted and
+  // their rate is bounded by the lanes' pieces instead. The largest quantum
+  // since reset is used because a deficit can outlive a lowered quantum.
+  localparam int unsigned RptWaitW = 20;
+
+  logic [7:0] quantum_max_q;
+  logic [7:0] quantum_max;
+  logic [31:0] rpt_wait_max;
+
+  always_comb begin
+    quantum_max = quantum_max_q;
+    for (int unsigned t = 0; t < NumT; t++) begin
+      if (tenant_cfg_i[t].rpt_quantum > quantum_max) begin
+        quantum_max = tenant_cfg_i[t].rpt_quantum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quantum_max_q <= 8'd1;
+    end else begin
+      quantum_max_q <= quantum_max;
+    end
+  end
+
+  assign rpt_wait_max = NumL * ((NumL - 1) * (32'(quantum_max_q) + 2) + 3);
+
+  logic other_entry;
+
+  assign other_entry = lane_any && (rpt_i[lane_idx].kind == RptEntry);
+
+  for (genvar l = 0; l < NumL; l++) begin : g_wait
+    logic [RptWaitW-1:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (!lane_req[l] || lane_gnt[l]) begin
+        wait_q <= '0;
+      end else if (other_entry && (32'(wait_q) <= rpt_wait_max)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    take_wait_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q) <= rpt_wait_max)
+    else $error("imd_report_take: lane %0d passed over for %0d entries", l, wait_q);
+  end
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 [options]
 mode prove
+depth 16
 timeout 600
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --no-synthesis-define -D FORMAL imd_pkg.sv imd_ram_sp.sv imd_bank.sv imd_xbar.sv imd_xbar_rsp.sv imd_rulemem.sv imd_formal_rulemem.sv --top imd_formal_rulemem
