@@ -169,8 +169,8 @@ module imd_report_take
   // since reset is used because a deficit can outlive a lowered quantum.
   localparam int unsigned RptWaitW = 20;
 
-  logic [7:0] quantum_max_q;
-  logic [7:0] quantum_max;
+  logic [ 7:0] quantum_max_q;
+  logic [ 7:0] quantum_max;
   logic [31:0] rpt_wait_max;
 
   always_comb begin

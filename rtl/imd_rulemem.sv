@@ -179,14 +179,14 @@ module imd_rulemem
   localparam int unsigned GrantLag = 2;
   localparam int unsigned RspLag = 3;
 
-  ctx_t                      offer_ctx_q[GrantLag][NumLanes][CandPerLane];
-  logic [   CandPerLane-1:0] offer_err_q[GrantLag][NumLanes];
-  logic [        RspLag-1:0] exp_valid_q[NumLanes];
-  logic [        RspLag-1:0] exp_err_q  [NumLanes];
-  ctx_t                      exp_ctx_q  [NumLanes][RspLag];
-  ctx_t                      grant_ctx  [NumLanes];
-  logic [      NumLanes-1:0] grant_err;
-  logic [      NumLanes-1:0] rsp_matches;
+  ctx_t                   offer_ctx_q [GrantLag] [NumLanes] [CandPerLane];
+  logic [CandPerLane-1:0] offer_err_q [GrantLag] [NumLanes];
+  logic [     RspLag-1:0] exp_valid_q [NumLanes];
+  logic [     RspLag-1:0] exp_err_q   [NumLanes];
+  ctx_t                   exp_ctx_q   [NumLanes] [  RspLag];
+  ctx_t                   grant_ctx   [NumLanes];
+  logic [   NumLanes-1:0] grant_err;
+  logic [   NumLanes-1:0] rsp_matches;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < NumLanes; l++) begin

@@ -17,13 +17,13 @@ module imd_formal_report_take
         EpochW: 8
     }
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input tenant_cfg_t               tenant_cfg_i [Cfg.NumTenants],
-    input logic [Cfg.NumTenants-1:0] entry_block_i,
-    input logic                      mark_room_i,
-    input logic                      rpt_valid_i  [  Cfg.NumLanes],
-    input lane_rpt_t                 rpt_i        [  Cfg.NumLanes]
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input tenant_cfg_t                      tenant_cfg_i [Cfg.NumTenants],
+    input logic        [Cfg.NumTenants-1:0] entry_block_i,
+    input logic                             mark_room_i,
+    input logic                             rpt_valid_i  [  Cfg.NumLanes],
+    input lane_rpt_t                        rpt_i        [  Cfg.NumLanes]
 );
 
   logic started_q = 1'b0;
@@ -40,10 +40,10 @@ module imd_formal_report_take
 
   // LANE SIDE
   // A lane holds its report until it is taken, and names a configured tenant.
-  logic      rpt_take [Cfg.NumLanes];
-  logic      held_q   [Cfg.NumLanes];
-  rpt_kind_e kind_q   [Cfg.NumLanes];
-  tenant_t   tenant_q [Cfg.NumLanes];
+  logic      rpt_take[Cfg.NumLanes];
+  logic      held_q  [Cfg.NumLanes];
+  rpt_kind_e kind_q  [Cfg.NumLanes];
+  tenant_t   tenant_q[Cfg.NumLanes];
 
   for (genvar l = 0; l < Cfg.NumLanes; l++) begin : g_lane
     always_ff @(posedge clk_i or negedge rst_ni) begin
