@@ -3,6 +3,8 @@
 # corner, and OpenSTA times the netlist before placement. The whole imd_top
 # had not reached technology mapping after 27 minutes at 9 GB, so the units are
 # synthesized one by one, each with its ports constrained to the same clock.
+# The unit netlists are then linked under a netlist of imd_top and timed as
+# one design, which times every path between units.
 FLOW_HOME    ?= /opt/orfs/flow
 SYNTH_UNITS  ?= imd_sched imd_report imd_cpl imd_regs imd_image imd_flowctx \
                 imd_segbuf imd_ingress imd_dma imd_lane imd_rulemem
@@ -17,9 +19,34 @@ SYNTH_RTL    := $(addprefix rtl/,$(notdir $(shell cat $(RTL_FULL))))
 SYNTH_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/synth/config.mk \
                 IMD_ROOT=$(CURDIR) IMD_TOP=$(1) WORK_HOME=$(SYNTH_BUILD) FLOW_HOME=$(FLOW_HOME) NUM_CORES=2
 
+SYNTH_TOP    := $(SYNTH_BUILD)/imd_top
+SYNTH_NETLIST = $(SYNTH_BUILD)/results/asap7/$(1)/base/1_2_yosys.v
+
 .PHONY: synth
-synth: $(foreach u,$(SYNTH_UNITS),$(SYNTH_BUILD)/$(u)/timing.rpt)
+synth: $(foreach u,$(SYNTH_UNITS),$(SYNTH_BUILD)/$(u)/timing.rpt) $(SYNTH_TOP)/timing.rpt
 	@for u in $(SYNTH_UNITS); do syn/synth/summary.sh $$u $(SYNTH_BUILD) || exit 1; done
+	@syn/synth/top_summary.sh $(SYNTH_BUILD)
+
+# WHOLE BLOCK
+# imd_top's own netlist holds its glue logic and one cell for each unit
+# instance. The Liberty files are unpacked for ABC, which maps the glue.
+$(SYNTH_TOP)/imd_top.v: rtl/imd_pkg.sv rtl/imd_top.sv $(foreach u,$(SYNTH_UNITS),rtl/$(u).sv) syn/synth/top.tcl
+	@mkdir -p $(SYNTH_TOP)/lib
+	@for l in $(SYNTH_LIBS); do case $$l in *.gz) zcat $$l > $(SYNTH_TOP)/lib/$$(basename $$l .gz);; \
+	  *) cp $$l $(SYNTH_TOP)/lib/;; esac; done
+	IMD_ROOT=$(CURDIR) IMD_UNITS="$(SYNTH_UNITS)" IMD_OUT=$(SYNTH_TOP) \
+	  IMD_CELL_LIBS="$$(ls $(SYNTH_TOP)/lib/asap7sc7p5t_*.lib)" \
+	  $(YOSYS) -q -l $(SYNTH_TOP)/yosys.log -c syn/synth/top.tcl
+
+# The lane netlist serves all 16 lanes, and OpenSTA links the hierarchy
+# without flattening it.
+$(SYNTH_TOP)/timing.rpt: $(SYNTH_TOP)/imd_top.v $(foreach u,$(SYNTH_UNITS),$(call SYNTH_NETLIST,$(u))) \
+                         syn/synth/top_sta.tcl syn/synth/constraint.sdc
+	IMD_TOP_NETLIST=$(SYNTH_TOP)/imd_top.v IMD_UNIT_PORTS=$(SYNTH_TOP)/unit_ports.v \
+	  IMD_UNIT_NETLISTS="$(foreach u,$(SYNTH_UNITS),$(u)=$(call SYNTH_NETLIST,$(u)))" \
+	  IMD_SDC=syn/synth/constraint.sdc IMD_PATHS=$(SYNTH_PATHS) IMD_LIBS="$(SYNTH_LIBS)" \
+	  sta -no_init -exit syn/synth/top_sta.tcl > $@.tmp 2>&1 || { tail -n 30 $@.tmp; exit 1; }
+	@mv $@.tmp $@
 
 define synth_unit
 $(SYNTH_BUILD)/results/asap7/$(1)/base/1_2_yosys.v: $(SYNTH_RTL) syn/synth/config.mk syn/synth/constraint.sdc

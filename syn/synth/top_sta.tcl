@@ -1,0 +1,177 @@
+# Setup timing of the whole imd_top at the slow corner before placement. The
+# unit netlists are linked under the netlist of imd_top without flattening,
+# and only data pins are timed, because the reset is not buffered yet.
+# Environment: IMD_LIBS, IMD_TOP_NETLIST, IMD_UNIT_PORTS, IMD_UNIT_NETLISTS
+# (unit=file pairs), IMD_SDC, IMD_PATHS.
+set path_limit $::env(IMD_PATHS)
+
+# PORT CHECK
+# The port list of every unit as imd_top connects it must be exactly the
+# port list of the unit's own netlist, bit widths included.
+proc port_lines {file_name module} {
+  set lines {}
+  set netlist [open $file_name]
+  set inside 0
+  while {[gets $netlist line] >= 0} {
+    if {[regexp "^module $module\\(" $line]} {
+      set inside 1
+    } elseif {$inside && [regexp {^\s*(input|output|inout)\s} $line]} {
+      lappend lines [string trim $line]
+    } elseif {$inside && [regexp {^\s*(wire|reg|assign|endmodule)\M} $line]} {
+      break
+    } elseif {$inside && [regexp {^\s*[A-Za-z_\\]\S*\s+\S+\s*\($} $line]} {
+      break
+    }
+  }
+  close $netlist
+  return [lsort $lines]
+}
+
+set unit_files [dict create]
+foreach pair $::env(IMD_UNIT_NETLISTS) {
+  lassign [split $pair =] unit file_name
+  dict set unit_files $unit $file_name
+}
+set port_errors 0
+dict for {unit file_name} $unit_files {
+  set wanted [port_lines $::env(IMD_UNIT_PORTS) $unit]
+  set found [port_lines $file_name $unit]
+  if {[llength $wanted] == 0 || $wanted ne $found} {
+    puts "Error: ports of $unit differ between imd_top and $file_name"
+    incr port_errors
+  }
+}
+if {$port_errors > 0} {
+  exit 1
+}
+puts "unit port lists match [dict size $unit_files]"
+
+# LINK
+foreach lib $::env(IMD_LIBS) {
+  read_liberty $lib
+}
+dict for {unit file_name} $unit_files {
+  read_verilog $file_name
+}
+read_verilog $::env(IMD_TOP_NETLIST)
+link_design -no_black_boxes imd_top
+read_sdc $::env(IMD_SDC)
+set sta_recovery_removal_checks_enabled 0
+
+# SUMMARY
+set units [get_cells -filter "is_hierarchical == 1" *]
+puts "unit instances [llength $units]"
+puts "leaf instances [llength [get_cells -hierarchical -filter {is_hierarchical == 0} *]]"
+set macro_count [dict create]
+foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*"] {
+  dict incr macro_count [get_property $cell ref_name]
+}
+dict for {ref count} $macro_count {
+  puts [format "macro %-20s %d" $ref $count]
+}
+puts [format "worst setup slack %.1f ps" [worst_slack -max]]
+puts [format "total negative slack %.1f ps" [total_negative_slack -max]]
+set failing [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+  -slack_max 0]
+puts "failing endpoints [llength $failing]"
+
+# PATH GROUPS
+# A path is grouped by its endpoint register or macro, with the unit
+# instance of its start and of its end. A slow stage is mostly an
+# unbuffered net of high fanout.
+proc group_name {name} {
+  regsub {\.g_macro\..*} $name {} name
+  regsub {\$_[A-Z0-9_]+_/.*} $name {} name
+  regsub {/[A-Za-z_]+(\[[0-9]+\])?$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+proc unit_of {pin} {
+  if {[get_property $pin is_port]} {
+    return port
+  }
+  set name [get_full_name $pin]
+  if {[regexp {^(g_lane\\?\[[0-9]+\\?\]\.u_lane|u_[a-z]+)/} $name -> unit]} {
+    return $unit
+  }
+  return imd_top
+}
+
+proc path_groups {paths} {
+  set groups [dict create]
+  foreach path $paths {
+    set start_pin [get_property $path startpoint]
+    set end_pin [get_property $path endpoint]
+    set key [group_name [get_full_name $end_pin]]
+    if {[dict exists $groups $key]} {
+      dict set groups $key count [expr {[dict get $groups $key count] + 1}]
+      continue
+    }
+    set cells {}
+    set crossed {}
+    set stage 0.0
+    set last {}
+    foreach point [get_property $path points] {
+      set pin [get_property $point pin]
+      set arrival [get_property $point arrival]
+      if {$last ne {}} {
+        set stage [expr {max($stage, $arrival - $last)}]
+      }
+      set last $arrival
+      if {![get_property $pin is_port]} {
+        lappend cells [file dirname [get_full_name $pin]]
+      }
+      set unit [unit_of $pin]
+      if {[lindex $crossed end] ne $unit} {
+        lappend crossed $unit
+      }
+    }
+    dict set groups $key [dict create count 1 slack [get_property $path slack] \
+      depth [expr {[llength [lsort -unique $cells]] - 1}] stage $stage \
+      start [get_full_name $start_pin] units [join $crossed >]]
+  }
+  return $groups
+}
+
+proc print_groups {groups limit} {
+  puts "slack_ps depth stage_ps bits units endpoint startpoint"
+  set shown 0
+  dict for {key group} $groups {
+    if {$shown == $limit} {
+      break
+    }
+    incr shown
+    puts [format "%.1f %d %.1f %d %s %s %s" [dict get $group slack] [dict get $group depth] \
+      [dict get $group stage] [dict get $group count] [dict get $group units] $key \
+      [dict get $group start]]
+  }
+}
+
+# FAILING PATHS
+set failing_groups [path_groups $failing]
+puts "failing groups [dict size $failing_groups]"
+print_groups $failing_groups $path_limit
+
+# PATHS BETWEEN UNITS
+# Every path that leaves one unit by an output pin and enters a unit by an
+# input pin, worst path of each endpoint.
+set unit_outputs [get_pins -of_objects $units -filter "direction == output"]
+set unit_inputs [get_pins -of_objects $units -filter "direction == input"]
+set crossing [find_timing_paths -path_delay max -through $unit_outputs -through $unit_inputs \
+  -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+puts "unit crossing endpoints [llength $crossing]"
+if {[llength $crossing] == 0} {
+  puts "Error: no path between units"
+  exit 1
+}
+puts [format "worst crossing slack %.1f ps" [get_property [lindex $crossing 0] slack]]
+set crossing_groups [path_groups $crossing]
+puts "crossing groups [dict size $crossing_groups]"
+print_groups $crossing_groups $path_limit
+
+# WORST PATH BETWEEN UNITS
+report_checks -path_delay max -through $unit_outputs -through $unit_inputs -fields {fanout} \
+  -digits 1
+
+puts "end of report"
