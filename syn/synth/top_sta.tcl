@@ -154,16 +154,24 @@ puts "failing groups [dict size $failing_groups]"
 print_groups $failing_groups $path_limit
 
 # PATHS BETWEEN UNITS
-# Every path that leaves one unit by an output pin and enters a unit by an
-# input pin, worst path of each endpoint.
-set unit_outputs [get_pins -of_objects $units -filter "direction == output"]
+# The input delays are removed first, so that every timed path through a
+# unit input pin starts in a unit. A path crosses two pins of the hierarchy
+# on one net, and OpenSTA matches one -through list for each net, so only the
+# input pins are given.
+unset_input_delay [all_inputs]
 set unit_inputs [get_pins -of_objects $units -filter "direction == input"]
-set crossing [find_timing_paths -path_delay max -through $unit_outputs -through $unit_inputs \
-  -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+set crossing [find_timing_paths -path_delay max -through $unit_inputs -group_path_count 100000 \
+  -endpoint_path_count 1 -sort_by_slack]
 puts "unit crossing endpoints [llength $crossing]"
 if {[llength $crossing] == 0} {
   puts "Error: no path between units"
   exit 1
+}
+foreach path $crossing {
+  if {[get_property [get_property $path startpoint] is_port]} {
+    puts "Error: crossing path from port [get_full_name [get_property $path startpoint]]"
+    exit 1
+  }
 }
 puts [format "worst crossing slack %.1f ps" [get_property [lindex $crossing 0] slack]]
 set crossing_groups [path_groups $crossing]
@@ -171,7 +179,6 @@ puts "crossing groups [dict size $crossing_groups]"
 print_groups $crossing_groups $path_limit
 
 # WORST PATH BETWEEN UNITS
-report_checks -path_delay max -through $unit_outputs -through $unit_inputs -fields {fanout} \
-  -digits 1
+report_checks -path_delay max -through $unit_inputs -fields {fanout} -digits 1
 
 puts "end of report"
