@@ -80,9 +80,9 @@ puts "failing endpoints [llength $failing]"
 # instance of its start and of its end. A slow stage is mostly an
 # unbuffered net of high fanout.
 proc group_name {name} {
-  regsub {\.g_macro\..*} $name {} name
-  regsub {\$_[A-Z0-9_]+_/.*} $name {} name
-  regsub {/[A-Za-z_]+(\[[0-9]+\])?$} $name {} name
+  if {![regsub {\.g_macro\..*} $name {} name] && ![regsub {\$_[A-Z0-9_]+_/.*} $name {} name]} {
+    regsub {/[A-Za-z_]+(\[[0-9]+\])?$} $name {} name
+  }
   regsub -all {\[[0-9]+\]} $name {[*]} name
   return $name
 }
@@ -154,11 +154,11 @@ puts "failing groups [dict size $failing_groups]"
 print_groups $failing_groups $path_limit
 
 # PATHS BETWEEN UNITS
-# The input delays are removed first, so that every timed path through a
-# unit input pin starts in a unit. A path crosses two pins of the hierarchy
+# Paths from the block's input ports are set false first, after the figures
+# above, so that every timed path through a unit input pin starts in a unit. A path crosses two pins of the hierarchy
 # on one net, and OpenSTA matches one -through list for each net, so only the
 # input pins are given.
-unset_input_delay [all_inputs]
+set_false_path -from [all_inputs]
 set unit_inputs [get_pins -of_objects $units -filter "direction == input"]
 set crossing [find_timing_paths -path_delay max -through $unit_inputs -group_path_count 100000 \
   -endpoint_path_count 1 -sort_by_slack]
