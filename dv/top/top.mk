@@ -23,6 +23,10 @@ endef
 $(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
 $(eval $(call topbuild,top_build_full,$(RTL_FULL)))
 $(eval $(call topbuild,top_build_narrow,$(RTL_SMALL),+define+IMD_TB_NARROW))
+# Full size with the arrays over the flop limit tiled from RAM macro models
+MACRO_MODELS := dv/macros/fakeram_models.sv
+$(eval $(call topbuild,top_build_full_macros,$(RTL_FULL),+define+IMD_FAKERAM $(MACRO_MODELS)))
+$(BUILD)/top_build_full_macros/Vimd_tb_top: $(MACRO_MODELS)
 
 $(eval $(call toptest,top_single,top_build_small,1,+TEST=single))
 $(eval $(call toptest,top_interleave,top_build_small,2,+TEST=interleave))
@@ -45,6 +49,7 @@ $(eval $(call toptest,top_random_1,top_build_small,101,+TEST=random))
 $(eval $(call toptest,top_random_2,top_build_small,202,+TEST=random))
 $(eval $(call toptest,top_random_3,top_build_small,303,+TEST=random))
 $(eval $(call toptest,top_full_smoke,top_build_full,17,+TEST=full_smoke))
+$(eval $(call toptest,top_full_smoke_macros,top_build_full_macros,17,+TEST=full_smoke))
 
 # Image update
 $(eval $(call toptest,top_swap,top_build_small,21,+TEST=swap))
@@ -74,6 +79,7 @@ $(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughp
 # Segments of 64 to 256 bytes
 $(eval $(call toptest,top_throughput_short,top_build_full,41,+TEST=perf +PERF=throughput +SEG_MIN=64 +SEG_MAX=256))
 $(eval $(call toptest,top_isolation_reads,top_build_full,42,+TEST=perf +PERF=isolation +ADVERSARY=reads))
+$(eval $(call toptest,top_isolation_reads_macros,top_build_full_macros,42,+TEST=perf +PERF=isolation +ADVERSARY=reads))
 $(eval $(call toptest,top_isolation_reads_unequal,top_build_full,43,+TEST=perf +PERF=isolation +ADVERSARY=reads +UNEQUAL))
 $(eval $(call toptest,top_isolation_matches,top_build_full,44,+TEST=perf +PERF=isolation +ADVERSARY=matches))
 $(eval $(call toptest,top_isolation_matches_unequal,top_build_full,45,+TEST=perf +PERF=isolation +ADVERSARY=matches +UNEQUAL))
