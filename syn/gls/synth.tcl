@@ -1,0 +1,50 @@
+# Reduced imd_top mapped to ASAP7 cells for gate-level simulation, with the
+# RAM macros as black boxes. Arguments: build folder, file list.
+yosys -import
+
+set build_dir [lindex $argv 0]
+set file_list [lindex $argv 1]
+
+set cell_libs [lsort [glob $build_dir/lib/asap7sc7p5t_*.lib]]
+set seq_lib   [lindex [glob $build_dir/lib/asap7sc7p5t_SEQ_*.lib] 0]
+
+# abc reads the Liberty files directly. The merged SCL cache was at times
+# written short on this machine, and abc then failed with status B.
+libcache -scl -disable
+
+# READ
+foreach lib $cell_libs {
+  read_liberty -lib $lib
+}
+foreach lib $::env(GLS_RAM_LIB) {
+  read_liberty -lib $lib
+}
+read_slang -D SYNTHESIS -D IMD_FAKERAM -f $file_list --top imd_top
+hierarchy -check -top imd_top
+
+# GENERIC SYNTHESIS
+synth -top imd_top -flatten
+opt_clean -purge
+
+# MAPPING
+set dont_use {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $pattern
+}
+set lib_args {}
+foreach lib $cell_libs {
+  lappend lib_args -liberty $lib
+}
+dfflibmap -liberty $seq_lib {*}$dont_use
+abc {*}$lib_args {*}$dont_use
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+opt_clean -purge
+
+# No cell may be left unmapped, and no net undriven, because either would
+# read as a constant in simulation.
+select -assert-none t:\$*
+check -assert
+
+# OUTPUT
+tee -o $build_dir/stat.txt stat
+write_verilog -noattr -noexpr $build_dir/imd_top.v
