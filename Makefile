@@ -72,7 +72,7 @@ elab: | $(BUILD)
 # Tests named in dv/known_failures.txt run and are reported, but do not fail
 # the target. Every other test must pass.
 # The full-size runs take longest, so they are started first.
-SLOW_TESTS := $(filter top_full_smoke top_throughput% top_isolation% top_latency%,$(TESTS))
+SLOW_TESTS := $(filter top_full_smoke% top_throughput% top_isolation% top_latency%,$(TESTS))
 test: $(addprefix $(BUILD)/,$(addsuffix /result,$(SLOW_TESTS) $(filter-out $(SLOW_TESTS),$(TESTS))))
 	@fail=0; for t in $(TESTS); do r=$$(cat $(BUILD)/$$t/result); \
 	  known=$$(grep -E "^$$t( |$$)" dv/known_failures.txt || true); \
