@@ -16,6 +16,14 @@ VSIM_FLAGS := --binary --timing --assert -j $(JOBS) \
   -CFLAGS "-O1 -std=c++17" --output-split 20000 --output-split-cfuncs 2000
 VRUN_FLAGS := +verilator+rand+reset+2
 
+# Line, branch and cover-point coverage in every simulation build, and each
+# run writes its own coverage.dat for make coverage (COVERAGE=0 turns it off)
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+VSIM_FLAGS += --coverage-line --coverage-user
+VRUN_FLAGS += +verilator+coverage+file+coverage.dat
+endif
+
 # Every test fragment appends to TESTS and defines its build and run rules
 # with the vtest macro: name, top module, source list, extra Verilator
 # arguments, seed, run arguments. Tests with the same top, sources and
@@ -35,7 +43,7 @@ endef
 define vrun
 $(BUILD)/$(1)/result: $(BUILD)/$(2)/$(3)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && timeout $(4) ../$(2)/$(3) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && timeout $(4) ../$(2)/$(3) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
 	  rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
 	  then echo pass > result; else echo "fail (exit $$$$rc)" > result; fi
 	@echo "$(1): $$$$(cat $(BUILD)/$(1)/result)"

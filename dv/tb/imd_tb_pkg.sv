@@ -781,6 +781,7 @@ package imd_tb_pkg;
       exp_report.delete(k);
       if (rec_info.exists(sk)) begin
         imd_record r = rec_info[sk];
+        imd_tb_cover_pkg::note_report(t, seq, rule, offset, r.seg_off);
         // arrival order: the report lies inside its own segment's bytes of the flow
         if (r.flow != flow || int'(32'(offset - r.seg_off)) < 0 || 32'(offset - r.seg_off) >= r.len)
           tb_error($sformatf("order: report offset %0d of seq %0d lies outside its segment [%0d, %0d) of flow %0d",
@@ -1170,6 +1171,7 @@ package imd_tb_pkg;
       if (result == CmdOk) loads_ok[t]++;
       else loads_err[t]++;
       if (expected == CmdOk) begin
+        imd_tb_cover_pkg::note_load(t, set);
         region_vld[t][slot] = 1;
         region_base[t][slot] = base;
         region_limit[t][slot] = limit;
@@ -1184,7 +1186,9 @@ package imd_tb_pkg;
     endtask
 
     task activate(int t, int slot);
-      slot_command(CmdActivate, t, slot, imd_model_activate(t, slot), "activate");
+      int expected = imd_model_activate(t, slot);
+      slot_command(CmdActivate, t, slot, expected, "activate");
+      if (expected == CmdOk) imd_tb_cover_pkg::note_swap(t);
     endtask
 
     // Attach a free slot to another tenant's ready or active slot
@@ -1231,6 +1235,7 @@ package imd_tb_pkg;
     function void add_pattern(int set, string text, int rule);
       for (int i = 0; i < text.len(); i++) imd_ref_stage(i, text[i]);
       if (imd_ref_set_add(set, text.len(), rule) != 0) tb_error($sformatf("pattern set: builder refused '%s'", text));
+      imd_tb_cover_pkg::note_pattern(set, text, rule);
     endfunction
 
     function void build(int set);
@@ -1302,6 +1307,8 @@ package imd_tb_pkg;
         r.reads = imd_ref_reads();
         sb.expect_segment(r);
         s.rec = r;
+        if (r.status == StOk)
+          imd_tb_cover_pkg::note_segment(s.tenant, s.flow, r.seq, s.open || r.flags[FlagGap], r.seg_off, s.data);
         if (verbose)
           $display("[%0t] segment tenant %0d flow %0d seq %0d len %0d open %0d close %0d: status %0d flags 0x%02x reports %0d",
                    $time, s.tenant, s.flow, r.seq, len, s.open, s.close, r.status, r.flags, r.n_reports);

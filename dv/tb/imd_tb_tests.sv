@@ -34,6 +34,7 @@ package imd_tb_tests_pkg;
     function imd_segment corrupt(int s, int kind, int seed, int t);
       int n = imd_ref_set_corrupt(s, kind, seed);
       imd_segment trig = new(t, 1, 1, 0);
+      imd_tb_cover_pkg::note_corrupt(t, kind == BadFailLoop);
       if (n <= 0) tb_error($sformatf("corrupt image kind %0d could not be built", kind));
       for (int i = 0; i < n; i++) trig.data.push_back(8'(imd_ref_stage_get(i)));
       return trig;
@@ -1671,6 +1672,8 @@ package imd_tb_tests_pkg;
     endtask
   endclass
 
+`include "imd_tb_tests_cover.sv"
+
   task automatic run_test(virtual imd_tb_if vif);
     string name;
     imd_env env;
@@ -1712,6 +1715,10 @@ package imd_tb_tests_pkg;
       "path": begin test_path t = new(env); test = t; end
       "counters": begin test_counters t = new(env); test = t; end
       "irq": begin test_irq t = new(env); test = t; end
+      "block_reset": begin test_block_reset t = new(env); test = t; end
+      "tenant_reset": begin test_tenant_reset t = new(env); test = t; end
+      "head_wrap": begin test_head_wrap t = new(env); test = t; end
+      "two_live": begin test_two_live t = new(env); test = t; end
       default: begin
         $display("unknown test %s", name);
         $display("TEST FAILED");

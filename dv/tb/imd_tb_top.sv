@@ -22,6 +22,22 @@ module imd_tb_top;
     .irq_o      (tb_if.irq)
   );
 
+  imd_tb_cover #(
+    .Cfg(imd_tb_pkg::TbCfg)
+  ) u_cover (
+    .clk_i    (clk),
+    .rst_ni   (tb_if.rst_n),
+    .seg_req_i(tb_if.seg_req),
+    .seg_rsp_i(tb_if.seg_rsp),
+    .axi_req_i(tb_if.axi_req),
+    .axi_rsp_i(tb_if.axi_rsp),
+    .cpl_req_i(tb_if.cpl_req),
+    .cpl_rsp_i(tb_if.cpl_rsp),
+    .apb_req_i(tb_if.apb_req),
+    .apb_rsp_i(tb_if.apb_rsp),
+    .irq_i    (tb_if.irq)
+  );
+
   bind imd_rulemem imd_tb_rm_check #(.Cfg(Cfg)) u_tb_rm_check (.*);
 
   // Reset starts high and falls before the first clock edge, so the

@@ -1,15 +1,15 @@
 # TOP-LEVEL TESTS
 # Every top-level test runs on one of two shared builds of the testbench,
 # so the design is compiled once per configuration.
-TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
-  dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_top.sv \
+TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
+  dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_cover.sv dv/tb/imd_tb_top.sv \
   dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
   dv/model/imd_naive.c
-TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model
+TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+$(CURDIR)/dv/tb
 
 # build name, file list, extra Verilator arguments
 define topbuild
-$(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h) | $(BUILD)
+$(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h dv/tb/imd_tb_tests_*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
@@ -68,6 +68,12 @@ $(eval $(call toptest,top_long_path,top_build_small,16,+TEST=long +PATHS))
 $(eval $(call toptest,top_random_path,top_build_small,404,+TEST=random +PATHS))
 $(eval $(call toptest,top_counters,top_build_small,35,+TEST=counters))
 $(eval $(call toptest,top_irq,top_build_small,36,+TEST=irq))
+
+# Resets, wraps and image commands for the cover points
+$(eval $(call toptest,top_block_reset,top_build_small,51,+TEST=block_reset))
+$(eval $(call toptest,top_tenant_reset,top_build_small,52,+TEST=tenant_reset))
+$(eval $(call toptest,top_head_wrap,top_build_small,53,+TEST=head_wrap))
+$(eval $(call toptest,top_two_live,top_build_small,54,+TEST=two_live))
 
 # Performance at full size, each judged against its target
 $(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughput))
