@@ -115,7 +115,7 @@ def main():
                 used_exclusions.add((path, line))
                 continue
             hits[(path, line, fields.get("n", ""), kind, fields.get("o", ""))] += count
-        elif path in COVER_FILES:
+        elif kind == "user" and path in COVER_FILES:
             label = fields.get("o", "")
             user[label] += count
 
@@ -148,12 +148,12 @@ def main():
 
     ok = True
     print(f"coverage: {len(data)} runs merged into {merged}")
-    for kind in ("line", "branch"):
+    for kind, plural in (("line", "lines"), ("branch", "branches")):
         hit, total = totals[kind]
         pct = 100.0 * hit / total if total else 0.0
         verdict = "pass" if total and pct >= BAR else "FAIL"
         ok &= verdict == "pass"
-        print(f"coverage: rtl/ {kind}s {hit}/{total} = {pct:.1f}% (bar {BAR:.0f}%) {verdict}")
+        print(f"coverage: rtl/ {plural} {hit}/{total} = {pct:.1f}% (bar {BAR:.0f}%) {verdict}")
     print(f"coverage: {len(points_excluded)} exclusions, uncovered points in {out}/uncovered.txt")
 
     # Cover points of the test plan

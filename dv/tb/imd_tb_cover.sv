@@ -54,7 +54,7 @@ module imd_tb_cover
   cpl_beat0_t rec0;
   cpl_beat1_t rec1;
 
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     rec_vld <= 1'b0;
     if (!rst_ni) begin
       have_beat0 <= 1'b0;
@@ -131,7 +131,7 @@ module imd_tb_cover
   assign cmd_done = apb_rd && apb_req_i.paddr == RegCmdStatus && !apb_rsp_i.prdata[0] && cmd_pending;
   assign cmd_result = apb_rsp_i.prdata[7:4];
 
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     rst_q <= rst_ni;
     irq_q <= irq_i;
     if (!rst_ni) begin
@@ -215,6 +215,13 @@ module imd_tb_cover
         end
       end
     end
+  end
+
+  // Testbench state, so the first edges in reset cannot look like a release
+  initial begin
+    rst_q = 1'b0;
+    irq_q = 1'b0;
+    rec_vld = 1'b0;
   end
 
   // A tenant reset ends where irq_o rises on the command-done cause alone

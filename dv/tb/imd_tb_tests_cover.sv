@@ -6,7 +6,7 @@
 
     task traffic(int segments);
       for (int i = 0; i < segments; i++)
-        env.send(env.make(i % 3, 1 + i % 4, i < 12, 0, rand_range(1, 900)));
+        env.send(env.make(i % 3, 16 * (i % 3) + 1 + i % 4, i < 12, 0, rand_range(1, 900)));
     endtask
 
     task body();
@@ -18,6 +18,11 @@
       for (int t = 0; t < 3; t++) tenant(t, set);
       env.axi.b_lat_min = 20;
       env.axi.b_lat_max = 120;
+
+      // Every segment is queued at once, so refusals for lack of room depend
+      // on timing and are accepted without a prediction.
+      env.throttle = 0;
+      for (int t = 0; t < 3; t++) env.sb.loose[t] = 1;
       traffic(60);
 
       // Reset lands once ring bursts are outstanding and beats still stream
@@ -44,6 +49,8 @@
       env.global_setup();
       env.idle(200);
       if (env.axi.stale_b || env.axi.stale_r) tb_error("block reset: stale B or R response never taken");
+      env.throttle = 1;
+      for (int t = 0; t < 3; t++) env.sb.loose[t] = 0;
       for (int t = 0; t < 3; t++) tenant(t, set);
       traffic(30);
     endtask
@@ -51,15 +58,23 @@
 
   // TENANT RESET WHILE ITS REPORTS WAIT ON A FULL RING
   // Tenant 0 stalls on a full ring that software leaves alone, tenant 1
-  // keeps writing reports with its B responses held back, and the reset of
-  // tenant 0 ends with a segment, an APB read, a B response and a ready
-  // completion sink in the first cycle after irq_o rises.
+  // keeps write bursts waiting on slow B responses, and the reset of tenant 0
+  // ends with a segment, an APB read, a B response and a ready completion
+  // sink in the first cycle after irq_o rises.
   class test_tenant_reset extends imd_top_test;
+    imd_segment sent[$];  // every segment of tenant 0
+
     function new(imd_env env);
       super.new(env);
     endfunction
 
-    // Present the oldest held B response now, as the slave would at its next edge
+    task send0(imd_segment s);
+      env.send(s);
+      sent.push_back(s);
+    endtask
+
+    // Present the oldest waiting B response now, ahead of its due cycle,
+    // because the slave would only present it at its next edge
     task present_b();
       axi_rsp_t rsp = env.vif.axi_rsp;
       if (env.axi.b_q.size() == 0) begin
@@ -75,16 +90,32 @@
     task reset_at_end(int t);
       logic [31:0] data;
       imd_segment s = env.make(t, 9, 1, 0, 48, 2);
+
+      // Reports still queued at the reset are dropped, so the records in
+      // flight keep only the sum of written and dropped reports, checked at
+      // the end.
+      foreach (env.sb.expected[t][i]) env.sb.expected[t][i].exact = 0;
       env.seg.gap_pct = 0;
       env.seg.seg_gap_max = 0;
       env.cpl.ready_pct = 100;
+      env.apb.write(RegIrqStatus, 32'hF);
       env.apb.write(RegIrqEnable, 32'h1);
       imd_model_reset_tenant(t);
       env.apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
-      @(posedge env.vif.irq);
+      fork
+        @(posedge env.vif.irq);
+        begin
+          env.idle(20000);
+          tb_error("tenant reset: irq_o never rose on the command-done cause");
+          env.finish();
+        end
+      join_any
+      disable fork;
+
+      // first cycle after the end
       fork
         present_b();
-        env.send(s);
+        send0(s);
         env.apb.read(RegCmdStatus, data);
       join
       if (data[0] || data[7:4] != CmdOk) tb_error($sformatf("tenant reset: RegCmdStatus 0x%0x when irq_o rose", data));
@@ -103,6 +134,7 @@
       imd_tenant_cfg c = new();
       int other;
       int waited = 0;
+      int model_total = 0;
       bring_up();
       set = env.new_set();
       env.add_pattern(set, "a", 91);
@@ -116,33 +148,42 @@
       env.sb.ring[0].drain = 0;
 
       // tenant 0 fills its ring and holds the rest of its reports
-      for (int i = 0; i < 4; i++) env.send(env.make(0, 1, i == 0, 0, 120, 2));
+      for (int i = 0; i < 4; i++) send0(env.make(0, 1, i == 0, 0, 120, 2));
       while (env.sb.ring[0].head < 16 && waited++ < 20000) @(posedge env.vif.clk);
       env.idle(300);
       if (env.sb.expected[0].size() == 0) tb_error("tenant reset: tenant 0 has no segment in flight");
 
       // tenant 1 writes reports whose B responses wait
-      env.axi.b_lat_min = 1000000;
-      env.axi.b_lat_max = 1000000;
-      for (int i = 0; i < 12; i++) env.send(env.make(1, 2 + i % 3, i < 3, 0, rand_range(100, 300)));
+      env.axi.b_lat_min = 300;
+      env.axi.b_lat_max = 600;
+      for (int i = 0; i < 12; i++) env.send(env.make(1, 18 + i % 3, i < 3, 0, rand_range(300, 600)));
       waited = 0;
       while ((env.axi.b_q.size() == 0 || env.seg.pending() > 0) && waited++ < 20000) @(posedge env.vif.clk);
 
       reset_at_end(0);
 
-      // B responses flow again, tenant 0 drains its ring from head 0
+      // tenant 0 drains its ring from head 0
       env.axi.b_lat_min = 1;
       env.axi.b_lat_max = 20;
-      foreach (env.axi.b_due[i]) env.axi.b_due[i] = env.cycle + 1;
       env.sb.ring[0].drain = 1;
-      for (int i = 0; i < 20; i++) env.send(env.make(i % 3, 9 + 2 * (i % 3), 0, 0, rand_range(1, 300)));
+      for (int i = 0; i < 20; i++) begin
+        imd_segment s = env.make(i % 2, 9 + 16 * (i % 2), i == 1, 0, rand_range(1, 300));
+        if (i % 2 == 0) send0(s);
+        else env.send(s);
+      end
       env.wait_done();
+      foreach (sent[i]) if (sent[i].rec != null) model_total += sent[i].rec.n_reports;
+      if (env.sb.reports_written[0] + env.sb.drops[0] != model_total)
+        tb_error($sformatf("tenant reset: tenant 0 wrote %0d and dropped %0d reports, model %0d",
+                           env.sb.reports_written[0], env.sb.drops[0], model_total));
 
       // a second reset of tenant 2 alone while its segments are in flight
-      for (int i = 0; i < 16; i++) env.send(env.make(2, 20 + i % 4, i < 4, 0, rand_range(200, 600)));
-      while (env.seg.pending() > 8) @(posedge env.vif.clk);
+      for (int i = 0; i < 16; i++) env.send(env.make(2, 36 + i % 4, i < 4, 0, rand_range(200, 600)));
+      while (env.seg.pending() > 0) @(posedge env.vif.clk);
+      env.idle(100);
+      foreach (env.sb.expected[2][i]) env.sb.expected[2][i].exact = 0;
       env.tenant_reset(2);
-      for (int i = 0; i < 8; i++) env.send(env.make(2, 30 + i % 2, i < 2, 0, rand_range(1, 300)));
+      for (int i = 0; i < 8; i++) env.send(env.make(2, 44 + i % 2, i < 2, 0, rand_range(1, 300)));
     endtask
   endclass
 
@@ -180,7 +221,7 @@
     endfunction
 
     task traffic(int count);
-      for (int i = 0; i < count; i++) env.send(env.make(i % 2, 1 + i % 3, 0, 0, rand_range(1, 400)));
+      for (int i = 0; i < count; i++) env.send(env.make(i % 2, 16 * (i % 2) + 1 + i % 3, 0, 0, rand_range(1, 400)));
     endtask
 
     task body();
@@ -193,28 +234,35 @@
       tenant(1, other);
       for (int f = 1; f <= 3; f++) begin
         env.send(env.make(0, f, 1, 0, 40));
-        env.send(env.make(1, f, 1, 0, 40));
+        env.send(env.make(1, 16 + f, 1, 0, 40));
       end
 
       // slot 1 ready beside active slot 0
       base1 = alloc(env.set_lines[other]);
       env.load(0, 1, other, base1);
       traffic(10);
+      quiet_port();
       env.load(0, 1, set, alloc(env.set_lines[set]));
       traffic(10);
+      quiet_port();
       env.attach(0, 1, 1, 0);
       traffic(10);
+      quiet_port();
+      foreach (env.sb.expected[0][i]) env.sb.expected[0][i].exact = 0;
       env.tenant_reset(0);
       for (int f = 1; f <= 3; f++) env.send(env.make(0, f, 1, 0, 40));
       traffic(10);
+      quiet_port();
       env.activate(0, 1);
       traffic(10);
 
       // slot 0 drains to free, is loaded again and drained while slot 1 is active
+      quiet_port();
       env.drain(0, 0);
       wait_slot_free(0, 0, "two live");
       env.load(0, 0, set, alloc(env.set_lines[set]));
       traffic(10);
+      quiet_port();
       env.drain(0, 0);
       traffic(10);
     endtask
