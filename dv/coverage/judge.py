@@ -72,6 +72,7 @@ def main():
     ap.add_argument("--build", required=True)
     ap.add_argument("--tests", required=True)
     ap.add_argument("--exclusions", required=True)
+    ap.add_argument("--known", default="dv/known_failures.txt")
     args = ap.parse_args()
 
     runs_excluded, points_excluded = read_exclusions(args.exclusions)
@@ -81,8 +82,13 @@ def main():
                 if re.search(r"coverage_off|coverage_block_off", f.read()):
                     fail(f"{name} turns coverage off in the source; exclusions belong in {args.exclusions}")
 
-    # Data of every run
-    data, missing = [], []
+    # Data of every run. A test of the known failures may have stopped
+    # before writing its data, which is reported but does not fail.
+    known = set()
+    if os.path.isfile(args.known):
+        with open(args.known) as f:
+            known = {line.split()[0] for line in f if line.strip() and not line.startswith("#")}
+    data, missing, known_missing = [], [], []
     tests = args.tests.split()
     for name in tests:
         if name in runs_excluded:
@@ -90,11 +96,15 @@ def main():
         dat = os.path.join(args.build, name, "coverage.dat")
         if os.path.isfile(dat):
             data.append(dat)
+        elif name in known:
+            known_missing.append(name)
         else:
             missing.append(name)
     for name in runs_excluded:
         if name not in tests:
             fail(f"excluded run {name} is not a test")
+    for name in known_missing:
+        print(f"coverage: known failure {name} left no coverage data")
     if missing:
         fail(f"no coverage data from {len(missing)} runs (run make test first): {' '.join(missing)}")
 

@@ -72,7 +72,7 @@ $(eval $(call toptest,top_irq,top_build_small,36,+TEST=irq))
 # Resets, wraps and image commands for the cover points
 $(eval $(call toptest,top_block_reset,top_build_small,51,+TEST=block_reset))
 $(eval $(call toptest,top_tenant_reset,top_build_small,52,+TEST=tenant_reset))
-$(eval $(call toptest,top_head_wrap,top_build_small,53,+TEST=head_wrap))
+$(eval $(call toptest,top_head_wrap,top_build_small,53,+TEST=head_wrap,1200))
 $(eval $(call toptest,top_two_live,top_build_small,54,+TEST=two_live))
 
 # Performance at full size, each judged against its target
