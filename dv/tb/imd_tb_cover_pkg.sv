@@ -97,8 +97,10 @@ package imd_tb_cover_pkg;
     flow_swaps[fk] = now;
     text = {history[fk], bytes};
 
-    // depth 63 on a 64-byte pattern of the set, then a byte that leads to the root
-    if (set_text.exists(set))
+    // Depth 63 on a 64-byte pattern of the set, then a byte that leads to the
+    // root. The search stops after the first hit, because it is slow on long
+    // segments of a set with many long patterns.
+    if (deep_to_root == 0 && set_text.exists(set))
       for (int i = Deepest; i < text.size(); i++)
         foreach (set_text[set].text[p])
           if (set_text[set].text[p].size() == Deepest + 1 && starts(set_text[set].text[p], text, i - Deepest, i - 1) &&
