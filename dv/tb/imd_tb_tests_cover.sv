@@ -266,3 +266,50 @@
       traffic(10);
     endtask
   endclass
+
+  // REFUSALS AND COMMAND RESULTS THAT NO OTHER TEST MAKES
+  class test_refusals extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      imd_segment s;
+      int result;
+      int lines;
+      bring_up();
+      set = random_set(16, 81);
+      lines = env.set_lines[set];
+      c.flow_max = 2;
+
+      // enabled without an image
+      env.tenant_setup(0, c);
+      env.send(env.make(0, 1, 1, 0, 40));
+      env.wait_done();
+      env.load(0, 0, set, alloc(lines));
+      env.activate(0, 0);
+
+      // a third open over a flow maximum of two
+      for (int f = 1; f <= 3; f++) env.send(env.make(0, f, 1, 0, 40));
+
+      // a segment past the maximum length, and an unpacked last beat
+      env.send(env.make(0, 5, 1, 0, SegLimit + 16));
+      s = env.make(0, 6, 1, 0, 40);
+      s.bad_keep = 1;
+      env.send(s);
+      env.wait_done();
+
+      // a load one line shorter than the image fails its header check
+      env.load(0, 1, set, alloc(lines), lines - 1);
+
+      // an unknown op, and a tenant out of range
+      env.command(32'h7, result);
+      if (result != CmdBadOp) tb_error($sformatf("refusals: unknown op gave result %0d", result));
+      if (Tenants < 64) begin
+        env.command({15'h0, 1'b0, 2'h0, 6'(Tenants), 5'h0, CmdDrain}, result);
+        if (result != CmdBadOp) tb_error($sformatf("refusals: tenant %0d gave result %0d", Tenants, result));
+      end
+      env.send(env.make(0, 1, 0, 1, 40));
+    endtask
+  endclass

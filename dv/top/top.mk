@@ -74,6 +74,7 @@ $(eval $(call toptest,top_block_reset,top_build_small,51,+TEST=block_reset))
 $(eval $(call toptest,top_tenant_reset,top_build_small,52,+TEST=tenant_reset))
 $(eval $(call toptest,top_head_wrap,top_build_small,53,+TEST=head_wrap,1200))
 $(eval $(call toptest,top_two_live,top_build_small,54,+TEST=two_live))
+$(eval $(call toptest,top_refusals,top_build_small,55,+TEST=refusals))
 
 # Performance at full size, each judged against its target
 $(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughput))
