@@ -82,7 +82,7 @@ module imd_tb_cover
   logic [Tenants-1:0][1:0]  slot_live;
   logic [Tenants-1:0][31:0] seg_started;
   logic [Tenants-1:0][31:0] seg_closed;
-  logic [Tenants-1:0]       reset_armed;
+  logic [Tenants-1:0][31:0] reset_records;  // records of segments from before a tenant reset
   logic [3:0]               irq_enable;
   logic                     cmd_pending;
   logic [2:0]               cmd_op;
@@ -145,7 +145,7 @@ module imd_tb_cover
       slot_live <= '0;
       seg_started <= '0;
       seg_closed <= '0;
-      reset_armed <= '0;
+      reset_records <= '0;
       irq_enable <= '0;
       cmd_pending <= 1'b0;
       seg_first <= 1'b1;
@@ -160,7 +160,6 @@ module imd_tb_cover
       if (seg_fire) seg_first <= seg_req_i.tlast;
       if (seg_fire && seg_first && seg_in_range) begin
         seg_started[seg_tenant] <= seg_started[seg_tenant] + 1;
-        reset_armed[seg_tenant] <= 1'b0;
       end
 
       if (rec_vld) begin
@@ -194,9 +193,12 @@ module imd_tb_cover
         cmd_tenant <= cmd_write_tenant;
         cmd_slot <= apb_req_i.pwdata[16];
         if (cmd_write_op == CmdReset && int'(apb_req_i.pwdata[13:8]) < Tenants)
-          reset_armed[cmd_write_tenant] <= seg_started[cmd_write_tenant] != seg_closed[cmd_write_tenant];
+          reset_records[cmd_write_tenant] <= seg_started[cmd_write_tenant] - seg_closed[cmd_write_tenant];
       end
-      if (rec_vld && reset_armed[rec_tenant]) reset_armed[rec_tenant] <= 1'b0;
+
+      // Records of one tenant leave in arrival order, so the first ones after
+      // the reset command belong to the segments that were in flight.
+      if (rec_vld && reset_records[rec_tenant] != 0) reset_records[rec_tenant] <= reset_records[rec_tenant] - 1;
       if (cmd_done) begin
         cmd_pending <= 1'b0;
         if (cmd_result == CmdOk) begin
@@ -297,10 +299,8 @@ module imd_tb_cover
                                                   rec1.head < 16'h4000);
 
   // RESETS IN MID-TRAFFIC
-  // A tenant reset counts once a record of its earlier segments leaves
-  // before the tenant's next segment starts.
   cp_block_reset_mid: cover property (@(posedge clk_i) !rst_ni && rst_q && traffic);
-  cp_tenant_reset_mid: cover property (@(posedge clk_i) rst_ni && rec_vld && reset_armed[rec_tenant]);
+  cp_tenant_reset_mid: cover property (@(posedge clk_i) rst_ni && rec_vld && reset_records[rec_tenant] != 0);
 
   // PORTS IN THE FIRST CYCLE AFTER A RESET
   cp_block_reset_seg: cover property (@(posedge clk_i) block_reset_end && seg_req_i.tvalid);
