@@ -120,7 +120,7 @@
 
       // first cycle after the end
       fork
-        present_b();
+        if (!$test$plusargs("NO_EARLY_B")) present_b();
         send0(s);
         env.apb.read(RegCmdStatus, data);
       join
@@ -282,6 +282,11 @@
       set = random_set(16, 81);
       lines = env.set_lines[set];
       c.flow_max = 2;
+
+      // Blocks for a whole segment of MaxSegBytes, so its length is refused
+      // before its blocks run out
+      c.blk_floor = 100;
+      c.blk_cap = 200;
 
       // enabled without an image
       env.tenant_setup(0, c);
