@@ -57,7 +57,7 @@ def line_count(row):
 
 
 def run_make(tree, target, build, timeout, log):
-    cmd = ["make", "-C", tree, target, f"BUILD={build}", "JOBS=2"]
+    cmd = ["make", "-C", tree, target, f"BUILD={build}", "JOBS=2", "COVERAGE=0"]
     with open(log, "a") as out:
         proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
