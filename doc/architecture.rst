@@ -36,7 +36,7 @@ Units
    * - ``imd_segbuf``
      - eight single-port banks interleaved by 32-byte chunk, free-block list, reference counts, lane fetch and release ports
    * - ``imd_flowctx``
-     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (header op in ``imd_flowctx_hdr``, generations and flow counts in ``imd_flowctx_gen``, pin events in ``imd_flowctx_pins``, piece stamping in ``imd_flowctx_stamp``)
+     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (header op in ``imd_flowctx_hdr``, generations and flow counts in ``imd_flowctx_gen``, pin events in ``imd_flowctx_pins``, piece stamping and bridge pieces in ``imd_flowctx_stamp``)
    * - ``imd_sched``
      - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch
    * - ``imd_lane``
@@ -102,6 +102,9 @@ What passes between units
    * - flow store
      - image update
      - pin events, segment counts per slot
+   * - flow store
+     - ingress
+     - bridge release of a segment that does not migrate (``bridge_rel_t``)
 
 Scan loop
 ---------
@@ -219,6 +222,8 @@ Flow control
   held tenant's report never blocks another tenant's report in the same lane.
 - The report path holds a tenant early enough that reports already in lanes
   still fit in its queue.
+- A context of a truncating tenant never waits for queue space or ring
+  credits. It waits only for its turn on the lane's report port.
 
 Front end
 ---------
@@ -228,9 +233,10 @@ Front end
   take turns, and lanes are served round robin per bank, so a write waits at
   most one cycle and a fetch at most 2 x NumLanes - 1 cycles. Fetch data
   returns three cycles after the request is taken.
-- Block releases from the lanes and the reference counts set by ingress
-  share one count update per cycle, round robin, so a release waits at most
-  NumLanes cycles.
+- Block releases from the lanes and the count port of ingress share one
+  count update per cycle, round robin, so a release waits at most NumLanes
+  cycles. Ingress sets the reference counts of new blocks on that port and
+  releases the block-0 reference of a segment that does not migrate.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the
@@ -255,16 +261,37 @@ Front end
   segment's own pieces.
 - Image update keeps two slots per tenant. A flow records the epoch of the
   image its saved state belongs to. When the tenant has activated a new image,
-  the flow's next segment of 64 bytes or more migrates. Ingress cuts every such
-  segment with a bridge piece and one extra reference on block 0, because only
-  the flow store knows whether the segment migrates. The flow store then gives
-  the bridge piece the old slot and the saved state, starts scan piece 0 from
-  the root on the new slot, and moves the flow's pin to the new slot. The old
-  pin stays in place as the segment's count on the old slot and is released
-  by the completion unit when the record retires, so the old image can never
-  be freed under the bridge piece. A segment that does not migrate gets its
-  bridge piece emptied, and the lane releases block 0 at dispatch. The cost is
-  one piece record and one dispatch per segment of 64 bytes or more.
+  the flow's next segment of 64 bytes or more migrates. Only the flow store
+  knows whether a segment migrates, so the flow store cuts the bridge piece and
+  ingress cuts only the scan and state pieces. The header frame decides
+  migration. The flow store gives scan piece 0 the new slot and the root as its
+  start, and moves the flow's pin to the new slot. The old pin stays in place
+  as the segment's count on the old slot and is released by the completion
+  unit when the record retires, so the old image can never be freed under the
+  bridge piece.
+- The stamping stage keeps block 0 from scan piece 0 of a migrating segment
+  and, after the segment's last piece from ingress, adds the bridge piece. It
+  covers bytes 0 to 62 and owns their end offsets, runs on the old slot from
+  the saved state and is parked on the record like scan piece 0 of a chain
+  member. The stage holds its input for that cycle. The record counts the
+  bridge piece as one more piece than ingress cut.
+- Ingress still reserves one piece record and takes one extra reference on
+  block 0 for every segment of 64 bytes or more, because the bridge piece must
+  find both in place. A reference added after the decision could land behind
+  the release of scan piece 0, and block 0 would be freed and reused under the
+  bridge piece. A piece record taken after admission could exceed the
+  tenant's share of the piece store.
+- For every other segment of 64 bytes or more with pieces, including one the
+  store refuses, the flow store returns both on the bridge release channel
+  (tenant and block 0) to ingress. Ingress gives the piece record back to the
+  tenant's count in a cycle without a return from the scheduler, which returns
+  at most one every second cycle, and sends a release of block 0 on the
+  segment buffer's count port, ahead of its own count settings. A segment that
+  does not migrate therefore takes no piece record beyond its own pieces and
+  no dispatch, and its only cost is one count update. The channel is a
+  four-entry FIFO, and the stamping stage waits while it is full. Its drain
+  depends only on the count port's round robin, so the wait cannot close a
+  loop.
 - The drain command marks a slot retired. The sweep clears the pin of every
   idle flow on a retired slot, so the slot is freed one sweep pass after its
   last segment retires, and the flow's next segment takes a gap on the active
@@ -337,6 +364,20 @@ Back end
 - The report path takes one report or marker per cycle from the lanes and
   holds a tenant while fewer than NumLanes entries of its 32-entry queue are
   free. Markers take the tenant's enqueued count as their snapshot.
+- In stall mode a context of a held tenant stops at the start of its next
+  output. In truncate mode the output walker reads the hold again for every
+  report. While the tenant is held, a truncating context withdraws its offer
+  in the same cycle, counts the IDs left in its current list line as dropped
+  and reads the rest of the match list only to count its IDs, which is the
+  rest of that list dropped in the lane. Its next output is decided afresh at
+  its start. The rest of the list still costs its list-line reads, because
+  the count must be exact and a list line does not give the number of IDs
+  after it.
+- The hold is set one cycle after the queue crosses the hold level (NumLanes
+  free entries) and reaches the lanes unregistered. The report path takes one
+  report per cycle, so a truncating tenant adds at most one report to a held
+  queue and its queue never becomes full. An entry of a truncating tenant is
+  therefore taken as soon as the lane choice picks it.
 - The lane choice is weighted by a deficit per tenant in reports, kept in its
   own unit (``imd_report_take``). A per-tenant credit bit is registered, so
   each lane looks up one bit of its offer's tenant, and the choice falls back
