@@ -373,11 +373,13 @@ Back end
   its start. The rest of the list still costs its list-line reads, because
   the count must be exact and a list line does not give the number of IDs
   after it.
-- The hold is set one cycle after the queue crosses the hold level (NumLanes
-  free entries) and reaches the lanes unregistered. The report path takes one
-  report per cycle, so a truncating tenant adds at most one report to a held
-  queue and its queue never becomes full. An entry of a truncating tenant is
-  therefore taken as soon as the lane choice picks it.
+- An entry counts in the occupancy from the cycle after its take, and the
+  hold is registered from the occupancy and reaches the lanes without a
+  further register. The report path takes one report per cycle, so after the
+  take that crosses the hold level (NumLanes free entries) at most one more
+  report of the tenant is taken. The queue of a truncating tenant therefore
+  never becomes full, and its entries are taken as soon as the lane choice
+  picks them.
 - The lane choice is weighted by a deficit per tenant in reports, kept in its
   own unit (``imd_report_take``). A per-tenant credit bit is registered, so
   each lane looks up one bit of its offer's tenant, and the choice falls back
