@@ -104,7 +104,7 @@ What passes between units
      - pin events, segment counts per slot
    * - flow store
      - ingress
-     - bridge release of a segment that does not migrate (``bridge_rel_t``)
+     - unused bridge reservation of a segment that does not migrate (``bridge_rel_t``)
 
 Scan loop
 ---------
@@ -236,7 +236,7 @@ Front end
 - Block releases from the lanes and the count port of ingress share one
   count update per cycle, round robin, so a release waits at most NumLanes
   cycles. Ingress sets the reference counts of new blocks on that port and
-  releases the block-0 reference of a segment that does not migrate.
+  releases the unused block-0 reservation of a bridge piece.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the
@@ -261,37 +261,42 @@ Front end
   segment's own pieces.
 - Image update keeps two slots per tenant. A flow records the epoch of the
   image its saved state belongs to. When the tenant has activated a new image,
-  the flow's next segment of 64 bytes or more migrates. Only the flow store
-  knows whether a segment migrates, so the flow store cuts the bridge piece and
-  ingress cuts only the scan and state pieces. The header frame decides
-  migration. The flow store gives scan piece 0 the new slot and the root as its
-  start, and moves the flow's pin to the new slot. The old pin stays in place
-  as the segment's count on the old slot and is released by the completion
-  unit when the record retires, so the old image can never be freed under the
-  bridge piece.
-- The stamping stage keeps block 0 from scan piece 0 of a migrating segment
-  and, after the segment's last piece from ingress, adds the bridge piece. It
-  covers bytes 0 to 62 and owns their end offsets, runs on the old slot from
-  the saved state and is parked on the record like scan piece 0 of a chain
-  member. The stage holds its input for that cycle. The record counts the
-  bridge piece as one more piece than ingress cut.
-- Ingress still reserves one piece record and takes one extra reference on
-  block 0 for every segment of 64 bytes or more, because the bridge piece must
-  find both in place. A reference added after the decision could land behind
-  the release of scan piece 0, and block 0 would be freed and reused under the
-  bridge piece. A piece record taken after admission could exceed the
-  tenant's share of the piece store.
-- For every other segment of 64 bytes or more with pieces, including one the
-  store refuses, the flow store returns both on the bridge release channel
-  (tenant and block 0) to ingress. Ingress gives the piece record back to the
-  tenant's count in a cycle without a return from the scheduler, which returns
-  at most one every second cycle, and sends a release of block 0 on the
-  segment buffer's count port, ahead of its own count settings. A segment that
-  does not migrate therefore takes no piece record beyond its own pieces and
-  no dispatch, and its only cost is one count update. The channel is a
-  four-entry FIFO, and the stamping stage waits while it is full. Its drain
-  depends only on the count port's round robin, so the wait cannot close a
-  loop.
+  the flow's next segment of 64 bytes or more migrates. The flow store then
+  gives scan piece 0 the new slot and the root as its start, and moves the
+  flow's pin to the new slot. The old pin stays in place as the segment's
+  count on the old slot and is released by the completion unit when the record
+  retires, so the old image can never be freed under the bridge piece.
+- Only the flow store knows whether a segment migrates, so the flow store
+  makes the bridge piece and ingress cuts only the scan and state pieces. The
+  stamping stage adds the bridge piece after the segment's last piece from
+  ingress and holds its input for that cycle. The piece covers bytes 0 to 62
+  and owns their end offsets, runs on the old slot from the saved state and
+  is parked on the record like scan piece 0 of a chain member. The record
+  counts it as one more piece than ingress cut.
+- The bridge piece needs a piece record and a reference on block 0, and both
+  are reserved by ingress at the segment's last beat, together with the
+  segment's own piece records. Ingress reserves them only for a segment of 64
+  bytes or more whose tenant has a draining image, and only when the piece
+  admission grants one record more than the segment's own pieces. Otherwise
+  the segment is admitted without a reservation and cannot migrate, so it
+  runs on the old image and its flow tries again with its next segment. The
+  header carries the reservation and block 0.
+- A reference taken by the flow store would be too late, because scan
+  piece 0 may end and release block 0 before it lands, and block 0 would be
+  freed and reused under the bridge piece. A piece record taken at the flow
+  store would need a second request on the piece admission, in series with
+  the request of a later segment's last beat.
+- When a segment with a reservation does not migrate, including one that the
+  store refuses, the flow store returns the reservation on the bridge release
+  channel (tenant and block 0) to ingress. Ingress gives the piece record
+  back in the next cycle without a return from the scheduler, which returns
+  at most one every second cycle, and releases block 0 on the segment
+  buffer's count port ahead of its own count settings. A segment whose flow
+  is on its tenant's current epoch therefore takes no extra piece record for
+  longer than the few cycles to its header op, and never a dispatch. The
+  channel is a four-entry FIFO and the header op waits while it is full. Its
+  drain depends only on the count port's round robin, so the wait cannot
+  close a loop.
 - The drain command marks a slot retired. The sweep clears the pin of every
   idle flow on a retired slot, so the slot is freed one sweep pass after its
   last segment retires, and the flow's next segment takes a gap on the active
@@ -380,6 +385,29 @@ Back end
   report of the tenant is taken. The queue of a truncating tenant therefore
   never becomes full, and its entries are taken as soon as the lane choice
   picks them.
+- A tenant whose ring has failed or is disabled has its reports dropped in
+  the lanes. The report path gives every lane a drop bit per tenant, taken
+  from the same registers as the ring state of the take, and a context of
+  such a tenant drops and counts its reports as a held truncating context
+  does, whatever its mode. Its markers still go to the report path, so the
+  tenant takes one turn of the report path and one of the completion unit
+  per piece. The take refuses every entry of a tenant whose ring is off, and
+  also waits in the cycle before a ring change, so no entry is taken that
+  the lanes should have dropped.
+- A marker carries the reports the piece wrote to the queue, those it
+  dropped, and whether it dropped one for a hold, which sets ``FlagTrunc``.
+- Reports already queued when the ring goes off or the tenant is reset, and
+  the reports of a failed burst, are resolved in the completion unit's drop
+  table rather than by messages. The report path reads them out one per cycle
+  as today and sends each record index on the drop port, and the completion
+  unit adds one to that record's entry. The emission of a record reads and
+  clears its entry in the cycle it reads the record, and moves that many
+  reports from written to dropped. The acknowledged count advances with each
+  drop taken by the completion unit, so a record whose snapshot is
+  acknowledged has every drop in the table. The table is a read-modify-write
+  pipeline of two stages with one forwarding register, and the emission's
+  read-and-clear goes ahead of an increment in the same cycle. The
+  piece-end channel therefore carries only markers.
 - The lane choice is weighted by a deficit per tenant in reports, kept in its
   own unit (``imd_report_take``). A per-tenant credit bit is registered, so
   each lane looks up one bit of its offer's tenant, and the choice falls back
