@@ -52,7 +52,7 @@ Units
    * - ``imd_image``
      - image slots, load, activate, attach, drain, slot counts, tenant stop and reset
    * - ``imd_cpl``
-     - segment records in per-tenant arrival order, completion stream (head choice in ``imd_cpl_pick``)
+     - segment records in per-tenant arrival order, completion stream (head choice in ``imd_cpl_pick``, drop table in ``imd_cpl_drop``)
    * - ``imd_regs``
      - APB register block, commands, interrupt, counters
 
@@ -95,7 +95,10 @@ What passes between units
      - final state (``fstate_t``), read charges and context release (``charge_t``), malformed image
    * - report path
      - DMA, completion unit
-     - ring bursts, piece ends with the snapshot (``piece_end_t``), acknowledged counts
+     - ring bursts, piece ends with the snapshot (``piece_end_t``), record indexes of dropped queued reports, acknowledged counts
+   * - report path
+     - lanes
+     - hold and drop bit per tenant
    * - completion unit
      - ingress, image update
      - record release, segment count release per slot, old-slot hold release of a migrated segment
