@@ -34,6 +34,7 @@ rtl/imd_dma.sv
 rtl/imd_image_load.sv
 rtl/imd_image.sv
 rtl/imd_cpl_pick.sv
+rtl/imd_cpl_drop.sv
 rtl/imd_cpl.sv
 rtl/imd_counter_bank.sv
 rtl/imd_counters.sv

@@ -18,6 +18,11 @@ module imd_cpl
     input logic pend_valid_i,
     input piece_end_t pend_i,
     output logic pend_ready_o,
+    input logic drop_valid_i,
+    input rpt_drop_t drop_i,
+    output logic drop_ready_o,
+    output logic drop_done_valid_o,
+    output rpt_drop_t drop_done_o,
     input rptcnt_t acked_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] ring_err_i,
     output cpl_req_t m_cpl_req_o,
@@ -37,9 +42,6 @@ module imd_cpl
   localparam int unsigned RIdxW = clog2_min1(NumR);
   localparam int unsigned ListCntW = $clog2(NumR + 1);
   localparam int unsigned OutDepth = 2;
-  // Drop messages of the report path share the piece-end channel and carry
-  // a status that no lane marker carries.
-  localparam status_e RingDropStatus = StTenantOff;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
 
   typedef logic [TIdxW-1:0] tidx_t;
@@ -75,7 +77,7 @@ module imd_cpl
     logic [4:0]        ended;       // pieces whose marker has passed
     logic              sdone;
     logic              piece_err;   // a piece ended with an error status
-    logic              trunc;       // a piece dropped reports in truncate mode
+    logic              trunc;       // a piece dropped reports for a hold
     count_t            n_reports;
     count_t            n_drops;
     rptcnt_t           snapshot;
@@ -258,6 +260,26 @@ module imd_cpl
 
   assign p0_read = p0_valid && (p0_op != OpCreate);
 
+  // DROPPED QUEUED REPORTS
+  // Cleared when the record is created, read and cleared when it leaves, both
+  // in the cycle of the record table access.
+  count_t drop_count;
+
+  imd_cpl_drop #(
+      .Cfg(Cfg)
+  ) u_drop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .drop_valid_i(drop_valid_i),
+      .drop_i      (drop_i),
+      .drop_ready_o(drop_ready_o),
+      .done_valid_o(drop_done_valid_o),
+      .done_o      (drop_done_o),
+      .fetch_i     (p0_valid && ((p0_op == OpCreate) || (p0_op == OpEmit))),
+      .fetch_rec_i (p0_rec),
+      .count_o     (drop_count)
+  );
+
   ridx_t       p1_rec_q;
   tidx_t       p1_tenant_q;
   rec_create_t p1_rc_q;
@@ -360,7 +382,6 @@ module imd_cpl
   // STAGE 1, record update
   tidx_t     p1_tenant;
   logic      pend_last;
-  logic      pend_drop;
   logic      is_head;
   rec_word_t fresh;
   rec_word_t pended;
@@ -379,24 +400,17 @@ module imd_cpl
     fresh.n_pieces   = p1_rc_q.n_pieces;
     fresh.need_state = p1_rc_q.need_state;
 
-    pend_drop        = (p1_pend_q.status == RingDropStatus);
     pended           = word;
-    pend_last        = 1'b0;
-    if (pend_drop) begin
-      pended.n_reports = word.n_reports - p1_pend_q.n_drops;
-      pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
-    end else begin
-      pended.ended     = word.ended + 5'd1;
-      pended.n_reports = word.n_reports + p1_pend_q.n_reports;
-      pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
-      pended.piece_err = word.piece_err || (p1_pend_q.status != StOk);
-      pended.trunc     = word.trunc || (p1_pend_q.n_drops != '0);
-      // The snapshot of the piece end that completes the count is the one
-      // the record waits on, whichever piece that is.
-      pend_last        = (pended.ended == word.n_pieces);
-      if (pend_last) begin
-        pended.snapshot = p1_pend_q.snapshot;
-      end
+    pended.ended     = word.ended + 5'd1;
+    pended.n_reports = word.n_reports + p1_pend_q.n_reports;
+    pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
+    pended.piece_err = word.piece_err || (p1_pend_q.status != StOk);
+    pended.trunc     = word.trunc || p1_pend_q.trunc;
+    // The snapshot of the piece end that completes the count is the one
+    // the record waits on, whichever piece that is.
+    pend_last        = (pended.ended == word.n_pieces);
+    if (pend_last) begin
+      pended.snapshot = p1_pend_q.snapshot;
     end
   end
 
@@ -457,8 +471,8 @@ module imd_cpl
     out_in.beat0.tenant = word.tenant;
     out_in.beat0.seq = word.seq;
     out_in.beat1.head = out_head;
-    out_in.beat1.n_drops = word.n_drops;
-    out_in.beat1.n_reports = word.n_reports;
+    out_in.beat1.n_drops = word.n_drops + drop_count;
+    out_in.beat1.n_reports = word.n_reports - drop_count;
     out_in.beat1.len = 16'(word.len);
     out_in.rec = rec_t'(p1_rec_q);
     out_in.tenant = word.tenant;
@@ -629,10 +643,13 @@ module imd_cpl
   pend_tenant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p1_op_q == OpPend |-> word.tenant == p1_pend_q.tenant
-                                         && (pend_drop || word.ended < word.n_pieces));
-  drop_within_reports :
+                                         && word.ended < word.n_pieces);
+  drop_live_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    p1_valid_q && p1_op_q == OpPend && pend_drop |-> word.n_pieces != '0);
+    drop_valid_i && drop_ready_o |-> live_q[ridx_t'(drop_i.rec)]);
+  drops_within_reports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push |-> drop_count <= word.n_reports);
   sdone_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p1_op_q == OpSdone |-> !word.sdone);

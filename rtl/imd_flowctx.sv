@@ -21,6 +21,15 @@ module imd_flowctx
     input logic piece_valid_i,
     input piece_t piece_i,
     output logic piece_ready_o,
+    // bridge pieces: record admission at ingress, block-0 references
+    output logic bridge_ask_next_o,
+    output logic bridge_ask_o,
+    output tenant_t bridge_ask_tenant_o,
+    input logic bridge_grant_i,
+    output logic bridge_take_o,
+    output logic bridge_rel_valid_o,  // block 0 of a segment that does not migrate
+    output bridge_rel_t bridge_rel_o,
+    input logic bridge_rel_ready_i,
     // to the scheduler
     output logic sp_valid_o,
     output sched_piece_t sp_o,
@@ -158,6 +167,10 @@ module imd_flowctx
   logic              sdone_push;
   rec_t              sdone_data;
   logic              sdone_in_ready;
+  logic              rel_push;
+  bridge_rel_t       rel_data;
+  logic              rel_in_ready;
+  logic        [1:0] unused_rel_count;
 
   imd_fifo #(
       .data_t(rec_create_t),
@@ -207,6 +220,22 @@ module imd_flowctx
       .count_o    (unused_sdone_count)
   );
 
+  imd_fifo #(
+      .data_t(bridge_rel_t),
+      .Depth (2)
+  ) u_rel_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rel_push),
+      .in_ready_o (rel_in_ready),
+      .in_data_i  (rel_data),
+      .out_valid_o(bridge_rel_valid_o),
+      .out_ready_i(bridge_rel_ready_i),
+      .out_data_o (bridge_rel_o),
+      .count_o    (unused_rel_count)
+  );
+
   imd_flowctx_stamp u_stamp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -222,18 +251,21 @@ module imd_flowctx
   );
 
   // HEADER OP REGISTERS
-  logic                     a_valid_q;  // header op in flight this frame
-  seg_hdr_t                 a_hdr_q;
-  logic                     a_done_q;  // computed, waiting for its write
-  logic                     a_park_q;
-  rec_t                     a_park_pred_q;  // predecessor the segment parks behind
+  logic      [NumTenants-1:0] draining_q;  // a slot drains after an activation
+  logic                       a_cand_q;
+  logic                       a_bridge_ref_q;  // block 0 holds a bridge reference
+  logic                       a_valid_q;  // header op in flight this frame
+  seg_hdr_t                   a_hdr_q;
+  logic                       a_done_q;  // computed, waiting for its write
+  logic                       a_park_q;
+  rec_t                       a_park_pred_q;  // predecessor the segment parks behind
 
   // SIDE OP REGISTERS
-  side_e                    b_kind_q;
-  fstate_t                  b_fs_q;
-  flow_idx_t                b_flow_q;
-  logic                     b_succ_v_q;
-  flow_idx_t                sweep_idx_q;
+  side_e                      b_kind_q;
+  fstate_t                    b_fs_q;
+  flow_idx_t                  b_flow_q;
+  logic                       b_succ_v_q;
+  flow_idx_t                  sweep_idx_q;
 
   // ISSUE
   // Every RAM access is set up one cycle ahead in flops, because the macro
@@ -242,15 +274,15 @@ module imd_flowctx
   // read cycle and taken in the side read cycle. A lane holds its final state
   // until it is taken. Each FIFO takes at most one entry per frame and only
   // drains in between, so space seen at issue is still there at the push.
-  logic                     hdr_issue;
-  logic                     side_take_fstate;
-  logic                     side_take_sweep;
-  logic      [NumLanes-1:0] fs_req;
-  logic      [NumLanes-1:0] fs_gnt;
-  logic      [LaneIdxW-1:0] fs_idx;
-  logic                     fs_any;
-  logic                     fs_pick;
-  logic      [NumLanes-1:0] fs_gnt_q;
+  logic                       hdr_issue;
+  logic                       side_take_fstate;
+  logic                       side_take_sweep;
+  logic      [  NumLanes-1:0] fs_req;
+  logic      [  NumLanes-1:0] fs_gnt;
+  logic      [  LaneIdxW-1:0] fs_idx;
+  logic                       fs_any;
+  logic                       fs_pick;
+  logic      [  NumLanes-1:0] fs_gnt_q;
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -271,7 +303,7 @@ module imd_flowctx
   );
 
   assign hdr_issue = (phase_q == PhSideWrite) && !init_busy_q && !reset_blocked && hdr_valid_i
-                     && rc_in_ready && stamp_in_ready;
+                     && rc_in_ready && stamp_in_ready && rel_in_ready;
   assign hdr_ready_o = hdr_issue;
   assign fs_pick = (phase_q == PhHdrRead) && !init_busy_q && fs_any && sgo_in_ready
                    && sdone_in_ready;
@@ -344,6 +376,7 @@ module imd_flowctx
       .slot_retired_i(slot_retired_i),
       .cur_gen_i     (cur_gen),
       .flows_i       (flows),
+      .bridge_ok_i   (a_cand_q && bridge_grant_i),
       .ctx_o         (a_next),
       .accept_o      (a_accept),
       .status_o      (a_status),
@@ -518,7 +551,7 @@ module imd_flowctx
       a_rc_q.len         <= a_hdr_q.len;
       a_rc_q.status      <= a_status;
       a_rc_q.flags       <= a_flags;
-      a_rc_q.n_pieces    <= a_hdr_q.n_pieces;
+      a_rc_q.n_pieces    <= a_hdr_q.n_pieces + 5'(a_migrate);
       a_rc_q.need_state  <= a_accept && a_has_pieces;
       a_rc_q.unrec       <= a_hdr_q.unrec;
       a_rc_q.slot        <= a_accept ? a_next.slot : 1'b0;
@@ -532,23 +565,61 @@ module imd_flowctx
       a_stamp_q.gap      <= a_start_gap;
       a_stamp_q.park     <= a_park;
       a_stamp_q.n_pieces <= a_hdr_q.n_pieces;
+      a_stamp_q.block0   <= a_hdr_q.block0;
+      a_stamp_q.tenant   <= a_hdr_q.tenant;
+      a_stamp_q.flow     <= a_hdr_q.flow;
+      a_stamp_q.rec      <= a_hdr_q.rec;
+      a_stamp_q.seq      <= a_hdr_q.seq;
     end
   end
 
-  assign rc_push          = (phase_q == PhHdrWrite) && a_done_q && a_hdr_q.rec_vld;
-  assign rc_data          = a_rc_q;
-  assign stamp_push       = (phase_q == PhHdrWrite) && a_done_q && (a_hdr_q.n_pieces != '0);
-  assign stamp_data       = a_stamp_q;
+  assign rc_push    = (phase_q == PhHdrWrite) && a_done_q && a_hdr_q.rec_vld;
+  assign rc_data    = a_rc_q;
+  assign stamp_push = (phase_q == PhHdrWrite) && a_done_q && (a_hdr_q.n_pieces != '0);
+  assign stamp_data = a_stamp_q;
+  assign rel_push   = (phase_q == PhHdrWrite) && a_done_q && a_bridge_ref_q && !a_stamp_q.migrate;
+  assign rel_data   = '{tenant: a_hdr_q.tenant, block0: a_hdr_q.block0};
+
+  // BRIDGE PIECE RECORDS
+  // A segment of a tenant with a draining image asks ingress for a piece
+  // record in its compute cycle, the only one that can use it, and the record
+  // is taken in the write cycle. Ingress takes no beat in the cycle before
+  // either, so the piece admission has no other request then.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draining_q     <= '0;
+      a_cand_q       <= 1'b0;
+      a_bridge_ref_q <= 1'b0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic other;
+        other = !cur_slot_i[t];
+        draining_q[t] <= cur_valid_i[t] && (slot_info_i[t][other].state == SlotDraining)
+                         && !slot_retired_i[t][other];
+      end
+      if (phase_q == PhSideWrite) begin
+        a_bridge_ref_q <= hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= len_t'(BridgeMin));
+        a_cand_q       <= hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= len_t'(BridgeMin))
+                          && draining_q[ten_idx_t'(hdr_i.tenant)];
+      end
+    end
+  end
+
+  assign bridge_ask_next_o   = a_cand_q && ((phase_q == PhHdrRead) || (phase_q == PhSideRead));
+  assign bridge_ask_o        = a_cand_q && ((phase_q == PhSideRead) || (phase_q == PhHdrWrite));
+  assign bridge_ask_tenant_o = a_hdr_q.tenant;
+  assign bridge_take_o       = a_cand_q && (phase_q == PhHdrWrite) && a_stamp_q.migrate;
 
   // FINAL-STATE RESULTS
-  assign sgo_push         = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate) && b_succ_hit;
-  assign sgo_data.tenant  = b_fs_q.tenant;
-  assign sgo_data.rec     = b_succ_rec;
-  assign sgo_data.state   = b_state;
-  assign sgo_data.gap     = !b_fs_q.ok;
-  assign sgo_data.discard = tenant_stop_i[ten_idx_t'(b_fs_q.tenant)];
-  assign sdone_push       = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate);
-  assign sdone_data       = b_fs_q.rec;
+  assign sgo_push            = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate) && b_succ_hit;
+  assign sgo_data.tenant     = b_fs_q.tenant;
+  assign sgo_data.rec        = b_succ_rec;
+  assign sgo_data.state      = b_state;
+  assign sgo_data.gap        = !b_fs_q.ok;
+  assign sgo_data.discard    = tenant_stop_i[ten_idx_t'(b_fs_q.tenant)];
+  assign sdone_push          = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate);
+  assign sdone_data          = b_fs_q.rec;
 
   // SUCCESSOR VALID BITS
   always_ff @(posedge clk_i or negedge rst_ni) begin

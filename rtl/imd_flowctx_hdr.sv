@@ -19,6 +19,7 @@ module imd_flowctx_hdr
     input logic [Cfg.NumTenants-1:0][1:0] slot_retired_i,
     input logic [Cfg.GenW-1:0] cur_gen_i[Cfg.NumTenants],
     input logic [FlowCntW-1:0] flows_i[Cfg.NumTenants],
+    input logic bridge_ok_i,  // a piece record for a bridge piece is granted
     output ctx_t ctx_o,
     output logic accept_o,
     output status_e status_o,
@@ -55,7 +56,8 @@ module imd_flowctx_hdr
 
   // EPOCHS
   // A flow on the old image of its tenant migrates with a segment of 64
-  // bytes or more while that image drains. A drained or unpinned flow moves
+  // bytes or more while that image drains, if its tenant is granted a piece
+  // record for the bridge piece. A drained or unpinned flow moves
   // to the current image with a gap. Shorter segments stay on the old image.
   assign cur_slot = cur_slot_i[ten_idx_t'(tenant)];
   assign cur_epoch = epoch_t'(slot_info_i[ten_idx_t'(tenant)][cur_slot].epoch);
@@ -153,8 +155,8 @@ module imd_flowctx_hdr
 
     // move to the current image
     if (accept_o && !reopen) begin
-      move    = !ctx_i.pinned || (on_old && !old_live);
-      migrate_o = !move && on_old && has_pieces && (hdr_i.len >= len_t'(BridgeMin));
+      move = !ctx_i.pinned || (on_old && !old_live);
+      migrate_o = !move && on_old && has_pieces && (hdr_i.len >= len_t'(BridgeMin)) && bridge_ok_i;
     end
     if (move) begin
       if (ctx_i.pinned) begin
@@ -209,7 +211,7 @@ module imd_flowctx_hdr
   end
 
   logic unused_hdr;
-  assign unused_hdr = ^{hdr_i.flow, hdr_i.rec_vld, hdr_i.seq, hdr_i.unrec};
+  assign unused_hdr = ^{hdr_i.flow, hdr_i.rec_vld, hdr_i.seq, hdr_i.unrec, hdr_i.block0};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -61,13 +61,20 @@ module imd_flowctx_stamp
   );
 
   // STAMPING
+  // The bridge piece of a migrating segment goes ahead of the segment's first
+  // piece, so it is parked before any hand-off of its start state can come.
   logic [4:0] piece_cnt_q;
   logic       piece_last;
+  logic       piece_push;
+  logic       bridge_now;
+  logic       bridge_sent_q;
 
-  assign piece_ready_o = stamp_valid && sp_in_ready;
-  assign sp_push       = piece_valid_i && piece_ready_o;
+  assign bridge_now    = stamp_valid && stamp_head.migrate && !bridge_sent_q;
+  assign piece_ready_o = stamp_valid && sp_in_ready && !bridge_now;
+  assign piece_push    = piece_valid_i && piece_ready_o;
+  assign sp_push       = piece_push || (bridge_now && sp_in_ready);
   assign piece_last    = (piece_cnt_q + 5'd1 == stamp_head.n_pieces);
-  assign stamp_pop     = sp_push && piece_last;
+  assign stamp_pop     = piece_push && piece_last;
 
   always_comb begin
     sp_data               = '0;
@@ -76,22 +83,29 @@ module imd_flowctx_stamp
     sp_data.piece.seg_off = stamp_head.seg_off;
     sp_data.piece.start   = RootState;
     sp_data.piece.gap     = 1'b0;
-    if (stamp_head.refused) begin
+    if (bridge_now) begin
+      // bytes 0 to 62 on the old image, from the saved state
+      sp_data.piece           = '0;
+      sp_data.piece.tenant    = stamp_head.tenant;
+      sp_data.piece.flow      = stamp_head.flow;
+      sp_data.piece.rec       = stamp_head.rec;
+      sp_data.piece.seq       = stamp_head.seq;
+      sp_data.piece.kind      = PieceBridge;
+      sp_data.piece.dep       = 1'b1;
+      sp_data.piece.last      = len_t'(OverlapBytes);
+      sp_data.piece.n_blocks  = 4'd1;
+      sp_data.piece.blocks[0] = stamp_head.block0;
+      sp_data.piece.slot      = stamp_head.old_slot;
+      sp_data.piece.seg_off   = stamp_head.seg_off;
+      sp_data.piece.start     = stamp_head.start;
+      sp_data.piece.gap       = stamp_head.gap;
+      sp_data.park            = stamp_head.park;
+    end else if (stamp_head.refused) begin
       // Emptied piece, the lane only releases its blocks
       sp_data.piece.last     = piece_i.first;
       sp_data.piece.own      = piece_i.first;
       sp_data.piece.dep      = 1'b0;
       sp_data.piece.final_st = 1'b0;
-    end else if ((piece_i.kind == PieceBridge) && !stamp_head.migrate) begin
-      // Dropped bridge piece, the lane only releases block 0
-      sp_data.piece.last = piece_i.first;
-      sp_data.piece.own  = piece_i.first;
-      sp_data.piece.dep  = 1'b0;
-    end else if (piece_i.kind == PieceBridge) begin
-      sp_data.piece.slot  = stamp_head.old_slot;
-      sp_data.piece.start = stamp_head.start;
-      sp_data.piece.gap   = stamp_head.gap;
-      sp_data.park        = stamp_head.park;
     end else if (piece_i.dep && stamp_head.migrate) begin
       sp_data.piece.dep = 1'b0;
       sp_data.piece.own = len_t'(OverlapBytes);
@@ -104,9 +118,17 @@ module imd_flowctx_stamp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      piece_cnt_q <= '0;
-    end else if (sp_push) begin
-      piece_cnt_q <= piece_last ? '0 : piece_cnt_q + 5'd1;
+      piece_cnt_q   <= '0;
+      bridge_sent_q <= 1'b0;
+    end else begin
+      if (piece_push) begin
+        piece_cnt_q <= piece_last ? '0 : piece_cnt_q + 5'd1;
+      end
+      if (stamp_pop) begin
+        bridge_sent_q <= 1'b0;
+      end else if (bridge_now && sp_in_ready) begin
+        bridge_sent_q <= 1'b1;
+      end
     end
   end
 
@@ -119,10 +141,13 @@ module imd_flowctx_stamp
   ));
   piece_rec_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sp_push |-> (piece_i.rec == sp_data.piece.rec));
-  bridge_last :
+    piece_push |-> (piece_i.rec == sp_data.piece.rec));
+  no_bridge_from_ingress :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sp_push && (piece_i.kind == PieceBridge) |-> piece_last);
+    piece_valid_i |-> (piece_i.kind != PieceBridge));
+  bridge_not_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stamp_valid && stamp_head.migrate |-> !stamp_head.refused);
   stamp_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stamp_valid_i |-> stamp_ready_o);
 `endif

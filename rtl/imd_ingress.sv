@@ -24,6 +24,7 @@ module imd_ingress
     output logic ref_valid_o,  // final reference count of a block
     output block_t ref_block_o,
     output logic [1:0] ref_count_o,  // 0 frees the block at once
+    output logic ref_release_o,  // one reference less instead of a count
     input logic ref_ready_i,
     input logic freed_valid_i,  // a block returned to the free list
     input tenant_t freed_tenant_i,
@@ -45,6 +46,15 @@ module imd_ingress
     input tenant_t rec_free_tenant_i,
     input logic piece_free_valid_i,  // from the scheduler
     input tenant_t piece_free_tenant_i,
+    // bridge pieces, from the flow store
+    input logic bridge_ask_next_i,  // the piece admission is asked for next cycle
+    input logic bridge_ask_i,  // piece record for a migrating segment
+    input tenant_t bridge_ask_tenant_i,
+    output logic bridge_grant_o,
+    input logic bridge_take_i,
+    input logic bridge_rel_valid_i,  // block 0 of a segment that does not migrate
+    input bridge_rel_t bridge_rel_i,
+    output logic bridge_rel_ready_o,
     // counters
     output logic [31:0] bad_tenant_count_o,
     output logic seg_count_valid_o,  // one segment accepted on the stream
@@ -68,6 +78,7 @@ module imd_ingress
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned SegQueueDepth = 4;
   localparam int unsigned WrQueueDepth = 4;
+  localparam int unsigned RelQueueDepth = 4;
 
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
   typedef logic [BeatW-1:0] beat_idx_t;
@@ -91,7 +102,7 @@ module imd_ingress
   // PIECE RULES
   function automatic logic [PieceCntW-1:0] piece_count(len_t n);
     return PieceCntW'(({1'b0, n} + (LenW + 1)'(PieceBytes - 1)) >> 9)
-         + PieceCntW'(n > len_t'(StateThreshold)) + PieceCntW'(n >= len_t'(BridgeMin));
+         + PieceCntW'(n > len_t'(StateThreshold));
   endfunction
 
   // INIT AND RECORD LIST
@@ -185,7 +196,9 @@ module imd_ingress
 
   // STREAM INPUT
   // TREADY looks only at registered queue counts. Two entries are kept free
-  // for the beat in the processing stage and the beat taken this cycle.
+  // for the beat in the processing stage and the beat taken this cycle. No
+  // beat is taken in the cycle before the flow store asks the piece admission,
+  // so the processing stage never asks in the same cycle.
   logic              tready;
   logic              beat_take;
   logic              in_seg_q;
@@ -201,7 +214,8 @@ module imd_ingress
   assign tready = init_q
                && (32'(ring_used) + 2 <= RingDepth)
                && (32'(segq_count) + 2 <= SegQueueDepth)
-               && (32'(wrq_count) + 2 <= WrQueueDepth);
+               && (32'(wrq_count) + 2 <= WrQueueDepth)
+               && !bridge_ask_next_i;
   assign beat_take = tready && s_seg_req_i.tvalid;
 
   always_comb begin
@@ -256,6 +270,8 @@ module imd_ingress
   logic                        piece_grant;
   logic                        blk_take;
   logic                        piece_take;
+  tenant_idx_t                 piece_req_tenant;
+  logic        [PieceCntW-1:0] piece_req_units;
   logic        [PieceCntW-1:0] piece_units;  // pieces of the segment if it is accepted
   logic                        piece_ok;
 
@@ -318,13 +334,19 @@ module imd_ingress
       .floor_i     (piece_floor),
       .cap_i       (piece_cap),
       .shared_i    (global_cfg_i.piece_shared),
-      .req_tenant_i(beat_tidx),
-      .req_units_i (piece_units),
+      .req_tenant_i(piece_req_tenant),
+      .req_units_i (piece_req_units),
       .grant_o     (piece_grant),
-      .take_i      (piece_take),
+      .take_i      (piece_take || bridge_take_i),
       .ret_valid_i (piece_free_valid_i),
       .ret_tenant_i(tenant_idx_t'(piece_free_tenant_i))
   );
+
+  // The flow store's request for a bridge piece record uses the port while the
+  // processing stage holds no beat.
+  assign piece_req_tenant = bridge_ask_i ? tenant_idx_t'(bridge_ask_tenant_i) : beat_tidx;
+  assign piece_req_units  = bridge_ask_i ? PieceCntW'(1) : piece_units;
+  assign bridge_grant_o   = bridge_ask_i && piece_grant;
 
   // SEGMENT STATE
   logic                       seg_drop_q;  // tenant out of range, no header
@@ -558,6 +580,48 @@ module imd_ingress
   assign wr_behind   = wr_done_cnt_q - segq_out.wr_mark;
   assign writes_done = !wr_behind[WrCountW-1];
 
+  // BRIDGE RELEASES
+  // Block 0 of a segment that does not migrate loses its bridge reference on
+  // the count port, ahead of the cutter's counts except one already offered.
+  logic                               rel_sel;
+  logic                               cut_wait_q;  // cutter offered, not taken
+  logic                               cut_ref_valid;
+  block_t                             cut_ref_block;
+  logic                               cut_ref_ready;
+  logic                               rel_valid;
+  bridge_rel_t                        rel_head;
+  logic [$clog2(RelQueueDepth+1)-1:0] rel_count;
+
+  imd_fifo #(
+      .data_t(bridge_rel_t),
+      .Depth (RelQueueDepth)
+  ) u_relq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (bridge_rel_valid_i),
+      .in_ready_o (bridge_rel_ready_o),
+      .in_data_i  (bridge_rel_i),
+      .out_valid_o(rel_valid),
+      .out_ready_i(rel_sel && ref_ready_i),
+      .out_data_o (rel_head),
+      .count_o    (rel_count)
+  );
+
+  assign rel_sel       = rel_valid && !cut_wait_q;
+  assign ref_valid_o   = rel_sel || cut_ref_valid;
+  assign ref_block_o   = rel_sel ? rel_head.block0 : cut_ref_block;
+  assign ref_release_o = rel_sel;
+  assign cut_ref_ready = ref_ready_i && !rel_sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_wait_q <= 1'b0;
+    end else begin
+      cut_wait_q <= cut_ref_valid && !cut_ref_ready && !rel_sel;
+    end
+  end
+
   imd_ingress_cut #(
       .RingDepth (RingDepth),
       .SegBlocksW(SegBlocksW)
@@ -573,10 +637,10 @@ module imd_ingress
       .seg_n_blocks_i(segq_out.n_blocks),
       .seg_first_i   (segq_out.first),
       .seg_pop_o     (segq_pop),
-      .ref_valid_o   (ref_valid_o),
-      .ref_block_o   (ref_block_o),
+      .ref_valid_o   (cut_ref_valid),
+      .ref_block_o   (cut_ref_block),
       .ref_count_o   (ref_count_o),
-      .ref_ready_i   (ref_ready_i),
+      .ref_ready_i   (cut_ref_ready),
       .hdr_valid_o   (hdr_valid_o),
       .hdr_o         (hdr_o),
       .hdr_ready_i   (hdr_ready_i),
@@ -584,6 +648,9 @@ module imd_ingress
       .piece_o       (piece_o),
       .piece_ready_i (piece_ready_i)
   );
+
+  logic unused;
+  assign unused = ^{rel_count, rel_head.tenant, bridge_ask_tenant_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -604,6 +671,13 @@ module imd_ingress
     && (!piece_free_valid_i || (32'(piece_free_tenant_i) < NumTenants))
     && (!rec_free_valid_i || ((32'(rec_free_tenant_i) < NumTenants)
                               && (32'(rec_free_rec_i) < Cfg.NumRecords))));
+  bridge_port_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bridge_ask_i |-> !beat_valid_q);
+  bridge_take_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bridge_take_i |-> bridge_ask_i);
+  rel_tenant_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bridge_rel_valid_i |-> 32'(bridge_rel_i.tenant) < NumTenants);
   stream_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_seg_req_i.tvalid && !tready |=> s_seg_req_i.tvalid);

@@ -50,7 +50,7 @@ module imd_ingress_cut
     if ((n > len_t'(StateThreshold)) && (i >= state_first)) begin
       refs += 2'd1;
     end
-    // Block 0 keeps a reference for the bridge piece until the flow store
+    // Block 0 keeps a reference for a bridge piece until the flow store
     // knows whether the segment migrates.
     if ((i == '0) && (n >= len_t'(BridgeMin))) begin
       refs += 2'd1;
@@ -100,18 +100,6 @@ module imd_ingress_cut
     result.n_blocks  = 4'(end_block - first_block);
     result.blocks[0] = window[0];
     result.blocks[1] = (result.n_blocks == 4'd2) ? window[1] : '0;
-    return result;
-  endfunction
-
-  // Bridge piece over the first 63 bytes, on the old image
-  function automatic piece_t bridge_piece(block_t block0);
-    piece_t result;
-    result           = '0;
-    result.kind      = PieceBridge;
-    result.dep       = 1'b1;
-    result.last      = len_t'(OverlapBytes);
-    result.n_blocks  = 4'd1;
-    result.blocks[0] = block0;
     return result;
   endfunction
 
@@ -168,12 +156,11 @@ module imd_ingress_cut
   // segment's blocks in the ring and is read only once it has been written. A
   // segment without blocks leaves the entry held for the one after it.
   typedef enum logic [2:0] {
-    OutRefs   = 3'd0,
-    OutHdr    = 3'd1,
-    OutState  = 3'd2,
-    OutScan   = 3'd3,
-    OutLoad   = 3'd4,
-    OutBridge = 3'd5
+    OutRefs  = 3'd0,
+    OutHdr   = 3'd1,
+    OutState = 3'd2,
+    OutScan  = 3'd3,
+    OutLoad  = 3'd4
   } out_state_e;
 
   typedef logic [SegBlocksW-1:0] seg_block_t;
@@ -202,7 +189,6 @@ module imd_ingress_cut
   len_t                            head_len;
   logic       [               4:0] scan_count;
   logic                            has_state;
-  logic                            has_bridge;
   seg_block_t                      state_first;
   seg_block_t                      next_first;
   seg_block_t                      next_end;
@@ -213,7 +199,6 @@ module imd_ingress_cut
   assign head_len       = seg_hdr_i.len;
   assign scan_count     = 5'(({1'b0, head_len} + (LenW + 1)'(PieceBytes - 1)) >> 9);
   assign has_state      = head_len > len_t'(StateThreshold);
-  assign has_bridge     = head_len >= len_t'(BridgeMin);
   assign state_first    = seg_block_t'((head_len - len_t'(BlockBytes)) >> 6);
   assign seg_has_blocks = (seg_n_blocks_i != '0);
 
@@ -231,7 +216,7 @@ module imd_ingress_cut
   assign ahead_re        = seg_valid_i && !data_valid_q && last_loads_done &&
                            (32'(ring_used_o) > 32'(seg_n_blocks_i)) &&
                            ((out_state_q == OutHdr) || (out_state_q == OutState) ||
-                            (out_state_q == OutScan) || (out_state_q == OutBridge));
+                            (out_state_q == OutScan));
   assign ahead_held      = (data_valid_q && !consume) || ahead_re;
 
   assign ring_re       = walk_re || ahead_re;
@@ -245,17 +230,20 @@ module imd_ingress_cut
   assign hdr_valid_o   = seg_valid_i && ((out_state_q == OutHdr) ||
                                          ((out_state_q == OutRefs) && walk_done &&
                                           (seg_hdr_i.n_pieces != '0)));
-  assign hdr_o         = seg_hdr_i;
-  assign piece_valid_o = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan) ||
-                                         (out_state_q == OutBridge));
+  assign piece_valid_o = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan));
   assign hdr_done      = hdr_valid_o && hdr_ready_i;
   assign piece_done    = piece_valid_o && piece_ready_i;
+
+  // Block 0 of a one-block segment is still in the read data when the header
+  // leaves with its count.
+  always_comb begin
+    hdr_o        = seg_hdr_i;
+    hdr_o.block0 = ((out_state_q == OutRefs) && (data_idx_q == '0)) ? ring_rdata : first_window_q[0];
+  end
 
   always_comb begin
     if (out_state_q == OutState) begin
       piece_o = state_piece(head_len, state_window_q);
-    end else if (out_state_q == OutBridge) begin
-      piece_o = bridge_piece(first_window_q[0]);
     end else begin
       piece_o = scan_piece(head_len, scan_idx_q, (scan_idx_q == '0) ? first_window_q : window_q);
     end
@@ -270,9 +258,7 @@ module imd_ingress_cut
                       seg_block_t'({scan_idx_q + 1'b1, 3'b000}) + 8 : seg_n_blocks_i;
 
   assign seg_pop_o = (hdr_done && (seg_hdr_i.n_pieces == '0))
-                 || (piece_done && (out_state_q == OutScan) && (scan_idx_q + 1'b1 == scan_count)
-                     && !has_bridge)
-                 || (piece_done && (out_state_q == OutBridge));
+                 || (piece_done && (out_state_q == OutScan) && (scan_idx_q + 1'b1 == scan_count));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,9 +299,6 @@ module imd_ingress_cut
           end
         end
         OutScan: begin
-          if (piece_done && (scan_idx_q + 1'b1 == scan_count) && has_bridge) begin
-            out_state_q <= OutBridge;
-          end
           if (piece_done && (scan_idx_q + 1'b1 != scan_count)) begin
             out_state_q <= OutLoad;
             scan_idx_q  <= scan_idx_q + 1'b1;
@@ -328,9 +311,6 @@ module imd_ingress_cut
           if (walk_done) begin
             out_state_q <= OutScan;
           end
-        end
-        OutBridge: begin
-          // left through seg_pop_o once the piece is taken
         end
         default: begin
           out_state_q <= OutRefs;
@@ -373,7 +353,7 @@ module imd_ingress_cut
   piece_count_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_pop_o && !hdr_done
-      |-> (5'(scan_count) + 5'(has_state) + 5'(has_bridge) == seg_hdr_i.n_pieces));
+      |-> (5'(scan_count) + 5'(has_state) == seg_hdr_i.n_pieces));
   hdr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(

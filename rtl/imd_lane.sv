@@ -7,6 +7,7 @@ module imd_lane import imd_pkg::*; #(
   input  logic        clk_i,
   input  logic        rst_ni,
   input  logic [Cfg.NumTenants-1:0] tenant_held_i,   // report queue full, stall mode
+  input  logic [Cfg.NumTenants-1:0] tenant_drop_i,   // ring off, reports dropped
   input  logic [Cfg.NumTenants-1:0] tenant_stop_i,
   // dispatch
   input  logic        disp_valid_i,
@@ -430,6 +431,7 @@ module imd_lane import imd_pkg::*; #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tenant_held_i   (tenant_held_i),
+      .tenant_drop_i   (tenant_drop_i),
       .tenant_stop_i   (tenant_stop_i),
       .ctx_tenant_i    (ctx_tenant),
       .ctx_rec_i       (ctx_rec),

@@ -8,6 +8,7 @@ module imd_outwalk
     input logic clk_i,
     input logic rst_ni,
     input logic [Cfg.NumTenants-1:0] tenant_held_i,
+    input logic [Cfg.NumTenants-1:0] tenant_drop_i,  // ring off, reports dropped here
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,
     // context fields
     input tenant_t ctx_tenant_i[NumCtx],
@@ -73,7 +74,11 @@ module imd_outwalk
   logic [3:0] n_q[NumCtx];  // IDs in the slot
   logic [3:0] idx_q[NumCtx];  // next ID to report
   off_t offset_q[NumCtx];
-  logic [NumCtx-1:0] drop_q;
+  logic [NumCtx-1:0] drop_q;  // rest of the output dropped
+  logic [NumCtx-1:0] drop_for_hold_q;  // and that for a hold
+  logic [NumCtx-1:0] drop_now_q;  // ring off, or held in truncate mode
+  logic [NumCtx-1:0] drop_hold_q;  // held in truncate mode, ring on
+  logic [NumCtx-1:0] trunc_q;  // a report of the piece dropped for a hold
   logic [NumCtx-1:0] more_q;  // a list line follows
   line_t line_q[NumCtx];
   ow_expect_e expect_q[NumCtx];
@@ -120,7 +125,8 @@ module imd_outwalk
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
       marker_req[c] = (phase_q[c] == OwIdle) && end_i[c] && !marker_done_q[c];
-      rpt_req[c] = ((phase_q[c] == OwEmit) && (idx_q[c] < n_q[c])) || marker_req[c];
+      rpt_req[c] = ((phase_q[c] == OwEmit) && (idx_q[c] < n_q[c]) && !drop_now_q[c])
+                   || marker_req[c];
     end
   end
 
@@ -148,6 +154,7 @@ module imd_outwalk
       rpt_o.kind      = RptMarker;
       rpt_o.n_reports = n_reports_q[rpt_idx];
       rpt_o.n_drops   = n_drops_q[rpt_idx];
+      rpt_o.trunc     = trunc_q[rpt_idx];
       rpt_o.status    = end_status_i[rpt_idx];
     end else begin
       rpt_o.kind   = RptEntry;
@@ -180,11 +187,30 @@ module imd_outwalk
     end
   end
 
+  // The drop view is registered per context, off the path from the report
+  // path's hold to the lane's offer. A truncating tenant then adds at most
+  // two reports to its queue after the hold level is crossed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_q        <= '0;
-      more_q        <= '0;
-      marker_done_q <= '0;
+      drop_now_q  <= '0;
+      drop_hold_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        logic ring_off;
+        ring_off = tenant_drop_i[TenIdxW'(ctx_tenant_i[c])];
+        drop_now_q[c]  <= ring_off || (ctx_trunc_i[c] && held[c]);
+        drop_hold_q[c] <= !ring_off && ctx_trunc_i[c] && held[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q          <= '0;
+      drop_for_hold_q <= '0;
+      trunc_q         <= '0;
+      more_q          <= '0;
+      marker_done_q   <= '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         phase_q[c]      <= OwIdle;
         ids_q[c]        <= '0;
@@ -207,6 +233,7 @@ module imd_outwalk
           idx_q[c]         <= '0;
           n_reports_q[c]   <= '0;
           n_drops_q[c]     <= '0;
+          trunc_q[c]       <= 1'b0;
           marker_done_q[c] <= 1'b0;
         end else begin
           unique case (phase_q[c])
@@ -232,23 +259,35 @@ module imd_outwalk
               if (tenant_stop_i[TenIdxW'(ctx_tenant_i[c])]) begin
                 phase_q[c] <= OwIdle;
                 n_q[c]     <= '0;
-              end else if (ctx_trunc_i[c] || !held[c]) begin
-                phase_q[c] <= OwEmit;
-                drop_q[c]  <= ctx_trunc_i[c] && held[c];
-                if (ctx_trunc_i[c] && held[c]) begin
+              end else if (drop_now_q[c] || ctx_trunc_i[c] || !held[c]) begin
+                phase_q[c]         <= OwEmit;
+                drop_q[c]          <= drop_now_q[c];
+                drop_for_hold_q[c] <= drop_hold_q[c];
+                if (drop_now_q[c]) begin
                   n_drops_q[c] <= n_drops_q[c] + count_t'(n_q[c]);
                   n_q[c]       <= '0;
+                  trunc_q[c]   <= trunc_q[c] || (drop_hold_q[c] && (n_q[c] != '0));
                 end
               end
             end
 
             OwEmit: begin
-              if (taken[c]) begin
-                idx_q[c]       <= idx_q[c] + 4'd1;
-                n_reports_q[c] <= n_reports_q[c] + 1'b1;
-              end
-              if ((idx_q[c] == n_q[c]) || (taken[c] && (idx_q[c] + 4'd1 == n_q[c]))) begin
-                phase_q[c] <= more_q[c] ? OwRead : OwIdle;
+              if (drop_now_q[c] && !drop_q[c]) begin
+                // the report in hand and the rest of the output
+                drop_q[c]          <= 1'b1;
+                drop_for_hold_q[c] <= drop_hold_q[c];
+                n_drops_q[c]       <= n_drops_q[c] + count_t'(n_q[c]) - count_t'(idx_q[c]);
+                n_q[c]             <= idx_q[c];
+                trunc_q[c]         <= trunc_q[c] || (drop_hold_q[c] && (n_q[c] != idx_q[c]));
+                phase_q[c]         <= more_q[c] ? OwRead : OwIdle;
+              end else begin
+                if (taken[c]) begin
+                  idx_q[c]       <= idx_q[c] + 4'd1;
+                  n_reports_q[c] <= n_reports_q[c] + 1'b1;
+                end
+                if ((idx_q[c] == n_q[c]) || (taken[c] && (idx_q[c] + 4'd1 == n_q[c]))) begin
+                  phase_q[c] <= more_q[c] ? OwRead : OwIdle;
+                end
               end
             end
 
@@ -276,6 +315,7 @@ module imd_outwalk
                   if (drop_q[c]) begin
                     n_drops_q[c] <= n_drops_q[c] + count_t'(line_n_ids);
                     n_q[c]       <= '0;
+                    trunc_q[c]   <= trunc_q[c] || (drop_for_hold_q[c] && (line_n_ids != '0));
                   end else begin
                     n_q[c] <= line_n_ids;
                   end
@@ -305,6 +345,10 @@ module imd_outwalk
 
   take_only_reading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (read_take_i & ~read_o) == '0);
+
+  no_dropped_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rpt_valid_o && (rpt_o.kind == RptEntry) |-> !drop_now_q[rpt_idx]);
 
   marker_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

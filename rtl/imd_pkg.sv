@@ -271,7 +271,14 @@ package imd_pkg;
     seq_t              seq;
     logic [UnrecW-1:0] unrec;      // refused without a record since the last record
     logic [4:0]        n_pieces;   // pieces that follow on the piece channel
+    block_t            block0;
   } seg_hdr_t;
+
+  // Block-0 reference of a segment that does not migrate, flow store to ingress
+  typedef struct packed {
+    tenant_t tenant;
+    block_t  block0;
+  } bridge_rel_t;
 
   // Piece to the scheduler
   typedef struct packed {
@@ -289,14 +296,19 @@ package imd_pkg;
   // Piece fields the flow store decides for a segment, header op to stamping
   typedef struct packed {
     logic             refused;   // store refused the segment, its pieces are emptied
-    logic             migrate;   // bridge piece on old_slot, scan piece 0 from the root
+    logic             migrate;   // add a bridge piece on old_slot, scan piece 0 from the root
     logic [SlotW-1:0] old_slot;
     logic [SlotW-1:0] slot;
     off_t             seg_off;
     ac_state_t        start;
     logic             gap;
     logic             park;
-    logic [4:0]       n_pieces;
+    logic [4:0]       n_pieces;  // pieces from ingress, the bridge piece not counted
+    tenant_t          tenant;    // for the bridge piece
+    flow_t            flow;
+    rec_t             rec;
+    seq_t             seq;
+    block_t           block0;
   } seg_stamp_t;
 
   // Final-state hand-off, flow store to scheduler
@@ -383,7 +395,8 @@ package imd_pkg;
     rule_t     rule;
     off_t      offset;      // flow offset of the match's last byte
     count_t    n_reports;   // marker: reports of the piece
-    count_t    n_drops;     // marker: reports dropped in truncate mode
+    count_t    n_drops;     // marker: reports dropped in the lane
+    logic      trunc;       // marker: one of them for a hold in truncate mode
     status_e   status;      // marker: StOk or StImageErr
   } lane_rpt_t;
 
@@ -407,9 +420,17 @@ package imd_pkg;
     tenant_t   tenant;
     count_t    n_reports;
     count_t    n_drops;
+    logic      trunc;
     status_e   status;
     rptcnt_t   snapshot;    // tenant's enqueued-report count after the piece
   } piece_end_t;
+
+  // Queued report dropped by a ring error, a disabled ring or a tenant reset
+  typedef struct packed {
+    rec_t      rec;
+    tenant_t   tenant;
+    logic      fail;        // from a failed burst, otherwise from a discard
+  } rpt_drop_t;
 
   // 16-byte ring entry
   typedef struct packed {

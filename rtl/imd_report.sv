@@ -9,6 +9,7 @@ module imd_report
     input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,
     output logic [Cfg.NumTenants-1:0] tenant_held_o,
+    output logic [Cfg.NumTenants-1:0] tenant_drop_o,  // ring off, lanes drop the reports
     // lanes
     input logic rpt_valid_i[Cfg.NumLanes],
     input lane_rpt_t rpt_i[Cfg.NumLanes],
@@ -27,6 +28,11 @@ module imd_report
     output logic pend_valid_o,
     output piece_end_t pend_o,
     input logic pend_ready_i,
+    output logic drop_valid_o,
+    output rpt_drop_t drop_o,
+    input logic drop_ready_i,
+    input logic drop_done_valid_i,  // the completion unit has counted the drop
+    input rpt_drop_t drop_done_i,
     output rptcnt_t acked_o[Cfg.NumTenants],  // reports written or dropped after an error
     output logic [Cfg.NumTenants-1:0] ring_err_o,
     output logic [15:0] ring_head_o[Cfg.NumTenants],
@@ -116,52 +122,46 @@ module imd_report
   logic [NumT-1:0] credit_q;
   logic [NumT-1:0] ring_off;
 
-  // Every report is resolved in its tenant's queue order: written by an
-  // OKAY burst or dropped by a message that the completion unit has taken.
-  // The acknowledged count then covers a prefix of the queue, which the
-  // snapshot wait relies on. A tenant therefore uses one way at a time:
-  // ring writes, discards of queued entries, or drops at the take.
+  // Every queued report is resolved in its tenant's queue order: written by
+  // an OKAY burst or dropped, once the completion unit has taken its record
+  // index. The acknowledged count then covers a prefix of the queue, which
+  // the snapshot wait relies on. A tenant therefore uses one way at a time:
+  // ring writes or discards of queued entries. Reports of a tenant whose
+  // ring is off are dropped in the lanes and never queued.
   logic [3:0] wr_pend_q[NumT];  // ring bursts fired, response not processed
   logic [4:0] fail_pend_q[NumT];  // drops of failed bursts not yet taken
   logic [5:0] disc_pend_q[NumT];  // discarded entries not yet taken
-  logic [3:0] take_pend_q[NumT];  // drops at the take not yet taken
   logic [NumT-1:0] write_ok;
   logic [NumT-1:0] disc_ok;
-  logic [NumT-1:0] take_ok;
   logic [NumT-1:0] ring_en_q;
   logic [NumT-1:0] err_coming;
 
   // The ring-enable bit is registered, and the take of a tenant waits in
-  // any cycle its ring state is about to change, so an entry is dropped at
-  // the queue exactly when its take saw a disabled ring.
+  // any cycle its ring state is about to change, so no entry is taken in a
+  // cycle whose lanes should have dropped it.
   for (genvar t = 0; t < NumT; t++) begin : g_ring_off
     assign ring_off[t] = !ring_en_q[t] || ring_err_q[t];
-    assign write_ok[t] = (disc_pend_q[t] == '0) && (take_pend_q[t] == '0);
-    assign disc_ok[t]  = (wr_pend_q[t] == '0) && (fail_pend_q[t] == '0) && (take_pend_q[t] == '0);
-    assign take_ok[t]  = disc_ok[t] && (disc_pend_q[t] == '0) && (used_q[t] == '0);
+    assign write_ok[t] = (disc_pend_q[t] == '0);
+    assign disc_ok[t]  = (wr_pend_q[t] == '0) && (fail_pend_q[t] == '0);
   end
 
   // COLLECTION
   logic                     mark_room;
   logic      [MarkCntW-1:0] mark_count;
-  logic                     take_drop_room;
-  logic      [         2:0] take_drop_count;
   logic                     take_valid_q;
   lane_rpt_t                take_q;
   tidx_t                    take_tenant;
 
   assign mark_room = (32'(mark_count) + 32'(take_valid_q && take_q.kind == RptMarker)) < MarkDepth;
-  assign take_drop_room = (32'(take_drop_count) + 32'(take_valid_q)) < DropDepth;
 
-  // An entry waits on its lane while its tenant's queue is full, while the
-  // reports of before a tenant reset are still unresolved, or while a
-  // disabled ring has no room for its drop message.
+  // An entry waits on its lane while its tenant's queue is full, or while the
+  // reports of before a tenant reset are still unresolved. An entry of a
+  // tenant whose ring is off is never taken, because its lane drops it.
   always_comb begin
     for (int unsigned t = 0; t < NumT; t++) begin
       err_coming[t] = wr_done_valid_i && wr_done_i.err && (32'(wr_done_i.tenant) == t);
       entry_block[t] = full_q[t] || rebase_q[t] || tenant_reset_i[t] || err_coming[t]
-                       || (tenant_cfg_i[t].ring_en != ring_en_q[t])
-                       || (ring_off[t] && !(take_drop_room && take_ok[t]));
+                       || (tenant_cfg_i[t].ring_en != ring_en_q[t]) || ring_off[t];
     end
   end
 
@@ -189,11 +189,9 @@ module imd_report
   logic       mark_push;
   logic       mark_ready;
   piece_end_t mark_in;
-  logic       take_drop;
 
   assign enq_entry = take_valid_q && (take_q.kind == RptEntry);
-  assign enq_write = enq_entry && !ring_off[take_tenant];
-  assign take_drop = enq_entry && ring_off[take_tenant];
+  assign enq_write = enq_entry;
   assign enq_word = '{
           rec: take_q.rec,
           seq: take_q.seq,
@@ -209,6 +207,7 @@ module imd_report
     mark_in.tenant    = take_q.tenant;
     mark_in.n_reports = take_q.n_reports;
     mark_in.n_drops   = take_q.n_drops;
+    mark_in.trunc     = take_q.trunc;
     mark_in.status    = take_q.status;
     mark_in.snapshot  = enq_q[take_tenant];
   end
@@ -519,6 +518,18 @@ module imd_report
   assign wr_data_last_o = beat_out.last;
 
   // RESPONSES AND DROPS
+  // After a failed burst the later responses of the tenant count as failed
+  // too, so no report is counted as written behind a head that stays at the
+  // failed burst. Responses of bursts from before a tenant reset keep their
+  // own result.
+  dma_wr_done_t  wr_done_seen;
+
+  always_comb begin
+    wr_done_seen     = wr_done_i;
+    wr_done_seen.err = wr_done_i.err || (ring_err_q[tidx_t'(wr_done_i.tenant)]
+                                         && (stale_q[tidx_t'(wr_done_i.tenant)] == '0));
+  end
+
   logic          resp_valid;
   tenant_t       resp_tenant;
   logic          resp_hold;
@@ -526,11 +537,6 @@ module imd_report
   logic    [4:0] resp_ok_beats;
   logic          resp_pop;
   logic          fail_issue;
-  logic          drop_acc_valid;
-  tenant_t       drop_acc_tenant;
-  logic          drop_acc_take;
-  logic          drop_acc_disc;
-  logic          drop_acc_fail;
 
   assign resp_hold = (fail_pend_q[tidx_t'(resp_tenant)] != '0);
 
@@ -540,10 +546,6 @@ module imd_report
   ) u_drop (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .take_drop_valid_i (take_drop),
-      .take_drop_tenant_i(take_q.tenant),
-      .take_drop_rec_i   (take_q.rec),
-      .take_drop_count_o (take_drop_count),
       .disc_drop_valid_i (rd_pending_q && rd_pending_disc_q),
       .disc_drop_tenant_i(tenant_t'(rd_pending_tenant_q)),
       .disc_drop_rec_i   (rd_word.rec),
@@ -551,7 +553,7 @@ module imd_report
       .flight_push_i     (rd_pending_q && !rd_pending_disc_q),
       .flight_rec_i      (rd_word.rec),
       .wr_done_valid_i   (wr_done_valid_i),
-      .wr_done_i         (wr_done_i),
+      .wr_done_i         (wr_done_seen),
       .resp_valid_o      (resp_valid),
       .resp_tenant_o     (resp_tenant),
       .resp_hold_i       (resp_hold),
@@ -566,11 +568,9 @@ module imd_report
       .pend_valid_o      (pend_valid_o),
       .pend_o            (pend_o),
       .pend_ready_i      (pend_ready_i),
-      .drop_acc_valid_o  (drop_acc_valid),
-      .drop_acc_tenant_o (drop_acc_tenant),
-      .drop_acc_take_o   (drop_acc_take),
-      .drop_acc_disc_o   (drop_acc_disc),
-      .drop_acc_fail_o   (drop_acc_fail)
+      .drop_valid_o      (drop_valid_o),
+      .drop_o            (drop_o),
+      .drop_ready_i      (drop_ready_i)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -617,11 +617,10 @@ module imd_report
     assign done_here = wr_done_valid_i && (32'(done_tenant) == t);
     assign resp_here = resp_valid && resp_pop && (32'(resp_tenant) == t);
     assign ok_here = resp_here && resp_ok_valid;
-    assign drop_here = drop_acc_valid && (32'(drop_acc_tenant) == t);
+    assign drop_here = drop_done_valid_i && (32'(drop_done_i.tenant) == t);
     assign fail_here = fail_issue && (32'(resp_tenant) == t);
 
-    assign used_next = used_q[t] + qcnt_t'(take_here) - qcnt_t'(enq_here && ring_off[t])
-                       - qcnt_t'(read_here);
+    assign used_next = used_q[t] + qcnt_t'(take_here) - qcnt_t'(read_here);
     assign issue_next = tenant_reset_i[t] ? '0
                       : (burst_here && !s2_discard_q) ? issue_q[t] + 16'(s2_n)
                       : issue_q[t];
@@ -662,16 +661,13 @@ module imd_report
         wr_pend_q[t]   <= '0;
         fail_pend_q[t] <= '0;
         disc_pend_q[t] <= '0;
-        take_pend_q[t] <= '0;
       end else begin
         // ring enable and resolution ways
         ring_en_q[t] <= tenant_cfg_i[t].ring_en;
         wr_pend_q[t] <= wr_pend_q[t] + 4'(burst_here && !s2_discard_q) - 4'(resp_here);
-        fail_pend_q[t] <= fail_pend_q[t] + 5'(fail_here) - 5'(drop_here && drop_acc_fail);
+        fail_pend_q[t] <= fail_pend_q[t] + 5'(fail_here) - 5'(drop_here && drop_done_i.fail);
         disc_pend_q[t] <= disc_pend_q[t] + ((burst_here && s2_discard_q) ? 6'(s2_n) : 6'd0)
-                          - 6'(drop_here && drop_acc_disc);
-        take_pend_q[t] <= take_pend_q[t] + 4'(enq_here && ring_off[t])
-                          - 4'(drop_here && drop_acc_take);
+                          - 6'(drop_here && !drop_done_i.fail);
 
         // queue pointers
         if (write_here) begin
@@ -710,7 +706,7 @@ module imd_report
         end
         if (tenant_reset_i[t]) begin
           head_q[t] <= '0;
-        end else if (done_here && !done_stale && !wr_done_i.err) begin
+        end else if (done_here && !done_stale && !wr_done_seen.err) begin
           head_q[t] <= head_q[t] + 16'(wr_done_i.beats);
         end
 
@@ -757,6 +753,7 @@ module imd_report
   // shown rounded down to the old 2^16 boundary. Records of before the reset
   // then never leave early, and records of after it read a head of zero.
   assign tenant_held_o = held_q | rebase_q;
+  assign tenant_drop_o = ring_off;
   assign ring_err_o    = ring_err_q;
   for (genvar t = 0; t < NumT; t++) begin : g_out
     assign acked_o[t]     = rebase_q[t] ? {acked_q[t][RptCntW-1:16], 16'd0} : acked_q[t];
@@ -764,7 +761,7 @@ module imd_report
   end
 
   logic unused;
-  assign unused = ^{s1_cfg, sched_gnt, bfifo_count, beat_ready, mark_ready};
+  assign unused = ^{s1_cfg, sched_gnt, bfifo_count, beat_ready, mark_ready, drop_done_i.rec};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -774,6 +771,8 @@ module imd_report
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_push |-> mark_ready);
   wr_out_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_out_q) <= WrCap);
+  no_entry_ring_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_entry |-> !ring_off[take_tenant]);
   rebase_no_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enq_entry |-> !rebase_q[take_tenant]);
   used_bound :

@@ -1,4 +1,4 @@
-// Ring-write responses, records of reports in flight and drop messages to the completion unit.
+// Ring-write responses, records of reports in flight and dropped reports to the completion unit.
 module imd_report_drop
   import imd_pkg::*;
 #(
@@ -7,11 +7,6 @@ module imd_report_drop
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
-    // reports dropped at the take, the take checks room first
-    input  logic               take_drop_valid_i,
-    input  tenant_t            take_drop_tenant_i,
-    input  rec_t               take_drop_rec_i,
-    output logic         [2:0] take_drop_count_o,
     // reports read out of a queue by a discard burst
     input  logic               disc_drop_valid_i,
     input  tenant_t            disc_drop_tenant_i,
@@ -40,16 +35,10 @@ module imd_report_drop
     output logic               pend_valid_o,
     output piece_end_t         pend_o,
     input  logic               pend_ready_i,
-    output logic               drop_acc_valid_o,
-    output tenant_t            drop_acc_tenant_o,
-    output logic               drop_acc_take_o,
-    output logic               drop_acc_disc_o,
-    output logic               drop_acc_fail_o
+    output logic               drop_valid_o,
+    output rpt_drop_t          drop_o,
+    input  logic               drop_ready_i
 );
-
-  // A drop message reuses the piece-end channel with a status that no lane
-  // marker carries. It moves one report of the record from written to dropped.
-  localparam status_e RingDropStatus = StTenantOff;
 
   localparam int unsigned DropDepth = 4;
   localparam int unsigned MarkDepth = 4;
@@ -57,11 +46,6 @@ module imd_report_drop
   localparam int unsigned FlightW = $clog2(FlightDepth);
   localparam int unsigned RespDepth = WrCap;
   localparam int unsigned CntW = 3;
-
-  typedef struct packed {
-    tenant_t tenant;
-    rec_t    rec;
-  } drop_t;
 
   typedef logic [FlightW:0] fptr_t;
 
@@ -163,26 +147,7 @@ module imd_report_drop
   assign fail_issue_o    = err_issue;
   assign fail_push       = err_pending_q;
 
-  // DROP AND MARKER QUEUES
-  localparam int unsigned SrcMark = 0;
-  localparam int unsigned SrcTake = 1;
-  localparam int unsigned SrcDisc = 2;
-  localparam int unsigned SrcFail = 3;
-
-  logic       [3:0] src_valid;
-  logic       [3:0] src_pop;
-  drop_t            src_drop   [4];
-  piece_end_t       mark_out;
-  logic             take_ready;
-  logic             disc_ready;
-  drop_t            take_in;
-  drop_t            disc_in;
-  drop_t            fail_in;
-
-  assign take_in = '{tenant: take_drop_tenant_i, rec: take_drop_rec_i};
-  assign disc_in = '{tenant: disc_drop_tenant_i, rec: disc_drop_rec_i};
-  assign fail_in = '{tenant: err_tenant_q, rec: flight_rdata};
-
+  // MARKERS
   imd_fifo #(
       .data_t(piece_end_t),
       .Depth (MarkDepth)
@@ -193,32 +158,30 @@ module imd_report_drop
       .in_valid_i (mark_valid_i),
       .in_ready_o (mark_ready_o),
       .in_data_i  (mark_i),
-      .out_valid_o(src_valid[SrcMark]),
-      .out_ready_i(src_pop[SrcMark]),
-      .out_data_o (mark_out),
+      .out_valid_o(pend_valid_o),
+      .out_ready_i(pend_ready_i),
+      .out_data_o (pend_o),
       .count_o    (mark_count_o)
   );
 
-  assign src_drop[SrcMark] = '0;
+  // DROPPED REPORTS
+  // Discards and failed bursts each queue their record indexes and share the
+  // drop port round robin.
+  localparam int unsigned SrcDisc = 0;
+  localparam int unsigned SrcFail = 1;
+
+  logic      [1:0] src_valid;
+  logic      [1:0] src_pop;
+  rpt_drop_t       src_drop   [2];
+  logic            disc_ready;
+  rpt_drop_t       disc_in;
+  rpt_drop_t       fail_in;
+
+  assign disc_in = '{tenant: disc_drop_tenant_i, rec: disc_drop_rec_i, fail: 1'b0};
+  assign fail_in = '{tenant: err_tenant_q, rec: flight_rdata, fail: 1'b1};
 
   imd_fifo #(
-      .data_t(drop_t),
-      .Depth (DropDepth)
-  ) u_take_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (take_drop_valid_i),
-      .in_ready_o (take_ready),
-      .in_data_i  (take_in),
-      .out_valid_o(src_valid[SrcTake]),
-      .out_ready_i(src_pop[SrcTake]),
-      .out_data_o (src_drop[SrcTake]),
-      .count_o    (take_drop_count_o)
-  );
-
-  imd_fifo #(
-      .data_t(drop_t),
+      .data_t(rpt_drop_t),
       .Depth (DropDepth)
   ) u_disc_fifo (
       .clk_i      (clk_i),
@@ -234,7 +197,7 @@ module imd_report_drop
   );
 
   imd_fifo #(
-      .data_t(drop_t),
+      .data_t(rpt_drop_t),
       .Depth (DropDepth)
   ) u_fail_fifo (
       .clk_i      (clk_i),
@@ -249,52 +212,33 @@ module imd_report_drop
       .count_o    (fail_count)
   );
 
-  // PIECE-END CHANNEL
-  logic [3:0] src_gnt;
-  logic [1:0] src_idx;
+  logic [1:0] src_gnt;
+  logic       src_idx;
   logic       src_any;
 
   imd_rr_arb #(
-      .N(4)
+      .N(2)
   ) u_src_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (src_valid),
-      .accept_i(pend_ready_i),
+      .accept_i(drop_ready_i),
       .gnt_o   (src_gnt),
       .idx_o   (src_idx),
       .valid_o (src_any)
   );
 
-  assign src_pop = pend_ready_i ? src_gnt : '0;
-
-  always_comb begin
-    pend_o = mark_out;
-    if (src_idx != 2'(SrcMark)) begin
-      pend_o         = '0;
-      pend_o.rec     = src_drop[src_idx].rec;
-      pend_o.tenant  = src_drop[src_idx].tenant;
-      pend_o.n_drops = count_t'(1);
-      pend_o.status  = RingDropStatus;
-    end
-  end
-
-  assign pend_valid_o      = src_any;
-  assign drop_acc_valid_o  = src_any && pend_ready_i && (src_idx != 2'(SrcMark));
-  assign drop_acc_tenant_o = src_drop[src_idx].tenant;
-  assign drop_acc_take_o   = src_pop[SrcTake];
-  assign drop_acc_disc_o   = src_pop[SrcDisc];
-  assign drop_acc_fail_o   = src_pop[SrcFail];
+  assign src_pop      = drop_ready_i ? src_gnt : '0;
+  assign drop_valid_o = src_any;
+  assign drop_o       = src_drop[src_idx];
 
   logic unused;
-  assign unused = ^{resp_in_ready, resp_count, take_ready, disc_ready, fail_ready};
+  assign unused = ^{resp_in_ready, resp_count, disc_ready, fail_ready};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   resp_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_valid_i |-> resp_in_ready);
-  take_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_drop_valid_i |-> take_ready);
   disc_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disc_drop_valid_i |-> disc_ready);
   fail_no_overflow :
@@ -308,9 +252,6 @@ module imd_report_drop
   resp_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     resp_valid |-> resp.beats != '0 && 32'(resp.beats) <= MaxBurst);
-  marker_status :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mark_valid_i |-> mark_i.status != RingDropStatus);
 `endif
 
 endmodule

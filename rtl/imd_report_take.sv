@@ -104,9 +104,11 @@ module imd_report_take
   assign take_o       = take_q;
 
   // DEFICITS
-  // Every taken report costs its tenant one. A refill adds each tenant's
-  // quantum and clips the deficit at one quantum, which is all that an idle
-  // tenant keeps. Markers are weighed like reports but cost nothing.
+  // Every taken report costs its tenant one. A refill adds twice each
+  // tenant's quantum and clips the deficit there, which is all that an idle
+  // tenant keeps. A refill lands at most every third cycle, so with a
+  // quantum of one a single quantum would fall behind the takes in between.
+  // Markers are weighed like reports but cost nothing.
   logic  charge_valid;
   tidx_t charge_tenant;
 
@@ -116,6 +118,7 @@ module imd_report_take
   for (genvar t = 0; t < NumT; t++) begin : g_deficit
     deficit_t deficit_q;
     deficit_t quantum;
+    deficit_t refill_amount;
     deficit_t topped;
     deficit_t deficit_raw;
     deficit_t deficit_next;
@@ -123,7 +126,9 @@ module imd_report_take
 
     assign quantum = (tenant_cfg_i[t].rpt_quantum == 8'd0) ? deficit_t'(1)
                    : deficit_t'({2'b00, tenant_cfg_i[t].rpt_quantum});
-    assign topped = (deficit_q + quantum > quantum) ? quantum : deficit_q + quantum;
+    assign refill_amount = quantum <<< 1;
+    assign topped = (deficit_q + refill_amount > refill_amount) ? refill_amount
+                  : deficit_q + refill_amount;
     assign charge = charge_valid && (32'(charge_tenant) == t);
     assign deficit_raw = (refill_q ? topped : deficit_q) - deficit_t'(charge);
     assign deficit_next = (deficit_raw < deficit_t'(DeficitFloor)) ? deficit_t'(DeficitFloor)
@@ -143,7 +148,7 @@ module imd_report_take
 `ifndef SYNTHESIS
     deficit_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      deficit_q <= deficit_t'(255) && deficit_q >= deficit_t'(DeficitFloor));
+      deficit_q <= deficit_t'(510) && deficit_q >= deficit_t'(DeficitFloor));
 `endif
   end
 

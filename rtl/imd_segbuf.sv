@@ -15,6 +15,7 @@ module imd_segbuf
     input  logic               ref_valid_i,
     input  block_t             ref_block_i,
     input  logic       [  1:0] ref_count_i,
+    input  logic               ref_release_i,  // one reference less, count unused
     output logic               ref_ready_o,
     output logic               freed_valid_o,
     output tenant_t            freed_tenant_o,
@@ -185,7 +186,7 @@ module imd_segbuf
     end else begin
       ref_op_valid_q <= ref_any;
       ref_op_block_q <= sel_block;
-      ref_op_set_q   <= (32'(ref_idx) == NumLanes);
+      ref_op_set_q   <= (32'(ref_idx) == NumLanes) && !ref_release_i;
       ref_op_count_q <= ref_count_i;
       upd_valid_q    <= ref_op_valid_q;
       upd_block_q    <= ref_op_block_q;
@@ -435,6 +436,8 @@ module imd_segbuf
       ref_block_i
   ) && $stable(
       ref_count_i
+  ) && $stable(
+      ref_release_i
   ));
   wr_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -34,6 +34,7 @@ module imd_top
   logic [NumTenants-1:0]  tenant_stop;
   logic [NumTenants-1:0]  tenant_reset;
   logic [NumTenants-1:0]  tenant_held;
+  logic [NumTenants-1:0]  tenant_drop;
   logic [NumTenants-1:0]  cur_valid;
   logic [NumTenants-1:0]  cur_slot;
   slot_info_t             slot_info      [NumTenants][2];
@@ -55,6 +56,15 @@ module imd_top
   logic        ref_valid;
   block_t      ref_block;
   logic [1:0]  ref_count;
+  logic        ref_release;
+  logic        bridge_ask_next;
+  logic        bridge_ask;
+  tenant_t     bridge_ask_tenant;
+  logic        bridge_grant;
+  logic        bridge_take;
+  logic        bridge_rel_valid;
+  bridge_rel_t bridge_rel;
+  logic        bridge_rel_ready;
   logic        ref_ready;
   logic        freed_valid;
   tenant_t     freed_tenant;
@@ -140,6 +150,11 @@ module imd_top
   logic        pend_valid;
   piece_end_t  pend;
   logic        pend_ready;
+  logic        rdrop_valid;
+  rpt_drop_t   rdrop;
+  logic        rdrop_ready;
+  logic        rdrop_done_valid;
+  rpt_drop_t   rdrop_done;
   logic        seg_pin_valid;
   tenant_t     seg_pin_tenant;
   logic        seg_pin_slot;
@@ -199,6 +214,7 @@ module imd_top
     .ref_valid_o         (ref_valid),
     .ref_block_o         (ref_block),
     .ref_count_o         (ref_count),
+    .ref_release_o       (ref_release),
     .ref_ready_i         (ref_ready),
     .freed_valid_i       (freed_valid),
     .freed_tenant_i      (freed_tenant),
@@ -217,6 +233,14 @@ module imd_top
     .rec_free_tenant_i   (rec_free_tenant),
     .piece_free_valid_i  (piece_free_valid),
     .piece_free_tenant_i (piece_free_tenant),
+    .bridge_ask_next_i   (bridge_ask_next),
+    .bridge_ask_i        (bridge_ask),
+    .bridge_ask_tenant_i (bridge_ask_tenant),
+    .bridge_grant_o      (bridge_grant),
+    .bridge_take_i       (bridge_take),
+    .bridge_rel_valid_i  (bridge_rel_valid),
+    .bridge_rel_i        (bridge_rel),
+    .bridge_rel_ready_o  (bridge_rel_ready),
     .bad_tenant_count_o  (bad_tenant_count),
     .seg_count_valid_o   (seg_count_valid),
     .seg_count_tenant_o  (seg_count_tenant)
@@ -235,6 +259,7 @@ module imd_top
     .ref_valid_i       (ref_valid),
     .ref_block_i       (ref_block),
     .ref_count_i       (ref_count),
+    .ref_release_i     (ref_release),
     .ref_ready_o       (ref_ready),
     .freed_valid_o     (freed_valid),
     .freed_tenant_o    (freed_tenant),
@@ -266,6 +291,14 @@ module imd_top
     .cur_slot_i     (cur_slot),
     .slot_info_i    (slot_info),
     .slot_retired_i (slot_retired),
+    .bridge_ask_next_o (bridge_ask_next),
+    .bridge_ask_o   (bridge_ask),
+    .bridge_ask_tenant_o (bridge_ask_tenant),
+    .bridge_grant_i (bridge_grant),
+    .bridge_take_o  (bridge_take),
+    .bridge_rel_valid_o (bridge_rel_valid),
+    .bridge_rel_o   (bridge_rel),
+    .bridge_rel_ready_i (bridge_rel_ready),
     .hdr_valid_i    (hdr_valid),
     .hdr_i          (hdr),
     .hdr_ready_o    (hdr_ready),
@@ -335,6 +368,7 @@ module imd_top
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .tenant_held_i      (tenant_held),
+      .tenant_drop_i      (tenant_drop),
       .tenant_stop_i      (tenant_stop),
       .disp_valid_i       (disp_valid[lane]),
       .disp_i             (disp[lane]),
@@ -388,6 +422,7 @@ module imd_top
     .tenant_cfg_i       (tenant_cfg),
     .tenant_reset_i     (tenant_reset),
     .tenant_held_o      (tenant_held),
+    .tenant_drop_o      (tenant_drop),
     .rpt_valid_i        (rpt_valid),
     .rpt_i              (rpt),
     .rpt_take_o         (rpt_take),
@@ -403,6 +438,11 @@ module imd_top
     .pend_valid_o       (pend_valid),
     .pend_o             (pend),
     .pend_ready_i       (pend_ready),
+    .drop_valid_o       (rdrop_valid),
+    .drop_o             (rdrop),
+    .drop_ready_i       (rdrop_ready),
+    .drop_done_valid_i  (rdrop_done_valid),
+    .drop_done_i        (rdrop_done),
     .acked_o            (acked),
     .ring_err_o         (ring_err),
     .ring_head_o        (ring_head),
@@ -498,6 +538,11 @@ module imd_top
     .pend_valid_i        (pend_valid),
     .pend_i              (pend),
     .pend_ready_o        (pend_ready),
+    .drop_valid_i        (rdrop_valid),
+    .drop_i              (rdrop),
+    .drop_ready_o        (rdrop_ready),
+    .drop_done_valid_o   (rdrop_done_valid),
+    .drop_done_o         (rdrop_done),
     .acked_i             (acked),
     .ring_err_i          (ring_err),
     .m_cpl_req_o         (m_cpl_req_o),

@@ -1,5 +1,5 @@
 CPL_TB_SRC := rtl/imd_pkg.sv rtl/imd_fifo.sv rtl/imd_rr_arb.sv rtl/imd_ram_1r1w.sv \
-  rtl/imd_cpl_pick.sv rtl/imd_cpl.sv dv/unit/cpl/tb_imd_cpl.sv
+  rtl/imd_cpl_pick.sv rtl/imd_cpl_drop.sv rtl/imd_cpl.sv dv/unit/cpl/tb_imd_cpl.sv
 
 $(eval $(call vtest,cpl_unit,tb_imd_cpl,$(CPL_TB_SRC),,1,))
 $(eval $(call vtest,cpl_unit_seed2,tb_imd_cpl,$(CPL_TB_SRC),,2,))

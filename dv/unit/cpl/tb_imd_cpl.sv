@@ -9,8 +9,6 @@ package tb_cpl_pkg;
 `endif
   localparam int unsigned NumT = Cfg.NumTenants;
   localparam int unsigned NumR = Cfg.NumRecords;
-  // drop messages of the report path on the piece-end channel
-  localparam status_e RingDropStatus = StTenantOff;
 
   int unsigned errors = 0;
 
@@ -54,8 +52,8 @@ package tb_cpl_pkg;
 
   // Reports of one piece that the report path drops after its piece end.
   // The report path resolves a tenant's reports in queue order, so the
-  // acknowledged count stops at the first of them until every drop
-  // message is taken.
+  // acknowledged count stops at the first of them until the completion unit
+  // has counted every drop.
   typedef struct {
     rec_t        rec;
     rptcnt_t     pos;
@@ -144,6 +142,11 @@ module tb_imd_cpl;
   logic                   pend_valid;
   piece_end_t             pend;
   logic                   pend_ready;
+  logic                   drop_valid;
+  rpt_drop_t              drop;
+  logic                   drop_ready;
+  logic                   drop_done_valid;
+  rpt_drop_t              drop_done;
   rptcnt_t                acked           [NumT];
   logic        [NumT-1:0] ring_err;
   cpl_req_t               cpl_req;
@@ -170,6 +173,11 @@ module tb_imd_cpl;
       .pend_valid_i     (pend_valid),
       .pend_i           (pend),
       .pend_ready_o     (pend_ready),
+      .drop_valid_i     (drop_valid),
+      .drop_i           (drop),
+      .drop_ready_o     (drop_ready),
+      .drop_done_valid_o(drop_done_valid),
+      .drop_done_o      (drop_done),
       .acked_i          (acked),
       .ring_err_i       (ring_err),
       .m_cpl_req_o      (cpl_req),
@@ -186,6 +194,8 @@ module tb_imd_cpl;
   rec_create_t rc_q[$];  // offered, not yet accepted
   seg_rec pend_pool[$];  // records with pieces or a state hand-off still to come
   piece_end_t pend_q[$];
+  rpt_drop_t drop_q[$];
+  int unsigned drops_out;  // taken by the completion unit, not yet counted
   rec_t sdone_q[$];
   int unsigned retire_exp_q[$];  // {tenant, slot} of retires in order
   int unsigned free_exp_q[$];
@@ -230,6 +240,7 @@ module tb_imd_cpl;
         p.tenant    = s.rc.tenant;
         p.n_reports = count_t'($urandom_range(0, 30));
         p.n_drops   = chance(20) ? count_t'($urandom_range(1, 5)) : '0;
+        p.trunc     = (p.n_drops != '0) && chance(50);
         p.status    = chance(5) ? StImageErr : StOk;
         model.enq[t] += rptcnt_t'(p.n_reports);
         p.snapshot = model.enq[t];
@@ -249,6 +260,8 @@ module tb_imd_cpl;
     end
     pend_valid = (pend_q.size() != 0) && (chance(80) || pend_valid);
     if (pend_q.size() != 0) pend = pend_q[0];
+    drop_valid = (drop_q.size() != 0) && (chance(70) || drop_valid);
+    if (drop_q.size() != 0) drop = drop_q[0];
     sdone_valid = (sdone_q.size() != 0) && (chance(80) || sdone_valid);
     if (sdone_q.size() != 0) sdone_rec = sdone_q[0];
 
@@ -262,15 +275,12 @@ module tb_imd_cpl;
         if (!model.batch[t][0].sent && model.acked[t] == limit) begin
           model.batch[t][0].sent = 1'b1;
           for (int unsigned j = 0; j < model.batch[t][0].k; j++) begin
-            piece_end_t d;
-            d         = '0;
-            d.rec     = model.batch[t][0].rec;
-            d.tenant  = tenant_t'(t);
-            d.n_drops = count_t'(1);
-            d.status  = RingDropStatus;
-            // behind the piece end on offer this cycle
-            if (chance(50) || pend_q.size() < 2) pend_q.push_back(d);
-            else pend_q.insert($urandom_range(1, pend_q.size() - 1), d);
+            rpt_drop_t d;
+            d        = '0;
+            d.rec    = model.batch[t][0].rec;
+            d.tenant = tenant_t'(t);
+            d.fail   = chance(50);
+            drop_q.push_back(d);
           end
         end
       end
@@ -390,22 +400,36 @@ module tb_imd_cpl;
       seg_rec     s;
       p = pend_q.pop_front();
       s = model.by_rec[p.rec];
-      if (p.status == RingDropStatus) begin
-        int unsigned t;
-        t = 32'(p.tenant);
-        s.n_reports -= 32'(p.n_drops);
-        s.n_drops += 32'(p.n_drops);
-        model.acked[t] += rptcnt_t'(p.n_drops);
+      s.ended++;
+      s.n_reports += 32'(p.n_reports);
+      s.n_drops += 32'(p.n_drops);
+      if (p.trunc) s.trunc = 1'b1;
+      if (p.status != StOk) s.piece_err = 1'b1;
+      if (s.ended == 32'(s.rc.n_pieces)) s.snapshot = p.snapshot;
+    end
+
+    // dropped queued reports: taken, then counted, which the report path
+    // adds to the acknowledged count
+    if (drop_valid && drop_ready) begin
+      void'(drop_q.pop_front());
+      drops_out++;
+    end
+    if (drop_done_valid) begin
+      seg_rec      s;
+      int unsigned t;
+      t = 32'(drop_done.tenant);
+      s = model.by_rec[drop_done.rec];
+      if (drops_out == 0 || s == null || model.batch[t].size() == 0
+          || model.batch[t][0].rec != drop_done.rec) begin
+        fail($sformatf("drop of tenant %0d rec %0d counted out of order", t, drop_done.rec));
+      end else begin
+        drops_out--;
+        s.n_reports -= 1;
+        s.n_drops += 1;
+        model.acked[t] += rptcnt_t'(1);
         model.batch[t][0].left--;
         if (model.batch[t][0].left == 0) void'(model.batch[t].pop_front());
         drops_taken++;
-      end else begin
-        s.ended++;
-        s.n_reports += 32'(p.n_reports);
-        s.n_drops += 32'(p.n_drops);
-        if (p.n_drops != 0) s.trunc = 1'b1;
-        if (p.status != StOk) s.piece_err = 1'b1;
-        if (s.ended == 32'(s.rc.n_pieces)) s.snapshot = p.snapshot;
       end
     end
     if (sdone_valid && sdone_ready) begin
@@ -478,7 +502,7 @@ module tb_imd_cpl;
     if (rst_ni) begin
       sample_outputs();
     end else if (cpl_req.tvalid || rc_ready || pend_ready || sdone_ready || rec_free_valid
-                 || retire_valid || init_done) begin
+                 || retire_valid || init_done || drop_ready || drop_done_valid) begin
       fail("output active in reset");
     end
     cycle++;
@@ -491,6 +515,8 @@ module tb_imd_cpl;
     rc_q.delete();
     pend_pool.delete();
     pend_q.delete();
+    drop_q.delete();
+    drops_out = 0;
     sdone_q.delete();
     retire_exp_q.delete();
     free_exp_q.delete();
@@ -577,9 +603,9 @@ module tb_imd_cpl;
     repeat (4000) step();
     drain("end");
 
-    $display("records %0d (refused or empty %0d), drop messages %0d", emitted, refused_emitted,
-             drops_taken);
-    if (drops_taken < 100) fail($sformatf("too few drop messages: %0d", drops_taken));
+    $display("records %0d (refused or empty %0d), dropped queued reports %0d", emitted,
+             refused_emitted, drops_taken);
+    if (drops_taken < 100) fail($sformatf("too few dropped queued reports: %0d", drops_taken));
     if (emitted < 1000) fail($sformatf("too few records: %0d", emitted));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

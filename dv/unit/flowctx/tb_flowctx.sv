@@ -41,6 +41,14 @@ interface flowctx_if;
   logic                              seg_cnt_valid;
   tenant_t                           seg_cnt_tenant;
   logic                              seg_cnt_slot;
+  logic                              bridge_ask_next;
+  logic                              bridge_ask;
+  tenant_t                           bridge_ask_tenant;
+  logic                              bridge_grant;
+  logic                              bridge_take;
+  logic                              bridge_rel_valid;
+  bridge_rel_t                       bridge_rel;
+  logic                              bridge_rel_ready;
 endinterface
 
 package tb_flowctx_pkg;
@@ -81,6 +89,7 @@ package tb_flowctx_pkg;
     bit          slot;
     bit          migrate;
     bit          old_slot;
+    block_t      block0;
     int unsigned n_pieces;
     int unsigned ended;
     bit          need_state;
@@ -120,6 +129,12 @@ package tb_flowctx_pkg;
     int unsigned epoch_mask;
     int unsigned n_migrate;
     int unsigned n_move;
+    // piece admission at ingress: a tenant here gets no bridge piece record
+    bit deny_bridge[NumTenants];
+    bridge_rel_t rel_exp[$];  // block-0 references given back, in order
+    bit bridge_seen[int unsigned];
+    int unsigned n_takes;
+    int unsigned n_rels;
     bit rec_busy[NumRecs];
 
     // stimulus
@@ -181,6 +196,8 @@ package tb_flowctx_pkg;
       end
       finals.delete();
       rc_exp.delete();
+      rel_exp.delete();
+      bridge_seen.delete();
       hdr_q.delete();
       piece_q.delete();
       parked.delete();
@@ -243,11 +260,9 @@ package tb_flowctx_pkg;
                              512 * k
                              ));
         end
-        if (len >= BridgeMin) begin
-          s.pieces.push_back(make_piece(s, PieceBridge, 0, 1, 0, 0, OverlapBytes, 0));
-        end
       end
       s.hdr.n_pieces = 5'(s.pieces.size());
+      s.hdr.block0 = block_t'($urandom);
       return s;
     endfunction
 
@@ -333,7 +348,7 @@ package tb_flowctx_pkg;
           flows[f].pred = -1;
           flows[f].pred_gap = 1;
           n_move++;
-        end else if (s.pieces.size() > 0 && s.hdr.len >= BridgeMin) begin
+        end else if (s.pieces.size() > 0 && s.hdr.len >= BridgeMin && !deny_bridge[t]) begin
           pins[t][old]--;
           flows[f].slot = vif.cur_slot[t];
           pins[t][flows[f].slot]++;
@@ -343,12 +358,14 @@ package tb_flowctx_pkg;
       end
 
       if (s.hdr.rec_vld) begin
+        bridge_seen.delete(r);
         recs[r] = '{default: 0};
         recs[r].migrate = e.flags[FlagMigrate];
         recs[r].old_slot = 1'b1 - flows[f].slot;
         recs[r].serial = s.serial;
         recs[r].accepted = accept;
-        recs[r].n_pieces = s.pieces.size();
+        recs[r].n_pieces = s.pieces.size() + e.flags[FlagMigrate];
+        recs[r].block0 = s.hdr.block0;
         recs[r].need_state = accept && s.pieces.size() > 0;
         recs[r].slot = flows[f].slot;
       end
@@ -376,13 +393,17 @@ package tb_flowctx_pkg;
         e.seq = s.hdr.seq;
         e.len = s.hdr.len;
         e.status = st;
-        e.n_pieces = s.hdr.n_pieces;
+        e.n_pieces = s.hdr.n_pieces + 5'(e.flags[FlagMigrate]);
         e.need_state = accept && s.pieces.size() > 0;
         e.unrec = s.hdr.unrec;
         e.slot = accept ? flows[f].slot : 1'b0;
         e.slot_vld = accept;
         // the gap flag is checked where the dependent piece shows up
         rc_exp.push_back(e);
+      end
+      // block 0 of a segment with pieces keeps a bridge reference until here
+      if (s.pieces.size() > 0 && s.hdr.len >= BridgeMin && !e.flags[FlagMigrate]) begin
+        rel_exp.push_back('{tenant: s.hdr.tenant, block0: s.hdr.block0});
       end
     endfunction
 
@@ -526,7 +547,15 @@ module tb_flowctx
       .pin_inc_o     (vif.pin_inc),
       .seg_cnt_valid_o (vif.seg_cnt_valid),
       .seg_cnt_tenant_o(vif.seg_cnt_tenant),
-      .seg_cnt_slot_o  (vif.seg_cnt_slot)
+      .seg_cnt_slot_o  (vif.seg_cnt_slot),
+      .bridge_ask_next_o  (vif.bridge_ask_next),
+      .bridge_ask_o       (vif.bridge_ask),
+      .bridge_ask_tenant_o(vif.bridge_ask_tenant),
+      .bridge_grant_i     (vif.bridge_grant),
+      .bridge_take_o      (vif.bridge_take),
+      .bridge_rel_valid_o (vif.bridge_rel_valid),
+      .bridge_rel_o       (vif.bridge_rel),
+      .bridge_rel_ready_i (vif.bridge_rel_ready)
   );
 
   // MONITORS AND RESPONDERS
@@ -543,6 +572,8 @@ module tb_flowctx
   bit seg_cnt_fire;
   tenant_t seg_cnt_tenant_s;
   logic seg_cnt_slot_s;
+  bit rel_fire, take_fire, ask_next_prev;
+  bridge_rel_t rel_s;
 
   // A slot must hold a count while any piece of an accepted segment on it is
   // waiting or running, or a draining slot could be freed under the piece.
@@ -584,6 +615,12 @@ module tb_flowctx
       seg_cnt_fire = vif.seg_cnt_valid;
       seg_cnt_tenant_s = vif.seg_cnt_tenant;
       seg_cnt_slot_s = vif.seg_cnt_slot;
+      rel_fire = vif.bridge_rel_valid && vif.bridge_rel_ready;
+      rel_s = vif.bridge_rel;
+      take_fire = vif.bridge_take;
+      if (vif.bridge_take && !(vif.bridge_ask && vif.bridge_grant)) e.fail("bridge record taken unasked");
+      if (vif.bridge_ask && !ask_next_prev) e.fail("bridge record asked without a cycle's notice");
+      ask_next_prev = vif.bridge_ask_next;
       for (int unsigned l = 0; l < NumLanes; l++)
         fs_fire[l] = vif.fstate_valid[l] && vif.fstate_ready[l];
       @(negedge vif.clk);
@@ -597,6 +634,16 @@ module tb_flowctx
         foreach (s.pieces[i]) e.piece_q.push_back(s.pieces[i]);
       end
       if (piece_fire) void'(e.piece_q.pop_front());
+      if (take_fire) e.n_takes++;
+      if (rel_fire) begin
+        e.n_rels++;
+        if (e.rel_exp.size() == 0) e.fail("block-0 reference given back unexpected");
+        else begin
+          bridge_rel_t x = e.rel_exp.pop_front();
+          e.check(rel_s == x, $sformatf("block-0 reference of block %0d, expected %0d", rel_s.block0,
+                                        x.block0));
+        end
+      end
 
       // records
       if (rc_fire) begin
@@ -656,13 +703,16 @@ module tb_flowctx
           e.check(sp.piece.seg_off == e.recs[r].seg_off, $sformatf(
                   "rec %0d segment offset %0d, expected %0d", r, sp.piece.seg_off, e.recs[r].seg_off
                   ));
-          if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
-            e.check(sp.piece.last == sp.piece.first && !sp.park && !sp.piece.dep, $sformatf(
-                    "bridge piece of rec %0d not dropped", r));
-          end else if (sp.piece.kind == PieceBridge) begin
+          if (sp.piece.kind == PieceBridge) begin
+            e.check(e.recs[r].migrate, $sformatf("bridge piece of rec %0d, which does not migrate",
+                                                 r));
             e.check(sp.piece.slot == e.recs[r].old_slot && sp.piece.dep && sp.piece.first == 0
-                    && sp.piece.last == OverlapBytes && sp.piece.own == 0, $sformatf(
-                    "bridge piece of rec %0d not on the old slot", r));
+                    && sp.piece.last == OverlapBytes && sp.piece.own == 0
+                    && sp.piece.n_blocks == 1 && sp.piece.blocks[0] == e.recs[r].block0,
+                    $sformatf("bridge piece of rec %0d not over block 0 on the old slot", r));
+            e.check(e.recs[r].ended == 0 && !e.bridge_seen.exists(r), $sformatf(
+                    "bridge piece of rec %0d not ahead of the segment's pieces", r));
+            e.bridge_seen[r] = 1;
           end else begin
             e.check(sp.piece.slot == e.recs[r].slot, $sformatf("rec %0d slot", r));
           end
@@ -670,10 +720,11 @@ module tb_flowctx
             e.check(!sp.piece.dep && sp.piece.own == OverlapBytes, $sformatf(
                     "scan piece 0 of migrating rec %0d does not run from the root from byte 63", r));
           end
-          if (sp.piece.kind == PieceBridge && !e.recs[r].migrate) begin
-            e.running.push_back(sp.piece);
-            e.run_until.push_back(e.cycle + 1);
-          end else if (sp.piece.dep) begin
+          if (e.recs[r].migrate && sp.piece.kind != PieceBridge) begin
+            e.check(e.bridge_seen.exists(r), $sformatf(
+                    "piece of migrating rec %0d ahead of its bridge piece", r));
+          end
+          if (sp.piece.dep) begin
             if (sp.park && e.early_go.exists(r)) begin
               release_parked(sp, e.early_go[r]);
               e.early_go.delete(r);
@@ -796,6 +847,8 @@ module tb_flowctx
       vif.sgo_ready = ($urandom_range(99) >= e.bp_pct);
       vif.rc_ready = ($urandom_range(99) >= e.bp_pct);
       vif.sdone_ready = ($urandom_range(99) >= e.bp_pct);
+      vif.bridge_rel_ready = ($urandom_range(99) >= e.bp_pct);
+      vif.bridge_grant = vif.bridge_ask && !e.deny_bridge[vif.bridge_ask_tenant];
       for (int unsigned l = 0; l < NumLanes; l++) begin
         vif.fstate_valid[l] = (e.fs_q[l].size() != 0);
         vif.fstate[l] = (e.fs_q[l].size() != 0) ? e.fs_q[l][0] : '0;
@@ -1009,6 +1062,12 @@ module tb_flowctx
     send(0, 1, 0, 0, 0);
     wait_idle(20000);
     e.check(e.n_migrate == migrated, "segment below 64 bytes migrated");
+    // without a piece record for its bridge piece a segment stays as well
+    e.deny_bridge[0] = 1;
+    send(0, 1, 0, 0, 100);
+    wait_idle(20000);
+    e.check(e.n_migrate == migrated, "segment migrated without a bridge piece record");
+    e.deny_bridge[0] = 0;
     send(0, 1, 0, 0, 64);
     wait_idle(20000);
     e.check(e.n_migrate == migrated + 1, "64-byte segment did not migrate");
@@ -1145,6 +1204,8 @@ module tb_flowctx
       "migrate": migration_cases();
       "rate": rate_test();
       default: begin
+        // tenant 1 never gets a record for a bridge piece
+        e.deny_bridge[1] = 1;
         random_traffic(n_segs / 2, 2);
         wait_idle(50000);
         check_pins();
@@ -1161,9 +1222,13 @@ module tb_flowctx
     endcase
     check_pins();
     e.check(e.rc_exp.size() == 0, "records missing");
+    e.check(e.rel_exp.size() == 0, "block-0 references not given back");
+    e.check(e.n_takes == e.n_migrate, $sformatf("%0d bridge records taken for %0d migrations",
+                                                 e.n_takes, e.n_migrate));
 
     $display("cycles with a tenant reset waiting for the sweep: %0d", blocked_cycles);
-    $display("migrated segments %0d, moves with a gap %0d", e.n_migrate, e.n_move);
+    $display("migrated segments %0d, moves with a gap %0d, block-0 references given back %0d",
+             e.n_migrate, e.n_move, e.n_rels);
     $display(
         "checks %0d, records %0d, hand-offs %0d, state done %0d, chain starts %0d, root starts %0d",
         e.checks, e.n_rc, e.n_sgo, e.n_sdone, e.n_dep_chain, e.n_dep_root);

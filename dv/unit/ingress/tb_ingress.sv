@@ -20,6 +20,7 @@ interface ingress_if;
   logic                             ref_valid;
   block_t                           ref_block;
   logic        [               1:0] ref_count;
+  logic                             ref_release;
   logic                             ref_ready;
   logic                             freed_valid;
   tenant_t                          freed_tenant;
@@ -39,6 +40,14 @@ interface ingress_if;
   tenant_t                          rec_free_tenant;
   logic                             piece_free_valid;
   tenant_t                          piece_free_tenant;
+  logic                             bridge_ask_next;
+  logic                             bridge_ask;
+  tenant_t                          bridge_ask_tenant;
+  logic                             bridge_grant;
+  logic                             bridge_take;
+  logic                             bridge_rel_valid;
+  bridge_rel_t                      bridge_rel;
+  logic                             bridge_rel_ready;
   logic        [              31:0] bad_tenant_count;
   logic                             seg_count_valid;
   tenant_t                          seg_count_tenant;
@@ -203,6 +212,20 @@ package tb_ingress_pkg;
     rec_ret_t                  rec_rets               [         $];
     int unsigned               piece_rets             [         $];
 
+    // flow store's bridge decisions: a migrating try asks for a piece record
+    // and makes a bridge piece if granted, every other segment of 64 bytes
+    // or more gives its block-0 reference back
+    lane_job_t                 bridge_todo            [         $];
+    bit                        bridge_try             [         $];
+    int unsigned               migrate_pct;
+    int unsigned               ask_step;  // 0 idle, 1 to 3 the ask cycles
+    bit                        ask_granted;
+    bit                        rel_on;
+    lane_job_t                 rel_job;
+    int unsigned               n_bridges;
+    int unsigned               n_rels;
+    int unsigned               n_denied;
+
     // lanes
     lane_job_t                 jobs                   [         $];
     bit                        lane_busy              [  NumLanes];
@@ -235,6 +258,7 @@ package tb_ingress_pkg;
       piece_pct = 70;
       lane_pct = 80;
       hdr_every4 = 0;
+      migrate_pct = 30;
       foreach (rec_delay_max[t]) rec_delay_max[t] = 200;
       clear();
     endfunction
@@ -264,6 +288,10 @@ package tb_ingress_pkg;
       pending_jobs.delete();
       rec_rets.delete();
       piece_rets.delete();
+      bridge_todo.delete();
+      bridge_try.delete();
+      ask_step = 0;
+      rel_on = 0;
       jobs.delete();
       for (int l = 0; l < NumLanes; l++) begin
         lane_busy[l] = 0;
@@ -351,6 +379,30 @@ package tb_ingress_pkg;
         vif.piece_free_tenant = tenant_t'(piece_rets[0]);
       end
 
+      // bridge decisions, one at a time
+      vif.bridge_ask_next = 0;
+      vif.bridge_ask = 0;
+      vif.bridge_take = 0;
+      vif.bridge_ask_tenant = '0;
+      if (ask_step == 0 && !rel_on && bridge_todo.size() != 0 && $urandom_range(0, 99) < 50) begin
+        if (bridge_try[0]) begin
+          ask_step = 1;
+        end else begin
+          rel_on  = 1;
+          rel_job = bridge_todo.pop_front();
+          void'(bridge_try.pop_front());
+        end
+      end
+      if (ask_step != 0) begin
+        vif.bridge_ask_next   = (ask_step <= 2);
+        vif.bridge_ask        = (ask_step >= 2);
+        vif.bridge_take       = (ask_step == 3) && ask_granted;
+        vif.bridge_ask_tenant = bridge_todo[0].piece.tenant;
+      end
+      vif.bridge_rel_valid = rel_on;
+      vif.bridge_rel.tenant = rel_on ? rel_job.piece.tenant : '0;
+      vif.bridge_rel.block0 = rel_on ? rel_job.piece.blocks[0] : '0;
+
       // lanes
       for (int l = 0; l < NumLanes; l++) begin
         if (!lane_busy[l] && jobs.size() != 0) begin
@@ -358,10 +410,6 @@ package tb_ingress_pkg;
           lane_busy[l] = 1;
           lane_next_chunk[l] = lane_job[l].piece.first / 32;
           lane_chunks[l] = (lane_job[l].piece.last + 31) / 32;
-          // an emptied bridge piece of a segment that does not migrate
-          if (lane_job[l].piece.kind == PieceBridge && $urandom_range(0, 1) == 0) begin
-            lane_next_chunk[l] = lane_chunks[l];
-          end
           lane_rsp_left[l] = lane_chunks[l] - lane_next_chunk[l];
           lane_rel_next[l] = 0;
         end
@@ -407,7 +455,7 @@ package tb_ingress_pkg;
         take_cycles.push_back(cycle);
         take_blocks.push_back(vif.alloc_block);
       end
-      if (vif.ref_valid && vif.ref_ready) begin
+      if (vif.ref_valid && vif.ref_ready && !vif.ref_release) begin
         ref_blocks.push_back(vif.ref_block);
         ref_counts.push_back(vif.ref_count);
       end
@@ -427,6 +475,41 @@ package tb_ingress_pkg;
       if (vif.piece_free_valid) begin
         pce.add(cycle, piece_rets[0], -1);
         void'(piece_rets.pop_front());
+      end
+
+      // bridge decisions
+      if (rel_on && vif.bridge_rel_ready) begin
+        rel_on = 0;
+        n_rels++;
+        release_bridge(rel_job.piece.rec);
+      end
+      if (ask_step == 2) begin
+        bit must;
+        bit may;
+        pce.bounds(cycle, bridge_todo[0].piece.tenant, 1, must, may);
+        if (must != may) ambiguous++;
+        if (vif.bridge_grant && !may) fail("bridge piece record beyond the allotment");
+        if (!vif.bridge_grant && must) fail("bridge piece record refused within the allotment");
+        ask_granted = vif.bridge_grant;
+      end
+      if (ask_step == 3) begin
+        lane_job_t j;
+        j = bridge_todo.pop_front();
+        void'(bridge_try.pop_front());
+        ask_step = 0;
+        if (ask_granted) begin
+          pce.add(cycle, j.piece.tenant, 1);
+          jobs.push_back(j);
+          n_bridges++;
+        end else begin
+          // no record, the segment stays on its image and block 0 goes back
+          n_denied++;
+          bridge_todo.push_front(j);
+          bridge_try.push_front(0);
+        end
+      end else if (ask_step != 0) begin
+        if (vif.seg_req.tvalid && vif.seg_rsp.tready) fail("beat taken while the flow store asks");
+        ask_step++;
       end
 
       // flow store sink
@@ -501,6 +584,15 @@ package tb_ingress_pkg;
       end
     endfunction
 
+    // The bridge piece counted in its record's pieces will not come
+    function void release_bridge(rec_t r);
+      rec_left[r]--;
+      if (rec_left[r] == 0) begin
+        rec_left.delete(r);
+        schedule_rec(r, rel_job.piece.tenant);
+      end
+    endfunction
+
     function void schedule_rec(rec_t r, int unsigned tenant);
       rec_ret_t x;
       int unsigned due = cycle + $urandom_range(0, rec_delay_max[tenant]);
@@ -550,8 +642,7 @@ package tb_ingress_pkg;
       );
     endfunction
 
-    // Pieces of an accepted segment of n bytes, state piece first. The bridge
-    // piece is kept last here, but check_piece takes it anywhere in its segment.
+    // Pieces of an accepted segment of n bytes, state piece first
     function void cut(input seg_hdr_t e, ref block_t seg_blocks[$], ref piece_t pieces[$]);
       int unsigned n = e.len;
       int unsigned scans = (n + PieceBytes - 1) / PieceBytes;
@@ -563,13 +654,10 @@ package tb_ingress_pkg;
         int unsigned last = (n < PieceBytes * (k + 1)) ? n : PieceBytes * (k + 1);
         pieces.push_back(make_piece(e, seg_blocks, PieceScan, k, first, last, PieceBytes * k));
       end
-      if (n >= BridgeMin)
-        pieces.push_back(make_piece(e, seg_blocks, PieceBridge, 0, 0, OverlapBytes, 0));
     endfunction
 
     function int unsigned piece_count(int unsigned n);
-      return (n + PieceBytes - 1) / PieceBytes + ((n > StateThreshold) ? 1 : 0)
-          + ((n >= BridgeMin) ? 1 : 0);
+      return (n + PieceBytes - 1) / PieceBytes + ((n > StateThreshold) ? 1 : 0);
     endfunction
 
     function piece_t make_piece(seg_hdr_t e, ref block_t seg_blocks[$], input piece_kind_e kind,
@@ -703,6 +791,8 @@ package tb_ingress_pkg;
         end
       end
       e.status = st;
+      // block 0 is named for a segment with blocks, and is free otherwise
+      e.block0 = (seg_blocks.size() != 0) ? seg_blocks[0] : h.block0;
       status_hist[st]++;
       status_by_tenant[t][st]++;
 
@@ -719,6 +809,8 @@ package tb_ingress_pkg;
         foreach (pieces[p]) begin
           if (pieces[p].first / 64 <= i && i < pieces[p].first / 64 + pieces[p].n_blocks) users++;
         end
+        // a reference for a bridge piece until the flow store decides
+        if (i == 0 && pieces.size() != 0 && len >= BridgeMin) users++;
         if (ref_blocks.size() == 0) begin
           fail("header before the counts of its blocks");
           break;
@@ -741,6 +833,14 @@ package tb_ingress_pkg;
       end
       if (pieces.size() != 0) rec_left[e.rec] = pieces.size();
       else if (h.rec_vld) schedule_rec(h.rec, t);
+      if (pieces.size() != 0 && len >= BridgeMin) begin
+        lane_job_t   b;
+        b.piece = make_piece(e, seg_blocks, PieceBridge, 0, 0, OverlapBytes, 0);
+        b.payload = o.seg.payload;
+        rec_left[e.rec]++;
+        bridge_todo.push_back(b);
+        bridge_try.push_back($urandom_range(0, 99) < migrate_pct);
+      end
     endfunction
 
     function void check_piece(piece_t p);
@@ -752,17 +852,6 @@ package tb_ingress_pkg;
         return;
       end
 
-      // bridge piece, in any place among the pieces of its segment
-      if (p.kind == PieceBridge) begin
-        for (int unsigned i = 0; i < pending_jobs.size(); i++) begin
-          piece_t q = pending_jobs[i].piece;
-          if (q.tenant != pending_jobs[0].piece.tenant || q.seq != pending_jobs[0].piece.seq) break;
-          if (q.kind == PieceBridge) begin
-            at = i;
-            break;
-          end
-        end
-      end
       j = pending_jobs[at];
       pending_jobs.delete(at);
       if (p !== j.piece)
@@ -780,6 +869,12 @@ package tb_ingress_pkg;
       vif.rec_free_tenant = '0;
       vif.piece_free_valid = 0;
       vif.piece_free_tenant = '0;
+      vif.bridge_ask_next = 0;
+      vif.bridge_ask = 0;
+      vif.bridge_ask_tenant = '0;
+      vif.bridge_take = 0;
+      vif.bridge_rel_valid = 0;
+      vif.bridge_rel = '0;
       for (int l = 0; l < NumLanes; l++) begin
         vif.fetch_valid[l] = 0;
         vif.fetch_req[l]   = '0;
@@ -878,6 +973,7 @@ module tb_ingress;
       .ref_valid_o        (vif.ref_valid),
       .ref_block_o        (vif.ref_block),
       .ref_count_o        (vif.ref_count),
+      .ref_release_o      (vif.ref_release),
       .ref_ready_i        (vif.ref_ready),
       .freed_valid_i      (vif.freed_valid),
       .freed_tenant_i     (vif.freed_tenant),
@@ -896,6 +992,14 @@ module tb_ingress;
       .rec_free_tenant_i  (vif.rec_free_tenant),
       .piece_free_valid_i (vif.piece_free_valid),
       .piece_free_tenant_i(vif.piece_free_tenant),
+      .bridge_ask_next_i  (vif.bridge_ask_next),
+      .bridge_ask_i       (vif.bridge_ask),
+      .bridge_ask_tenant_i(vif.bridge_ask_tenant),
+      .bridge_grant_o     (vif.bridge_grant),
+      .bridge_take_i      (vif.bridge_take),
+      .bridge_rel_valid_i (vif.bridge_rel_valid),
+      .bridge_rel_i       (vif.bridge_rel),
+      .bridge_rel_ready_o (vif.bridge_rel_ready),
       .bad_tenant_count_o (vif.bad_tenant_count),
       .seg_count_valid_o  (vif.seg_count_valid),
       .seg_count_tenant_o (vif.seg_count_tenant)
@@ -914,6 +1018,7 @@ module tb_ingress;
       .ref_valid_i      (vif.ref_valid),
       .ref_block_i      (vif.ref_block),
       .ref_count_i      (vif.ref_count),
+      .ref_release_i    (vif.ref_release),
       .ref_ready_o      (vif.ref_ready),
       .freed_valid_o    (vif.freed_valid),
       .freed_tenant_o   (vif.freed_tenant),
@@ -1321,6 +1426,9 @@ module tb_ingress;
     if (env.observed.size() != 0) env.fail("segment without a header");
     $display("headers %0d, pieces %0d, bytes read back %0d, ambiguous decisions %0d", env.n_hdrs,
              env.n_pieces, env.n_bytes_checked, env.ambiguous);
+    $display("bridge pieces %0d, block-0 references given back %0d, bridge records refused %0d",
+             env.n_bridges, env.n_rels, env.n_denied);
+    if (env.n_bridges == 0 || env.n_rels == 0) env.fail("no bridge piece or no block-0 release");
     $display(
         "status counts: ok %0d, no buffer %0d, bad keep %0d, too long %0d, off %0d, stopped %0d",
         env.status_hist[StOk], env.status_hist[StNoBuffer], env.status_hist[StBadKeep],

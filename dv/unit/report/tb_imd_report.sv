@@ -13,8 +13,6 @@ package tb_report_pkg;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned AgeLimit = 32;  // cycles a short burst waits for more entries
   localparam int unsigned BurstsAfterErr = 3;  // already past the error check
-  // drop messages of the report path on the piece-end channel
-  localparam status_e RingDropStatus = StTenantOff;
 
   int unsigned errors = 0;
 
@@ -218,8 +216,26 @@ package tb_report_pkg;
       r.rec       = rec_t'(lane * 16 + c);
       r.n_reports = count_t'(n);
       r.n_drops   = count_t'($urandom_range(3));
+      r.trunc     = (r.n_drops != '0) && chance(50);
       r.status    = chance(5) ? StImageErr : StOk;
       ctx_q[c].push_back(r);
+    endfunction
+
+    // A lane drops the reports of a tenant whose ring is off and counts them
+    // in the piece's marker.
+    function void drop_ring_off(logic [NumT-1:0] drop);
+      for (int unsigned c = 0; c < CtxPerLane; c++) begin
+        while (ctx_q[c].size() != 0 && ctx_q[c][0].kind == RptEntry && drop[ctx_q[c][0].tenant]) begin
+          void'(ctx_q[c].pop_front());
+          foreach (ctx_q[c][i]) begin
+            if (ctx_q[c][i].kind == RptMarker) begin
+              ctx_q[c][i].n_reports--;
+              ctx_q[c][i].n_drops++;
+              break;
+            end
+          end
+        end
+      end
     endfunction
 
     function void drive(output logic valid, output lane_rpt_t item, input bit enable,
@@ -261,6 +277,7 @@ module tb_imd_report;
   tenant_cfg_t             tenant_cfg       [NumT];
   logic         [NumT-1:0] tenant_reset;
   logic         [NumT-1:0] tenant_held;
+  logic         [NumT-1:0] tenant_drop;
   logic                    rpt_valid        [NumL];
   lane_rpt_t               rpt              [NumL];
   logic                    rpt_take         [NumL];
@@ -276,6 +293,11 @@ module tb_imd_report;
   logic                    pend_valid;
   piece_end_t              pend;
   logic                    pend_ready;
+  logic                    drop_valid;
+  rpt_drop_t               drop;
+  logic                    drop_ready;
+  logic                    drop_done_valid;
+  rpt_drop_t               drop_done;
   rptcnt_t                 acked            [NumT];
   logic         [NumT-1:0] ring_err;
   logic         [    15:0] ring_head        [NumT];
@@ -290,6 +312,7 @@ module tb_imd_report;
       .tenant_cfg_i      (tenant_cfg),
       .tenant_reset_i    (tenant_reset),
       .tenant_held_o     (tenant_held),
+      .tenant_drop_o     (tenant_drop),
       .rpt_valid_i       (rpt_valid),
       .rpt_i             (rpt),
       .rpt_take_o        (rpt_take),
@@ -305,6 +328,11 @@ module tb_imd_report;
       .pend_valid_o      (pend_valid),
       .pend_o            (pend),
       .pend_ready_i      (pend_ready),
+      .drop_valid_o      (drop_valid),
+      .drop_o            (drop),
+      .drop_ready_i      (drop_ready),
+      .drop_done_valid_i (drop_done_valid),
+      .drop_done_i       (drop_done),
       .acked_o           (acked),
       .ring_err_o        (ring_err),
       .ring_head_o       (ring_head),
@@ -350,6 +378,7 @@ module tb_imd_report;
   int unsigned count_pulses;
   int unsigned takes_total;
   int unsigned flight_keys[$];  // record of each beat sent, until its response
+  rpt_drop_t   drop_q[$];  // drops taken by the completion unit model, not yet counted
   int unsigned drop_msgs;
   int unsigned bursts;
   int unsigned burst_beats;
@@ -365,6 +394,7 @@ module tb_imd_report;
     for (int unsigned l = 0; l < NumL; l++) begin
       logic      v;
       lane_rpt_t r;
+      if (rst_ni) lanes[l].drop_ring_off(tenant_drop);
       if (lanes[l].fixed && generate_on && rst_ni && lanes[l].fixed_report()) begin
         offered_per_tenant[lanes[l].fixed_tenant]++;
       end
@@ -391,6 +421,16 @@ module tb_imd_report;
       wr_done.err    = chance(err_pct);
     end
     pend_ready   = chance(70);
+
+    // completion unit's drop table: takes a drop into a short queue and
+    // counts it a few cycles later
+    drop_done_valid = 1'b0;
+    drop_done       = '0;
+    if (drop_q.size() != 0 && chance(60)) begin
+      drop_done_valid = 1'b1;
+      drop_done       = drop_q.pop_front();
+    end
+    drop_ready = (drop_q.size() < 2) && chance(80);
 
     // software
     tenant_reset = '0;
@@ -443,6 +483,7 @@ module tb_imd_report;
           p.tenant    = r.tenant;
           p.n_reports = r.n_reports;
           p.n_drops   = r.n_drops;
+          p.trunc     = r.trunc;
           p.status    = r.status;
           p.snapshot  = rptcnt_t'(host.taken[t]);
           exp_pend_q.push_back(p);
@@ -450,20 +491,18 @@ module tb_imd_report;
       end
     end
 
-    // drop messages and markers
-    if (pend_valid && pend_ready && pend.status == RingDropStatus) begin
+    // dropped queued reports, then markers
+    if (drop_valid && drop_ready) begin
       int unsigned key;
-      key = (32'(pend.tenant) << 16) | 32'(pend.rec);
-      if (pend.n_drops != 1 || pend.n_reports != 0 || pend.snapshot != 0) begin
-        fail($sformatf("drop message %p", pend));
-      end
+      key = (32'(drop.tenant) << 16) | 32'(drop.rec);
       host.rec_dropped[key]++;
       if (!host.rec_taken.exists(key) || host.rec_dropped[key] > host.rec_taken[key]) begin
-        fail($sformatf("drop message for tenant %0d rec %0d beyond its reports", pend.tenant,
-                       pend.rec));
+        fail($sformatf("drop for tenant %0d rec %0d beyond its reports", drop.tenant, drop.rec));
       end
+      drop_q.push_back(drop);
       drop_msgs++;
-    end else if (pend_valid && pend_ready) begin
+    end
+    if (pend_valid && pend_ready) begin
       if (exp_pend_q.size() == 0) begin
         fail("piece end with no marker taken");
       end else begin
@@ -551,17 +590,20 @@ module tb_imd_report;
       end
     end
 
-    // write responses and errors
+    // write responses and errors: after a failed burst, the later bursts of
+    // the tenant count as dropped whatever their response
     if (wr_done_valid) begin
       int unsigned t;
+      bit          bad;
       t = 32'(wr_done.tenant);
+      bad = wr_done.err || (host.ring_err[t] && !done_stale_now);
       host.acked[t] += 32'(wr_done.beats);
       for (int unsigned i = 0; i < 32'(wr_done.beats); i++) begin
         int unsigned key;
         key = flight_keys.pop_front();
-        if (!wr_done.err) host.rec_written[key]++;
+        if (!bad) host.rec_written[key]++;
       end
-      if (!done_stale_now && !wr_done.err) host.ack_head[t] += 32'(wr_done.beats);
+      if (!done_stale_now && !bad) host.ack_head[t] += 32'(wr_done.beats);
       if (!done_stale_now && wr_done.err && !host.ring_err[t]) begin
         host.ring_err[t] = 1'b1;
         host.reqs_after_err[t] = 0;
@@ -611,7 +653,7 @@ module tb_imd_report;
       for (int unsigned l = 0; l < NumL; l++) begin
         if (rpt_take[l]) fail("lane taken in reset");
       end
-      if (wr_req_valid || wr_data_valid || pend_valid) fail("valid asserted in reset");
+      if (wr_req_valid || wr_data_valid || pend_valid || drop_valid) fail("valid asserted in reset");
     end
     cycle++;
   endtask
@@ -624,6 +666,7 @@ module tb_imd_report;
     burst_q.delete();
     done_q.delete();
     exp_pend_q.delete();
+    drop_q.delete();
     flight_keys.delete();
     count_pulses = 0;
     takes_total  = 0;
@@ -641,7 +684,8 @@ module tb_imd_report;
     for (int unsigned i = 0; i < 20000; i++) begin
       bit idle;
       step();
-      idle = (burst_q.size() == 0) && (done_q.size() == 0) && (exp_pend_q.size() == 0);
+      idle = (burst_q.size() == 0) && (done_q.size() == 0) && (exp_pend_q.size() == 0)
+             && (drop_q.size() == 0);
       for (int unsigned l = 0; l < NumL; l++) idle &= lanes[l].idle();
       if (idle && i > 100) break;
     end
@@ -867,10 +911,12 @@ module tb_imd_report;
       fairness("equal weights", '{8, 8, 8, 8, 8}, '{100, 100, 100, 100, 100});
       fairness("unequal weights", '{4, 16, 8, 12, 4}, '{100, 100, 100, 100, 100});
       fairness("others at a low rate", '{4, 8, 8, 8, 8}, '{100, 15, 15, 15, 15});
+      fairness("quantum one", '{1, 1, 1, 1, 1}, '{100, 100, 100, 100, 100});
     end else begin
       fairness("equal weights", '{8, 8, 8, 0, 0}, '{100, 100, 100, 0, 0});
       fairness("unequal weights", '{4, 8, 12, 0, 0}, '{100, 100, 100, 0, 0});
       fairness("others at a low rate", '{4, 8, 8, 0, 0}, '{100, 30, 30, 0, 0});
+      fairness("quantum one", '{1, 1, 1, 0, 0}, '{100, 100, 100, 0, 0});
     end
     dma_ready_pct = 80;
 
@@ -889,9 +935,9 @@ module tb_imd_report;
     if (host.written < 2000 || pend_count < 200) begin
       fail($sformatf("too little traffic: %0d written, %0d markers", host.written, pend_count));
     end
-    $display("written %0d, dropped %0d, markers %0d, drop messages %0d, count pulses %0d, held cycles t0 %0d",
+    $display("written %0d, dropped %0d, markers %0d, queued reports dropped %0d, count pulses %0d, held cycles t0 %0d",
              host.written, host.dropped, pend_count, drop_msgs, count_pulses, held_cycles[0]);
-    if (drop_msgs == 0) fail("no drop messages");
+    if (drop_msgs == 0) fail("no queued report dropped");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
