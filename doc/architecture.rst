@@ -107,7 +107,7 @@ What passes between units
      - pin events, segment counts per slot
    * - flow store
      - ingress
-     - unused bridge reservation of a segment that does not migrate (``bridge_rel_t``)
+     - bridge piece record request and take, block 0 of a segment that does not migrate (``bridge_rel_t``)
 
 Scan loop
 ---------
@@ -239,7 +239,7 @@ Front end
 - Block releases from the lanes and the count port of ingress share one
   count update per cycle, round robin, so a release waits at most NumLanes
   cycles. Ingress sets the reference counts of new blocks on that port and
-  releases the unused block-0 reservation of a bridge piece.
+  releases the block-0 reference of a segment that does not migrate.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the
@@ -271,35 +271,36 @@ Front end
   retires, so the old image can never be freed under the bridge piece.
 - Only the flow store knows whether a segment migrates, so the flow store
   makes the bridge piece and ingress cuts only the scan and state pieces. The
-  stamping stage adds the bridge piece after the segment's last piece from
-  ingress and holds its input for that cycle. The piece covers bytes 0 to 62
-  and owns their end offsets, runs on the old slot from the saved state and
-  is parked on the record like scan piece 0 of a chain member. The record
-  counts it as one more piece than ingress cut.
-- The bridge piece needs a piece record and a reference on block 0, and both
-  are reserved by ingress at the segment's last beat, together with the
-  segment's own piece records. Ingress reserves them only for a segment of 64
-  bytes or more whose tenant has a draining image, and only when the piece
-  admission grants one record more than the segment's own pieces. Otherwise
-  the segment is admitted without a reservation and cannot migrate, so it
-  runs on the old image and its flow tries again with its next segment. The
-  header carries the reservation and block 0.
-- A reference taken by the flow store would be too late, because scan
-  piece 0 may end and release block 0 before it lands, and block 0 would be
-  freed and reused under the bridge piece. A piece record taken at the flow
-  store would need a second request on the piece admission, in series with
-  the request of a later segment's last beat.
-- When a segment with a reservation does not migrate, including one that the
-  store refuses, the flow store returns the reservation on the bridge release
-  channel (tenant and block 0) to ingress. Ingress gives the piece record
-  back in the next cycle without a return from the scheduler, which returns
-  at most one every second cycle, and releases block 0 on the segment
-  buffer's count port ahead of its own count settings. A segment whose flow
-  is on its tenant's current epoch therefore takes no extra piece record for
-  longer than the few cycles to its header op, and never a dispatch. The
-  channel is a four-entry FIFO and the header op waits while it is full. Its
-  drain depends only on the count port's round robin, so the wait cannot
-  close a loop.
+  stamping stage sends the bridge piece ahead of the segment's first piece
+  and holds its input for that cycle, so the piece is parked before any
+  hand-off of its start state can reach the scheduler. The piece covers bytes
+  0 to 62 and owns their end offsets, runs on the old slot from the saved
+  state, and is parked on the record like scan piece 0 of a chain member. The
+  record counts it as one more piece than ingress cut.
+- The bridge piece takes its piece record from the tenant's allotment, and
+  only when the segment migrates. The header op of a segment of 64 bytes or
+  more whose tenant has a draining image asks ingress's piece admission for
+  one record in its compute cycle and takes it in its write cycle. Ingress
+  takes no beat in the cycle before either of them, so the admission has no
+  other request in those cycles, and its answer stays valid in between
+  because only returns can happen there. Without a record the segment runs on
+  the old image, and its flow tries again with its next segment. Each such
+  header costs the stream two cycles, and only while its tenant has a
+  draining image.
+- Ingress takes one extra reference on block 0 of every segment of 64 bytes
+  or more when it cuts the segment. A reference taken by the flow store would
+  be too late, because scan piece 0 may end and release block 0 before it
+  lands (for example when the tenant is stopped), and block 0 would be freed
+  and reused under the bridge piece. For every other segment of 64 bytes or
+  more with pieces, including one that the store refuses, the flow store
+  sends block 0 back to ingress on the bridge release channel. Ingress
+  releases it on the segment buffer's count port ahead of its own count
+  settings, except a count it has already offered. A segment whose flow is on
+  its tenant's current epoch therefore takes no piece record and no dispatch
+  for a bridge piece, only one count update. The channel has two entries in
+  the flow store and four in ingress, and the header op waits while the first
+  is full. Its drain depends only on the count port's round robin, so the
+  wait cannot close a loop.
 - The drain command marks a slot retired. The sweep clears the pin of every
   idle flow on a retired slot, so the slot is freed one sweep pass after its
   last segment retires, and the flow's next segment takes a gap on the active
@@ -374,43 +375,50 @@ Back end
   free. Markers take the tenant's enqueued count as their snapshot.
 - In stall mode a context of a held tenant stops at the start of its next
   output. In truncate mode the output walker reads the hold again for every
-  report. While the tenant is held, a truncating context withdraws its offer
-  in the same cycle, counts the IDs left in its current list line as dropped
-  and reads the rest of the match list only to count its IDs, which is the
-  rest of that list dropped in the lane. Its next output is decided afresh at
-  its start. The rest of the list still costs its list-line reads, because
-  the count must be exact and a list line does not give the number of IDs
-  after it.
-- An entry counts in the occupancy from the cycle after its take, and the
-  hold is registered from the occupancy and reaches the lanes without a
-  further register. The report path takes one report per cycle, so after the
-  take that crosses the hold level (NumLanes free entries) at most one more
-  report of the tenant is taken. The queue of a truncating tenant therefore
-  never becomes full, and its entries are taken as soon as the lane choice
-  picks them.
+  report. While the tenant is held, a truncating context withdraws its offer,
+  counts the IDs left in its current list line as dropped and reads the rest
+  of the match list only to count its IDs, which drops the rest of that list
+  in the lane. Its next output is decided afresh at its start. The rest of
+  the list still costs its list-line reads, because the count must be exact
+  and a list line does not give the number of IDs after it.
+- The walker registers its view of the hold per context, off the path from
+  the report path to the lane's offer. An entry counts in the occupancy from
+  the cycle after its take and the hold is registered from the occupancy, so
+  a truncating tenant adds at most two reports after the take that crosses
+  the hold level (NumLanes free entries). The report path takes one report
+  per cycle, the queue of a truncating tenant never becomes full, and its
+  entries are taken as soon as the lane choice picks them.
 - A tenant whose ring has failed or is disabled has its reports dropped in
   the lanes. The report path gives every lane a drop bit per tenant, taken
   from the same registers as the ring state of the take, and a context of
   such a tenant drops and counts its reports as a held truncating context
-  does, whatever its mode. Its markers still go to the report path, so the
-  tenant takes one turn of the report path and one of the completion unit
-  per piece. The take refuses every entry of a tenant whose ring is off, and
-  also waits in the cycle before a ring change, so no entry is taken that
-  the lanes should have dropped.
+  does, in either mode, so the bit also releases contexts stopped by a stall
+  hold. Its markers still go to the report path, so the tenant takes one turn
+  of the report path and one of the completion unit per piece. The take
+  refuses every entry of a tenant whose ring is off, and also waits in the
+  cycle before a ring change, so no entry is taken that the lanes should
+  have dropped.
 - A marker carries the reports the piece wrote to the queue, those it
   dropped, and whether it dropped one for a hold, which sets ``FlagTrunc``.
+- Once a ring burst of a tenant fails, the later responses of its bursts
+  are treated as failed too, until a tenant reset. Their reports are dropped
+  and the head stays at the start of the failed burst, so no report is
+  counted as written behind a head that will not move.
 - Reports already queued when the ring goes off or the tenant is reset, and
-  the reports of a failed burst, are resolved in the completion unit's drop
-  table rather than by messages. The report path reads them out one per cycle
-  as today and sends each record index on the drop port, and the completion
-  unit adds one to that record's entry. The emission of a record reads and
-  clears its entry in the cycle it reads the record, and moves that many
-  reports from written to dropped. The acknowledged count advances with each
-  drop taken by the completion unit, so a record whose snapshot is
-  acknowledged has every drop in the table. The table is a read-modify-write
-  pipeline of two stages with one forwarding register, and the emission's
-  read-and-clear goes ahead of an increment in the same cycle. The
-  piece-end channel therefore carries only markers.
+  the reports of failed bursts, are resolved in the completion unit's drop
+  table (``imd_cpl_drop``) rather than by messages on the piece-end channel.
+  The report path reads them out one per cycle and sends each record index on
+  the drop port, and the completion unit adds one to that record's entry.
+  The entry is cleared when the record is created, and the emission of the
+  record reads and clears it in the cycle it reads the record, moving that
+  many reports from written to dropped. The completion unit returns every
+  counted drop to the report path, which only then advances the tenant's
+  acknowledged count, so a record whose snapshot is acknowledged has every
+  drop in the table. The table is a read-modify-write pipeline of two stages
+  with one forwarding register, and a clear or an emission goes ahead of an
+  increment in the same cycle. The cost is one transfer per such report,
+  once per ring error, ring disable or tenant reset, at most RptQueueDepth
+  plus the entries of eight bursts.
 - The lane choice is weighted by a deficit per tenant in reports, kept in its
   own unit (``imd_report_take``). A per-tenant credit bit is registered, so
   each lane looks up one bit of its offer's tenant, and the choice falls back

@@ -114,3 +114,56 @@ Second reading
      - isolation breach, stale state
      - A background sweep invalidates contexts of retired numbers, and no number is reused before a full sweep
      - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation set through the configuration struct, ``make model`` gen and nowindow runs. Epochs: ``flowctx_epoch1``, ``flowctx_epoch1_directed`` and ``flowctx_epoch1_migrate`` with a 1-bit epoch, and the epoch checks of ``image_small`` and ``image_full``. An epoch is compared only while the flow holds its pin, and a new image skips the number of the tenant's other live slot. At the top level ``top_epoch_wrap`` runs a reduced build with a 2-bit generation and a 2-bit epoch.
+
+Report path and migration
+-------------------------
+
+The change that lets the flow store make the bridge piece, truncates per
+report and counts ring drops in bulk was reviewed before its RTL, by a
+reviewer who got the requirements, the changed architecture paragraphs and
+the changed interface sections.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - C1
+     - A tenant whose piece cap equals the piece count of its segments sends 100-byte segments on a flow of its current epoch. With a bridge record reserved at ingress for every segment of 64 bytes or more, each segment needs one record more than the specification charges and is refused. Back-to-back segments at the cap see the same while a reservation waits for its return.
+     - specification contradiction, lost segments
+     - No record is reserved at ingress. The flow store asks the piece admission for one record only for a segment of 64 bytes or more of a tenant with a draining image, and takes it only when the segment migrates. Ingress takes no beat in the cycle before the request or the take, so the admission has no other request then. Without a record the segment stays on the old image.
+     - ``ingress_small`` and ``ingress_small_seed2`` (every request checked against the admission model, grants and refusals), ``flowctx_migrate`` (a tenant without a record stays, its next segment migrates), ``flowctx_random`` (one tenant never granted)
+   * - C2
+     - A migrating 9,000-byte segment whose tenant is stopped. Scan piece 0 ends at once and releases block 0, which is freed and handed to another tenant before a reference added by the flow store for the bridge piece lands. The block is then released twice.
+     - data corruption
+     - The extra reference on block 0 is taken at cutting for every segment of 64 bytes or more and given back by the flow store through ingress's count port when the segment does not migrate
+     - ``ingress_small`` (counts and releases against the model), ``flowctx_random`` and ``flowctx_migrate`` (block 0 of every other segment of 64 bytes or more given back once, in order), ``top_bridge_block``
+   * - C3
+     - A stall-mode tenant's ring fails with 20 entries queued. Without the ring state in the lanes its contexts stay stopped, or, once its queue is emptied, a tenant matching on every byte takes half of the collection port for reports that are thrown away.
+     - hang, isolation breach
+     - The report path sends a drop bit per tenant whose ring is off. The output walker drops and counts in either mode and overrides a stall hold, and the take never takes such an entry. Drops for a hold carry their own marker bit for ``FlagTrunc``.
+     - ``report_unit`` (lanes drop the reports of ring-off tenants, no entry of them is taken), ``top_axi_err``
+   * - C4
+     - Segments A and B of one tenant have queued reports a1, b1, a2. Burst {a1} succeeds, burst {b1} fails and a2 is dropped. Tenant-level counts cannot split the two drops between A and B.
+     - wrong counts
+     - The completion unit keeps a drop count per record (``imd_cpl_drop``). Every queued or failed-burst report sends its record index on a port of its own, and a record's emission reads and clears its count.
+     - ``cpl_unit``, ``cpl_unit_seed2`` (drops counted per record, in queue order), ``report_unit`` (written plus dropped equals taken for every record)
+   * - C5
+     - The bridge piece, made after the last of 19 pieces, reaches the scheduler after the hand-off of its start state.
+     - hang (claimed)
+     - No hang: the scheduler holds a hand-off until its record's piece is parked. The bridge piece is still sent ahead of the segment's first piece, so the hand-off never waits for it.
+     - ``flowctx_migrate`` and ``flowctx_random`` (bridge piece ahead of every piece of its segment)
+   * - C6
+     - Burst 1 of a tenant fails and bursts 2 to 8 return OKAY. Their reports count as written although the head stays before them, so software never reads them.
+     - lost reports counted as written
+     - After a failed burst the later responses of the tenant count as failed until a tenant reset, and their reports are dropped
+     - ``report_unit`` (the model counts them as dropped, the head is checked every cycle)
+   * - C7
+     - Quantum 1 for tenants on 15 lanes and on 1 lane. A refill lands at most every third cycle, so a single quantum gives shares of 2/3 and 1/3, and the deficit of the first tenant sits at its floor.
+     - isolation breach
+     - A refill adds twice the quantum and clips at twice the quantum
+     - ``report_unit`` fairness phases
