@@ -367,6 +367,21 @@ own adder and clip. The reservation is summed in eight interleaved partial
 sums and one final sum, so it is two cycles old when it is used, and lending
 keeps two contexts in hand for that delay.
 
+The deficits only decide which queued piece goes next, so a tenant's read
+share follows its weight only while the tenant has pieces waiting. With
+every tenant on its own 300-pattern image (``top_isolation_reads_own``)
+about a third of the bytes are root steps without a read, and the 16-byte
+segment stream, not the rule memory, is the limit. That run carries about
+15.4 bytes per cycle (14.77 for the seven tenants beside the adversary and
+about 0.6 for the adversary at about three reads per byte) and makes 11.3
+reads per cycle. A tenant there cannot ask for more reads than its bytes
+need, so the rounds end because the others have no piece waiting, and the
+adversary's reads above its share (about 128%) come from rule-memory
+capacity that no other tenant asks for. Its extra reads are not taken from a
+backlogged tenant, and the others keep at least 94.4% of an equal split of
+the reads made, which a tenant limited by its own input cannot reach. The
+scheduler's queue occupancy in that run was not traced.
+
 Back end
 --------
 

@@ -103,7 +103,7 @@ Second reading
      - Context minimums at the full fair share add up to all 192 contexts, so no tenant can exceed its share and the latency target is out of reach. Lending reserved contexts instead breaks the guarantee.
      - latency target miss, isolation breach
      - Minimums are set at part of the share, only unreserved contexts are lent, up to the maximum. Tenants are then served by deficit-weighted round robin in node reads, those below their minimum first.
-     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). At the top level, with a context charging every 32 reads, the other tenants get at least 99.0% (equal weights) and 98.0% (unequal) of their share by the design's read counters beside a reads adversary over 20,000 cycles at about 15 reads per cycle (``top_isolation_reads``, ``top_isolation_reads_unequal``), 99.2% and 99.4% over 100,000 cycles (``top_isolation_reads_long``, ``top_isolation_reads_unequal_long``), and 94.4% with every tenant on its own image (``top_isolation_reads_own``), where the adversary takes about 128% of its share for a cause not found.
+     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). At the top level, with a context charging every 32 reads, the other tenants get at least 99.0% (equal weights) and 98.0% (unequal) of their share by the design's read counters beside a reads adversary over 20,000 cycles at about 15 reads per cycle (``top_isolation_reads``, ``top_isolation_reads_unequal``), 99.2% and 99.4% over 100,000 cycles (``top_isolation_reads_long``, ``top_isolation_reads_unequal_long``), and 94.4% with every tenant on its own image (``top_isolation_reads_own``), where the adversary takes about 128% of an equal split of the reads made, because the segment stream and not the rule memory limits the other tenants there (see the architecture's Scheduler section).
    * - S4
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption

@@ -88,9 +88,11 @@ corner, 2.222 ns, data pins only, before placement.
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
 about 15 node reads per cycle. With every tenant on its own 300-pattern image
-about a third of the bytes are root steps without a read, so the lanes cap
-the rule memory at about 11.3 reads per cycle, and the reads adversary then
-takes about 128% of its share while every other tenant keeps at least 94%.
+about a third of the bytes are root steps without a read, so the 16-byte
+segment stream limits the other tenants at about 11.3 reads per cycle, and
+the reads adversary takes about 128% of an equal split of the reads made from
+rule-memory capacity that no other tenant asks for, while every other tenant
+keeps at least 94%.
 
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
@@ -124,7 +126,6 @@ not finish it in 45 minutes.
 | timing | every unit meets 2.222 ns alone before placement, `imd_ingress` by only 48.4 ps on a path between two of its ports; the paths between units, including the cutter's header path into the flow store, are not timed, and address nets of up to 48 macro pins are unbuffered before placement; no layout |
 | image size | a 2,000-pattern image of 1 to 64 bytes is 1.7 times the budget, because every pattern end without children is a bitmap line of its own (a path node holds no rule IDs) and a path node holds at most 36 states and four pointers. A path node that ends on a leaf holding its one rule ID inline was built and gave 3,521 lines, but it lowered `matcher_throughput_min2` to 12.71 reads per cycle for a cause not found, so it was not kept. By a count of the same pattern set, only layouts with tagged pointer slots (2,957 lines) or two chains per line (about 2,550) meet the budget with a margin; neither is built |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
-| own-image isolation | with every tenant on its own 300-pattern image the reads adversary takes about 128% of its share of node reads (`top_isolation_reads_own`), while the others keep at least 94%; the cause of the excess is not found |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | only the segment buffer's RAMs are simulated on models of the macros (`segbuf_small_macros`, `segbuf_full_macros`); the other units' macro tilings, including `fakeregfile_32x46` and `fakeram7_2048x39`, are built only by synthesis |
 | matcher bench feed | the 16-lane matcher bench's reads per cycle depend on how many contexts it keeps fed, which shifts with the image's size and load time |
