@@ -242,9 +242,10 @@ floor and a cap for each, and the global registers size the shared pools.
   A segment that follows more closely can still find the allotment full. A
   block released by a lane is back at most ``NumLanes`` + 6 cycles after the
   lane raises the release.
-- Piece records are taken at the end of the segment, one per piece, by the
-  same rule. A segment whose pieces cannot be granted is refused with
-  ``StNoBuffer``.
+- Piece records are taken at the end of the segment, one per scan or state
+  piece, by the same rule. A segment whose pieces cannot be granted is refused
+  with ``StNoBuffer``. The record of a bridge piece is taken later, by the
+  flow store, and only for a segment that migrates (see Flows).
 
 The checks become known at different points of the segment, and the first
 refusal found gives the record's status. At the first beat the checks are
@@ -342,14 +343,17 @@ moves it. The flow store compares the flow's epoch with the epoch of the
 tenant's active slot when it accepts a segment (other than an ``open``):
 
 - Same epoch: the segment runs on that image.
-- The flow's slot is draining after an activation, and the segment has
-  pieces and at least 64 bytes: the segment migrates. Its bridge piece runs
-  on the old image from the saved state, its other pieces run on the active
-  image, the flow is pinned to the active slot and its record carries
+- The flow's slot is draining after an activation, the segment has at
+  least 64 bytes, and a piece record can be granted to the tenant for the
+  bridge piece: the segment migrates. The flow store takes that record by
+  the admission rule of Segments and refusals. The bridge piece runs on the
+  old image from the saved state, the segment's other pieces run on the
+  active image, the flow is pinned to the active slot and the record carries
   ``FlagMigrate``.
 - The flow's slot is draining after an activation, and the segment is
-  shorter than 64 bytes or has no piece: the segment runs on the old image
-  and the flow stays there.
+  shorter than 64 bytes or no piece record can be granted for a bridge
+  piece: the segment runs on the old image and the flow stays there. Its
+  next segment of 64 bytes or more tries again.
 - The flow's slot was retired by the drain command, or the sweep has unpinned
   the flow: the segment takes a gap. It starts from the root on the active
   image, its record carries ``FlagGap``, and the flow is pinned to the active
@@ -407,12 +411,15 @@ In a migrating segment scan piece 0 starts from the root on the active image
 and owns end offsets from 63, so the bridge piece reports matches that end
 on bytes 0 to 62 from the old image and every later match comes from the
 active image. The segment's final state comes from the active image, from its
-state piece or last scan piece as usual. Every segment of at least 64 bytes is
-cut with a bridge piece, which takes a piece record. When the segment does not
-migrate, the flow store empties the bridge piece, and it ends at dispatch
-without a read, which releases block 0 and the record. Ingress may cut the
-bridge piece at any place among the pieces of its segment, and the design cuts
-it after the last scan piece.
+state piece or last scan piece as usual.
+
+Only a migrating segment has a bridge piece. The flow store makes it when it
+finds that the segment migrates, takes one piece record for it and hands it
+the saved state, so it joins its tenant's queue as a dependent piece does. A
+segment that does not migrate has its scan and state pieces only, and takes
+no piece record, no dispatch and no context for a bridge piece. A segment
+of n bytes that passes the ingress checks therefore takes ``max(1, ceil(n/512))`` piece records,
+one more when n > 1,024, and one more again when it migrates.
 
 A match is reported only by the piece that owns its end offset. A 64-byte
 match that ends on the first owned byte of scan piece k starts on that
@@ -426,11 +433,11 @@ rather than a whole piece. Zero-length and refused segments have no piece.
 
 Segment data sits in 64-byte blocks from byte 0. Scan piece 0 reads blocks 0
 to 7 and scan piece k >= 1 reads blocks 8k-1 to 8k+7, at most nine blocks.
-Each block carries a reference count of the pieces that read it, set when the
-segment is cut. A migrating segment's bridge piece holds one extra reference
-on block 0. The reference is taken for every segment of at least 64 bytes at
-cutting and dropped by the flow store when the segment does not migrate, so
-block 0 cannot be freed and reused while a bridge piece still has to read it.
+The bridge piece reads block 0. Each block carries a reference count of the
+pieces that read it. The counts of the scan and state pieces are set when the
+segment is cut, and the bridge piece adds its reference on block 0 when the
+flow store makes it. Block 0 is never freed and reused while a bridge piece
+still has to read it.
 
 Scheduling
 ----------
@@ -879,6 +886,11 @@ whatever the number of lanes each one occupies. A tenant that offers fewer
 reports than its share has every one of them taken, and the rest of its share
 goes to the others in proportion to their quanta.
 
+A tenant whose ring has failed or is disabled offers only its piece-end
+markers. Its lanes drop its reports as they find them and count them in the
+piece, so a tenant that matches on every byte takes one turn of the report
+path per piece, and its contexts never wait on the report path.
+
 Ring
 ~~~~
 
@@ -910,13 +922,40 @@ Stall and truncate
 
 A tenant is held while its report queue (``RptQueueDepth`` entries) has fewer
 than ``NumLanes`` free entries, so a report already offered by every lane
-still fits. In stall mode
-(``RegTCtrl`` bit 1 clear) its contexts stop at their next output and resume
-once ring credits return, and no report is lost. In truncate mode the reports
-of an output found while the tenant is held are dropped in the lane and
-counted per piece, so they never reach the report queue. The record carries
-the count and ``FlagTrunc``. A tenant is also held after a tenant reset until
-every report of before the reset is written or dropped.
+still fits. Each tenant chooses in ``RegTCtrl`` bit 1 what a hold does to its
+contexts.
+
+In stall mode (bit 1 clear) a context of a held tenant stops at its next
+output and resumes once ring credits return. No report is lost.
+
+In truncate mode (bit 1 set) a context never waits for ring credits or queue
+space. The hold is checked for every report of an output, in list order,
+when its lane offers it. When the tenant is held, that report and every
+later report of the same output are dropped in the lane and counted in the
+piece, and the context goes on with its walk at its own rate. It still reads
+every list line of the output, so the node reads of a piece do not depend on
+the hold. The next output is checked again from its first report, so it is
+written if the hold has ended. Dropped reports never reach the report queue.
+The record carries the segment's count of dropped reports and ``FlagTrunc``.
+
+Which reports are dropped depends on when the hold begins and ends, so
+verification checks the following, which hold whatever the timing.
+
+- Written and dropped reports of a record add up to the reports of the
+  segment.
+- The written reports of each output are a prefix of its list in list order
+  (the inline IDs, then the IDs of each list line), possibly empty or whole.
+- The written reports of one piece enter the ring in scan order.
+- ``FlagTrunc`` is set exactly when a lane dropped a report of the segment
+  for a hold.
+- A tenant in stall mode loses no report, whatever the truncating tenants on
+  the same lanes do.
+- A truncating tenant whose ring has no credit keeps scanning. Its pieces
+  end at their own rate, so its node reads reach the walk's count for every
+  segment it has sent, while records wait for the reports already queued.
+
+A tenant is also held after a tenant reset until every report of before the
+reset is written or dropped.
 
 Completion records
 ------------------
@@ -1020,7 +1059,7 @@ has no error and stays enabled.
      - scanned from the root after a gap
    * - 3
      - ``FlagTrunc``
-     - reports dropped in truncate mode (by a lane)
+     - reports dropped by a lane in truncate mode while the tenant was held
    * - 4
      - ``FlagRingErr``
      - the ring was disabled by a write error
@@ -1313,7 +1352,7 @@ cycles.
      - node reads charged to the tenant by the lanes
    * - 0x18
      - ``RegCntReports``
-     - reports entered into the tenant's report queue
+     - reports entered into the tenant's report queue, without those dropped in a lane
    * - 0x20
      - ``RegCntNoRecord``
      - segments refused without a record, added from the ``unrec`` field of each completion record
@@ -1325,7 +1364,7 @@ cycles.
      - reports written, from beat 1 of every completion record
    * - 0x38
      - ``RegCntDropped``
-     - reports dropped in truncate mode or by a ring error, from beat 1 of every completion record
+     - reports dropped, from beat 1 of every completion record
    * - 0x40 + 8 s
      - ``RegCntStatus0`` to ``RegCntStatus9``
      - completion records with status s, for s from 0 (``StOk``) to 9 (``StNoImage``)
@@ -1524,6 +1563,13 @@ Errors
   queued when the tenant is reset, are dropped and counted in the same way,
   without ``FlagRingErr``. After a tenant reset the tenant's new reports wait
   until every report of before the reset is written or dropped.
+- These drops are counted in bulk. The reports already queued or in a failed
+  burst are counted for their segments in bulk, and later reports are dropped
+  in the lanes and counted per piece (see Collection). No drop costs
+  a step of its own on the way to the completion unit, so a tenant with a
+  failed or disabled ring takes no more of the report path and the
+  completion unit than its piece ends, however many reports it drops, and
+  the other tenants keep their report shares and their completion latency.
 - An error response on an image read fails the load with ``CmdDmaErr``. The
   tenant keeps its active image.
 
