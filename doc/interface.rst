@@ -158,8 +158,9 @@ TREADY is low while ``rst_ni`` is low and until the initialization sweeps have
 ended (``RegStatus`` bit 0). It can also drop when the segment buffer's write
 port, the piece channel or the flow store is busy. The flow store takes one
 segment every four cycles, so segments of 64 bytes and more run at 16 bytes
-per cycle and shorter ones can see TREADY low. TREADY never waits on one
-tenant's allotment of blocks or records.
+per cycle and shorter ones can see TREADY low. While the flow store charges
+the piece record of a bridge piece, TREADY can be low for one cycle. TREADY
+never waits on one tenant's allotment of blocks or records.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -418,8 +419,9 @@ finds that the segment migrates, takes one piece record for it and hands it
 the saved state, so it joins its tenant's queue as a dependent piece does. A
 segment that does not migrate has its scan and state pieces only, and takes
 no piece record, no dispatch and no context for a bridge piece. A segment
-of n bytes that passes the ingress checks therefore takes ``max(1, ceil(n/512))`` piece records,
-one more when n > 1,024, and one more again when it migrates.
+of n bytes that passes the ingress checks therefore takes
+``max(1, ceil(n/512))`` piece records, one more when n > 1,024, and one more
+again when it migrates.
 
 A match is reported only by the piece that owns its end offset. A 64-byte
 match that ends on the first owned byte of scan piece k starts on that
@@ -434,10 +436,14 @@ rather than a whole piece. Zero-length and refused segments have no piece.
 Segment data sits in 64-byte blocks from byte 0. Scan piece 0 reads blocks 0
 to 7 and scan piece k >= 1 reads blocks 8k-1 to 8k+7, at most nine blocks.
 The bridge piece reads block 0. Each block carries a reference count of the
-pieces that read it. The counts of the scan and state pieces are set when the
-segment is cut, and the bridge piece adds its reference on block 0 when the
-flow store makes it. Block 0 is never freed and reused while a bridge piece
-still has to read it.
+pieces that read it, set when the segment is cut. Block 0 of every segment of
+64 bytes or more carries one extra reference from the cut, because only the
+flow store knows whether the segment migrates. The bridge piece drops it
+after its read, and the flow store drops it for a segment that does not
+migrate. Block 0 of such a segment is therefore back in the tenant's
+allotment only after the later of the lane's release and the flow store's
+drop. The extra reference is a count on a block the segment already holds,
+not a piece record, so it never changes admission.
 
 Scheduling
 ----------
@@ -926,7 +932,9 @@ still fits. Each tenant chooses in ``RegTCtrl`` bit 1 what a hold does to its
 contexts.
 
 In stall mode (bit 1 clear) a context of a held tenant stops at its next
-output and resumes once ring credits return. No report is lost.
+output and resumes once ring credits return. No report is lost. A tenant
+whose ring has failed or is disabled is never stalled, so its stopped
+contexts resume and drop their reports (see Collection).
 
 In truncate mode (bit 1 set) a context never waits for ring credits or queue
 space. The hold is checked for every report of an output, in list order,
@@ -998,12 +1006,12 @@ Completion records
      - ring head after the segment's reports
 
 Reserved bits are zero. Every report of a segment is counted once, either as
-written (its burst received OKAY) or as dropped. The head of a record with
-pieces is the tenant's count of queued reports, modulo 2^16, after the piece
-end that completed the segment. The head of a record without pieces is the
-tenant's count of written and dropped reports when the record is built. Both
-count from zero after a tenant reset and equal the ring head while the ring
-has no error and stays enabled.
+written (its burst received OKAY and no earlier burst of the tenant failed)
+or as dropped. The head of a record with pieces is the tenant's count of
+queued reports, modulo 2^16, after the piece end that completed the segment.
+The head of a record without pieces is the tenant's count of written and
+dropped reports when the record is built. Both count from zero after a tenant
+reset and equal the ring head while the ring has no error and stays enabled.
 
 .. list-table::
    :header-rows: 1
@@ -1556,18 +1564,23 @@ Errors
   of the failed burst and every later report of the tenant are dropped and
   counted in their records, its records carry ``FlagRingErr``, and
   ``RegIrqStatus`` bit 2 is set. Bursts already issued when the error
-  response arrives still complete, and their reports count as written if
-  their own response is OKAY. The head moves only over bursts with an OKAY
-  response. The ring stays disabled until a tenant reset.
+  response arrives still complete on the bus, but their reports count as
+  dropped whatever their own response, and the head stays at the start of
+  the failed burst, so no report counted as written lies beyond the head.
+  The ring stays disabled until a tenant reset.
 - Reports of a tenant whose ring is disabled by ``ring_en``, and reports still
   queued when the tenant is reset, are dropped and counted in the same way,
   without ``FlagRingErr``. After a tenant reset the tenant's new reports wait
   until every report of before the reset is written or dropped.
-- These drops are counted in bulk. The reports already queued or in a failed
-  burst are counted for their segments in bulk, and later reports are dropped
-  in the lanes and counted per piece (see Collection). No drop costs
-  a step of its own on the way to the completion unit, so a tenant with a
-  failed or disabled ring takes no more of the report path and the
+- These drops are counted in bulk. A ring error, a clear of ``ring_en`` or a
+  tenant reset moves the entries of the tenant's report queue, and for a ring
+  error those of the failed and of the later outstanding bursts, into the
+  dropped counts of their segments once. That costs one step per entry, at
+  most ``RptQueueDepth`` entries plus the entries of eight bursts, on a path
+  of its own and never on the piece-end channel. After that the lanes drop
+  the tenant's reports as they find them and count them per piece (see
+  Collection), so no later report costs a step of its own. A tenant with a
+  failed or disabled ring therefore takes no more of the report path and the
   completion unit than its piece ends, however many reports it drops, and
   the other tenants keep their report shares and their completion latency.
 - An error response on an image read fails the load with ``CmdDmaErr``. The

@@ -49,6 +49,7 @@ typedef struct {
   int gen;
   int open_flows;
   int rec_held;
+  int bridge_refused;  // no piece record for a bridge piece
   int cur_valid;
   int cur_slot;
   int next_epoch;
@@ -91,6 +92,7 @@ static struct {
   imd_outcome_t out;
   imd_report_t *reports;
   int cap_reports;
+  int piece;  // piece being walked
 } m;
 
 // BIT FIELDS
@@ -166,6 +168,8 @@ void imd_model_global(int enable, int rec_shared) {
 }
 
 void imd_model_epoch_width(int width) { m.epoch_mask = (1 << width) - 1; }
+
+void imd_model_bridge_grant(int tenant, int grant) { m.tenant[tenant].bridge_refused = !grant; }
 
 void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_floor, int rec_cap) {
   tenant_t *t = &m.tenant[tenant];
@@ -317,6 +321,8 @@ static void add_report(void *arg, uint32_t rule, uint32_t index) {
   }
   m.reports[m.out.n_reports].rule = rule;
   m.reports[m.out.n_reports].offset = seg_off + index;
+  m.reports[m.out.n_reports].piece = m.piece;
+  m.reports[m.out.n_reports].rank = m.out.n_reports;
   m.out.n_reports++;
 }
 
@@ -400,8 +406,13 @@ static imd_state_t root_state(void) {
 static int bridge(tenant_t *t, imd_state_t saved, const uint8_t *data) {
   int kept = 0;
   for (int i = 0; i < m.out.n_reports; i++)
-    if (m.reports[i].offset - m.out.seg_off >= OVERLAP_BYTES) m.reports[kept++] = m.reports[i];
+    if (m.reports[i].offset - m.out.seg_off >= OVERLAP_BYTES) {
+      m.reports[kept] = m.reports[i];
+      m.reports[kept].rank = kept;
+      kept++;
+    }
   m.out.n_reports = kept;
+  m.piece = IMD_PIECE_BRIDGE;
   return walk(&t->slot[m.out.old_slot], m.out.seg_off, data, 0, OVERLAP_BYTES, 0, &saved);
 }
 
@@ -417,12 +428,14 @@ static int scan(tenant_t *t, flow_t *f, const uint8_t *data, int len) {
     int first = k == 0 ? 0 : PIECE_BYTES * k - OVERLAP_BYTES;
     int last = PIECE_BYTES * (k + 1) < len ? PIECE_BYTES * (k + 1) : len;
     imd_state_t state = k == 0 ? f->state : root;
+    m.piece = k;
     ok = walk(slot, m.out.seg_off, data, first, last, PIECE_BYTES * k, &state);
     if (k == pieces - 1) final_state = state;
   }
 
   if (ok && len > STATE_THRESHOLD) {
     final_state = root;
+    m.piece = pieces;
     ok = walk(slot, m.out.seg_off, data, len - 64, len, len, &final_state);
   }
 
@@ -530,13 +543,14 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
 
   // A flow whose slot was drained starts from the root on the active
   // image. A flow on an older live epoch migrates with a segment of 64
-  // bytes or more, and shorter segments stay on the old image.
+  // bytes or more that gets a piece record for its bridge piece, and other
+  // segments stay on the old image.
   int migrate = 0;
   if (f->drained) {
     pin(t, f);
     f->state = root_state();
     f->gap = 1;
-  } else if (f->slot != t->cur_slot && len >= LINE_BYTES) {
+  } else if (f->slot != t->cur_slot && len >= LINE_BYTES && !t->bridge_refused) {
     migrate = 1;
     o->old_slot = f->slot;
     o->old_vld = 1;
@@ -546,6 +560,8 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
 
   o->slot = f->slot;
   o->slot_vld = 1;
+  if (len > 0)
+    o->pieces = (len + PIECE_BYTES - 1) / PIECE_BYTES + (len > STATE_THRESHOLD) + migrate;
   o->instance = f->instance;
   o->seg_off = f->next_off;
   f->next_off += (uint32_t)len;

@@ -57,7 +57,11 @@ enum {
 typedef struct {
   uint32_t rule;
   uint32_t offset;  // flow offset of the match's last byte
+  int piece;        // scan piece k, or IMD_PIECE_BRIDGE
+  int rank;         // position in the segment's scan order
 } imd_report_t;
+
+#define IMD_PIECE_BRIDGE (-1)
 
 // Expected outcome of one segment
 typedef struct {
@@ -80,6 +84,7 @@ typedef struct {
   int n_reports;
   imd_report_t *reports;
   uint32_t reads;   // node and list lines the segment's pieces read
+  int pieces;       // piece records: scan, state and bridge pieces
 } imd_outcome_t;
 
 // MODEL CONFIGURATION
@@ -88,6 +93,9 @@ void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_line
 void imd_model_global(int enable, int rec_shared);
 void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_floor, int rec_cap);
 void imd_model_epoch_width(int width);
+// Whether a piece record can be granted for the tenant's next bridge
+// pieces, 1 after init
+void imd_model_bridge_grant(int tenant, int grant);
 
 // HOST MEMORY
 void imd_host_clear(void);

@@ -277,6 +277,14 @@ void imd_ref_report(int index, int *rule, int *offset) {
   *offset = (int)outcome->reports[index].offset;
 }
 
+// Piece and scan-order rank of a report, for the order checks of truncation
+void imd_ref_report_order(int index, int *piece, int *rank) {
+  *piece = outcome->reports[index].piece;
+  *rank = outcome->reports[index].rank;
+}
+
+int imd_ref_pieces(void) { return outcome->pieces; }
+
 int imd_ref_naive_count(void) { return naive_count; }
 
 void imd_ref_naive_report(int index, int *rule, int *offset) {

@@ -37,6 +37,9 @@ package imd_tb_pkg;
                                                 output int mismatch);
   import "DPI-C" function void imd_ref_report(int index, output int rule, output int offset);
   import "DPI-C" function int imd_ref_reads();
+  import "DPI-C" function void imd_ref_report_order(int index, output int piece, output int rank);
+  import "DPI-C" function int imd_ref_pieces();
+  import "DPI-C" function void imd_model_bridge_grant(int tenant, int grant);
   import "DPI-C" function int imd_ref_set_paths(int set, int on);
   import "DPI-C" function int imd_ref_naive_count();
   import "DPI-C" function void imd_ref_naive_report(int index, output int rule, output int offset);
@@ -164,6 +167,7 @@ package imd_tb_pkg;
     int reads;
     int blocks;       // admission charged to the tenant while the record is open
     int pieces;
+    int resets;       // tenant resets before the segment
     longint last_beat;  // time of the segment's last beat and of its record
     longint done;
   endclass
@@ -613,6 +617,7 @@ package imd_tb_pkg;
     bit err;           // ring disabled by a write error
     longint err_cycle;
     bit trunc;
+    bit disabled;      // ring_en clear
     bit drain = 1;     // software consumes entries
 
     function int size();
@@ -629,6 +634,12 @@ package imd_tb_pkg;
     bit [87:0] seq_keys[bit [21:0]][$];
     int seq_written[bit [21:0]];
     int seq_last_pos[bit [21:0]];
+    int key_piece[bit [87:0]];      // piece and scan-order rank of each model report
+    int key_rank[bit [87:0]];
+    int key_pos[bit [87:0]];        // ring position of each written report
+    int resets[64];
+    int list_errors;
+    longint partial_lists[64];      // outputs written in part
     imd_record rec_info[bit [21:0]];
     imd_ring ring[64];
     int records;
@@ -674,6 +685,11 @@ package imd_tb_pkg;
       seq_keys.delete();
       seq_written.delete();
       seq_last_pos.delete();
+      key_piece.delete();
+      key_rank.delete();
+      key_pos.delete();
+      resets = '{default: 0};
+      partial_lists = '{default: 0};
       rec_info.delete();
       pending = 0;
       out_records = '{default: 0};
@@ -701,12 +717,17 @@ package imd_tb_pkg;
       seq_written[sk] = 0;
       seq_last_pos[sk] = -1;
       pending++;
+      r.resets = resets[r.tenant];
       for (int i = 0; i < r.n_reports; i++) begin
         bit [87:0] k;
+        int piece, rank;
         imd_ref_report(i, rule, offset);
+        imd_ref_report_order(i, piece, rank);
         k = key(r.tenant, r.flow, r.opens, rule, offset);
         if (exp_report.exists(k)) tb_error($sformatf("model: report tenant %0d flow %0d rule %0d offset %0d twice", r.tenant, r.flow, rule, offset));
         exp_report[k] = r.seq;
+        key_piece[k] = piece;
+        key_rank[k] = rank;
         seq_keys[sk].push_back(k);
       end
       for (int i = 0; i < imd_ref_naive_count(); i++) begin
@@ -731,6 +752,7 @@ package imd_tb_pkg;
       end
       rg = ring[t];
       last_progress = now;
+      if (rg.disabled) tb_error($sformatf("ring: tenant %0d written while its ring is disabled", t));
       if (rg.err && b.aw_cycle > rg.err_cycle)
         tb_error($sformatf("ring: tenant %0d written %0d cycles after its ring error", t, b.aw_cycle - rg.err_cycle));
       // The failed entries keep their positions, so bursts already issued
@@ -787,13 +809,14 @@ package imd_tb_pkg;
                              offset, seq, r.seg_off, r.seg_off + r.len, r.flow));
         seq_written[sk]++;
         seq_last_pos[sk] = pos;
+        key_pos[k] = pos;
       end
     endfunction
 
     // An expected segment that the design refused for lack of room
     function void discard(imd_record r);
       bit [21:0] sk = seq_key(r.tenant, r.seq);
-      foreach (seq_keys[sk][i]) exp_report.delete(seq_keys[sk][i]);
+      foreach (seq_keys[sk][i]) forget(seq_keys[sk][i]);
       seq_keys.delete(sk);
       pending--;
       out_records[r.tenant]--;
@@ -840,7 +863,7 @@ package imd_tb_pkg;
           r.n_reports = 0;
           r.reads = 0;
           loose_refused[t]++;
-          foreach (seq_keys[seq_key(t, r.seq)][i]) exp_report.delete(seq_keys[seq_key(t, r.seq)][i]);
+          foreach (seq_keys[seq_key(t, r.seq)][i]) forget(seq_keys[seq_key(t, r.seq)][i]);
           seq_keys[seq_key(t, r.seq)].delete();
         end
       end
@@ -881,10 +904,10 @@ package imd_tb_pkg;
                            id, b1.n_reports, b1.n_drops, written, r.n_reports));
       if (!r.exact) begin
         if (written > model_total) tb_error($sformatf("record %s: %0d reports written, model allows %0d", id, written, model_total));
-      end else if (ring[t].err) begin
+      end else if (ring[t].err || ring[t].disabled) begin
         if (int'(b1.n_reports) + int'(b1.n_drops) != model_total)
           tb_error($sformatf("record %s: %0d written + %0d dropped, model %0d", id, b1.n_reports, b1.n_drops, model_total));
-        if (written < model_total && !b0.flags[FlagRingErr])
+        if (ring[t].err && written < model_total && !b0.flags[FlagRingErr])
           tb_error($sformatf("record %s: %0d of %0d reports lost to a ring error without FlagRingErr", id, model_total - written, model_total));
       end else if (ring[t].trunc) begin
         if (int'(b1.n_reports) + int'(b1.n_drops) != model_total)
@@ -896,9 +919,10 @@ package imd_tb_pkg;
         if (b0.flags[FlagTrunc] || b0.flags[FlagRingErr]) tb_error($sformatf("record %s: flags 0x%02x", id, b0.flags));
       end
       if (b0.flags[FlagRingErr] && !ring[t].err) tb_error($sformatf("record %s: FlagRingErr without a ring error", id));
+      if (r.exact && !ring[t].err && r.resets == resets[t]) list_check(sk, id);
 
       // head covers the segment's entries and no more than were written
-      if (!ring[t].err) begin
+      if (!ring[t].err && !ring[t].disabled) begin
         head_gap = int'(signed'(16'(b1.head - 16'(seq_last_pos[sk] + 1))));
         acked_gap = int'(signed'(16'(16'(ring[t].head) - b1.head)));
         if (written > 0 && head_gap < 0)
@@ -910,13 +934,55 @@ package imd_tb_pkg;
       foreach (seq_keys[sk][i]) begin
         bit [87:0] k = seq_keys[sk][i];
         if (exp_report.exists(k)) begin
-          if (r.exact && !ring[t].err && !ring[t].trunc)
+          if (r.exact && !ring[t].err && !ring[t].disabled && !ring[t].trunc)
             tb_error($sformatf("record %s: left before report rule %0d offset %0d was written", id, k[51:32], k[31:0]));
-          exp_report.delete(k);
         end
+        forget(k);
       end
       seq_keys.delete(sk);
       imd_model_retire(t, r.slot, r.slot_vld, r.old_slot, r.old_vld);
+    endfunction
+
+    function void forget(bit [87:0] k);
+      exp_report.delete(k);
+      key_piece.delete(k);
+      key_rank.delete(k);
+      key_pos.delete(k);
+    endfunction
+
+    function void list_error(string text);
+      if (list_errors < 8) tb_error(text);
+      list_errors++;
+    endfunction
+
+    // The written reports of one piece are in scan order in the ring, and
+    // those of one output (one end offset of a piece) are a prefix of its
+    // list, whatever a hold dropped.
+    function void list_check(bit [21:0] sk, string id);
+      bit [87:0] keys[$] = seq_keys[sk];
+      int last_pos[int];
+      bit dropped[bit [63:0]];
+      int written_n[bit [63:0]];
+      keys.sort() with (key_rank[item]);
+      foreach (keys[i]) begin
+        bit [87:0] k = keys[i];
+        int piece = key_piece[k];
+        bit [63:0] output_id = {32'(piece), k[31:0]};
+        if (!written_n.exists(output_id)) written_n[output_id] = 0;
+        if (!key_pos.exists(k)) begin
+          dropped[output_id] = 1;
+          continue;
+        end
+        written_n[output_id]++;
+        if (dropped.exists(output_id))
+          list_error($sformatf("record %s: rule %0d at offset %0d written after an earlier report of its list was dropped",
+                               id, k[51:32], k[31:0]));
+        if (last_pos.exists(piece) && key_pos[k] <= last_pos[piece])
+          list_error($sformatf("record %s: rule %0d at offset %0d of piece %0d at ring entry %0d, before entry %0d of an earlier report",
+                               id, k[51:32], k[31:0], piece, key_pos[k], last_pos[piece]));
+        last_pos[piece] = key_pos[k];
+      end
+      foreach (written_n[o]) if (written_n[o] > 0 && dropped.exists(o)) partial_lists[sk[21:16]]++;
     endfunction
 
     function void final_check();
@@ -1126,6 +1192,7 @@ package imd_tb_pkg;
       rg.head = 0;
       rg.tail = 0;
       rg.trunc = c.trunc;
+      rg.disabled = !c.ring_en;
       blk_budget[t] = c.blk_floor;
       blk_cap[t] = c.blk_cap;
       rec_budget[t] = c.rec_floor;
@@ -1211,6 +1278,7 @@ package imd_tb_pkg;
       sb.ring[t].head = 0;
       sb.ring[t].tail = 0;
       sb.ring[t].err = 0;
+      sb.resets[t]++;
       apb.write(apb.treg(t, RegTRingTail), 0);
     endtask
 
@@ -1255,8 +1323,8 @@ package imd_tb_pkg;
       // an unpacked last beat counts the bytes its TKEEP marks
       r.len = s.bad_keep ? 16 * ((len - 1) / 16) + 1 : len;
       r.blocks = len == 0 ? 1 : (len + 63) / 64;
-      // scan pieces, the state piece, and the bridge piece that every segment
-      // of 64 bytes and more takes a record for
+      // Scan pieces, the state piece and a bridge piece, until the model
+      // tells whether the segment migrates
       r.pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold) + (len >= 64);
 
       // Block refusals by stream position. A segment with more blocks than
@@ -1283,10 +1351,7 @@ package imd_tb_pkg;
         end
       if (held_by_release && s.tenant < Tenants && (blocks_held(s.tenant) < 0 || pieces_held(s.tenant) < 0))
         tb_error($sformatf("tenant %0d: more blocks or pieces returned than sent", s.tenant));
-      if (s.tenant < Tenants) begin
-        blk_sent[s.tenant] += r.blocks;
-        piece_sent[s.tenant] += r.pieces;
-      end
+      if (s.tenant < Tenants) blk_sent[s.tenant] += r.blocks;
       // Stage the bytes only now, because other threads share the model's
       // staging buffer while this one waits for its budget.
       foreach (s.data[i]) imd_ref_stage(i, s.data[i]);
@@ -1300,12 +1365,15 @@ package imd_tb_pkg;
           r.alt_status = StNoBuffer;
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
         r.reads = imd_ref_reads();
+        // only a migrating segment takes a record for its bridge piece
+        r.pieces = r.status == StOk ? imd_ref_pieces() : r.pieces - (len >= 64);
         sb.expect_segment(r);
         s.rec = r;
         if (verbose)
           $display("[%0t] segment tenant %0d flow %0d seq %0d len %0d open %0d close %0d: status %0d flags 0x%02x reports %0d",
                    $time, s.tenant, s.flow, r.seq, len, s.open, s.close, r.status, r.flags, r.n_reports);
       end
+      if (s.tenant < Tenants) piece_sent[s.tenant] += r.pieces;
       seg.queue.put(s);
     endtask
 
@@ -1359,7 +1427,7 @@ package imd_tb_pkg;
       if (!sb.inexact[t] && value != sb.model_reads[t])
         tb_error($sformatf("counter: tenant %0d reads %0d, the model's walk reads %0d lines", t, value, sb.model_reads[t]));
       apb.read_counter(t, CntReports, value);
-      if (!sb.ring[t].trunc && !sb.ring[t].err && value != sb.reports_written[t])
+      if (!sb.ring[t].trunc && !sb.ring[t].err && !sb.ring[t].disabled && value != sb.reports_written[t])
         tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode", t, value, sb.reports_written[t]));
     endtask
 

@@ -1671,6 +1671,8 @@ package imd_tb_tests_pkg;
     endtask
   endclass
 
+`include "dv/tb/imd_tb_tests_report.sv"
+
   task automatic run_test(virtual imd_tb_if vif);
     string name;
     imd_env env;
@@ -1712,6 +1714,10 @@ package imd_tb_tests_pkg;
       "path": begin test_path t = new(env); test = t; end
       "counters": begin test_counters t = new(env); test = t; end
       "irq": begin test_irq t = new(env); test = t; end
+      "trunc_lists": begin test_trunc_lists t = new(env); test = t; end
+      "ring_fail": begin test_ring_fail t = new(env); test = t; end
+      "bridge_pieces": begin test_bridge_pieces t = new(env); test = t; end
+      "latency_ring_fail": begin test_latency_ring_fail t = new(env); test = t; end
       default: begin
         $display("unknown test %s", name);
         $display("TEST FAILED");

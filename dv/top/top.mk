@@ -87,3 +87,11 @@ $(eval $(call toptest,top_isolation_reads_unequal_long,top_build_full,43,+TEST=p
 # About 170,000 cycles each, because the 99th percentile needs 1,100 samples
 $(eval $(call toptest,top_latency,top_build_full,46,+TEST=perf +PERF=latency,1200))
 $(eval $(call toptest,top_latency_adversary,top_build_full,47,+TEST=perf +PERF=latency +ADVERSARY=reads,1200))
+
+# Report path: truncation inside lists, failed and disabled rings, bridge
+# pieces of migrating segments only
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: dv/tb/imd_tb_tests_report.sv
+$(eval $(call toptest,top_trunc_lists,top_build_small,38,+TEST=trunc_lists))
+$(eval $(call toptest,top_ring_fail,top_build_small,39,+TEST=ring_fail))
+$(eval $(call toptest,top_bridge_pieces,top_build_small,29,+TEST=bridge_pieces))
+$(eval $(call toptest,top_latency_ring_fail,top_build_full,48,+TEST=latency_ring_fail,1200))
