@@ -343,6 +343,7 @@ package imd_tb_pkg;
 
     axi_ax_t aw_q[$];
     longint aw_cycle_q[$];
+    longint aw_valid_since = -1;  // cycle the waiting AW was raised
     axi_w_t w_q[$];
     imd_burst b_q[$];
     longint b_due[$];
@@ -366,6 +367,7 @@ package imd_tb_pkg;
     function void clear();
       aw_q.delete();
       aw_cycle_q.delete();
+      aw_valid_since = -1;
       w_q.delete();
       b_q.delete();
       b_due.delete();
@@ -463,10 +465,14 @@ package imd_tb_pkg;
         check_stable(req);
 
         // HANDSHAKES
+        // A burst counts as issued when its AWVALID rises, because the
+        // master cannot take it back while AWREADY is low.
+        if (req.aw_valid && aw_valid_since < 0) aw_valid_since = cycle;
         if (req.aw_valid && rsp.aw_ready) begin
           check_ax(req.aw, 1);
           aw_q.push_back(req.aw);
-          aw_cycle_q.push_back(cycle);
+          aw_cycle_q.push_back(aw_valid_since);
+          aw_valid_since = -1;
           wr_out++;
           wr_bursts++;
           if (wr_out > AxiMaxWrOut) tb_error($sformatf("AXI: %0d write bursts outstanding", wr_out));
@@ -640,6 +646,7 @@ package imd_tb_pkg;
     int resets[64];
     int list_errors;
     longint partial_lists[64];      // outputs written in part
+    int ok_after_err[64];           // OKAY bursts after a failed one
     imd_record rec_info[bit [21:0]];
     imd_ring ring[64];
     int records;
@@ -690,6 +697,7 @@ package imd_tb_pkg;
       key_pos.delete();
       resets = '{default: 0};
       partial_lists = '{default: 0};
+      ok_after_err = '{default: 0};
       rec_info.delete();
       pending = 0;
       out_records = '{default: 0};
@@ -755,14 +763,12 @@ package imd_tb_pkg;
       if (rg.disabled) tb_error($sformatf("ring: tenant %0d written while its ring is disabled", t));
       if (rg.err && b.aw_cycle > rg.err_cycle)
         tb_error($sformatf("ring: tenant %0d written %0d cycles after its ring error", t, b.aw_cycle - rg.err_cycle));
-      // The failed entries keep their positions, so bursts already issued
-      // behind them still land where the head says.
-      if (b.err) begin
-        if (!rg.err) rg.err_cycle = now;
-        rg.err = 1;
-        rg.head += b.beats;
-        return;
-      end
+      // From the first failed burst on, the head stays put and every entry,
+      // of a failed burst or of a later one with OKAY, counts as dropped.
+      if (b.err && !rg.err) rg.err_cycle = now;
+      if (rg.err && !b.err) ok_after_err[t]++;
+      if (b.err) rg.err = 1;
+      if (rg.err) return;
       for (int i = 0; i < b.beats; i++) begin
         longint want = rg.base + 16 * (rg.head % rg.size());
         bit [127:0] e = b.data[i];

@@ -1716,6 +1716,7 @@ package imd_tb_tests_pkg;
       "irq": begin test_irq t = new(env); test = t; end
       "trunc_lists": begin test_trunc_lists t = new(env); test = t; end
       "ring_fail": begin test_ring_fail t = new(env); test = t; end
+      "ring_fail_mid": begin test_ring_fail_mid t = new(env); test = t; end
       "bridge_pieces": begin test_bridge_pieces t = new(env); test = t; end
       "latency_ring_fail": begin test_latency_ring_fail t = new(env); test = t; end
       default: begin

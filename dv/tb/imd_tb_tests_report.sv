@@ -228,6 +228,72 @@
       seg(3, 0, 100);
       env.wait_done();
       env.check_counters(0);
+      small_caps();
+    endtask
+
+    // Tenants with piece caps of 2 and 1 and a draining image send segments
+    // of 64 bytes or more on their current epoch, two and one at a time.
+    // Each takes one record, so none may be refused.
+    task small_caps();
+      for (int t = 2; t < 4; t++) begin
+        imd_tenant_cfg c = new();
+        c.piece_floor = 4 - t;
+        c.piece_cap = 4 - t;
+        tenant(t, set, c);
+        env.send(env.make(t, 10 * t, 1, 0, 20));
+        env.wait_done();
+        env.load(t, 1, set_new, alloc(env.set_lines[set_new]));
+        env.activate(t, 1);
+      end
+      for (int i = 0; i < 12; i++) begin
+        env.send(env.make(2, 21 + i % 2, i < 2, 0, rand_range(64, 512)));
+        if (i % 2) env.wait_tenant(2);
+        env.send(env.make(3, 31, i == 0, 0, rand_range(64, 512)));
+        env.wait_tenant(3);
+      end
+      env.wait_done();
+      for (int t = 2; t < 4; t++) env.check_counters(t);
+    endtask
+  endclass
+
+  // A RING ERROR AMONG INTERLEAVED SEGMENTS
+  // Long B latency keeps several bursts outstanding when one fails, so
+  // OKAY bursts follow the failed one. Every record's split into written
+  // and dropped reports is checked against the entries seen.
+  class test_ring_fail_mid extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      bring_up();
+      set = fixed_set('{"a", "ab", "ba", "b"}, 421);
+      env.axi.b_lat_min = 60;
+      env.axi.b_lat_max = 200;
+      c.ring_log2 = 10;
+      tenant(0, set, c);
+      tenant(1, random_set(20, 422));
+      fork
+        for (int i = 0; i < 40; i++) env.send(env.make(0, 1 + i % 4, i < 4, 0, rand_range(64, 400), 2));
+        for (int i = 0; i < 30; i++) env.send(env.make(1, 10 + i % 3, i < 3, 0, rand_range(1, 300)));
+        begin
+          while (env.sb.ring[0].head < 200) @(posedge env.vif.clk);
+          env.axi.wr_err_lo = env.sb.ring[0].base;
+          env.axi.wr_err_hi = env.sb.ring[0].base + 16 * env.sb.ring[0].size();
+          env.axi.wr_err_count = 1;
+        end
+      join
+      env.wait_done();
+      env.idle(100);
+      if (!env.sb.ring[0].err) tb_error("ring fail: the injected ring write error was never used");
+      if (env.sb.drops[0] == 0 || env.sb.reports_written[0] == 0)
+        tb_error($sformatf("ring fail: %0d reports written and %0d dropped, the error came at the start or never",
+                           env.sb.reports_written[0], env.sb.drops[0]));
+      $display("ring fail: tenant 0 %0d written and %0d dropped of %0d, %0d bursts answered OKAY after the failed one",
+               env.sb.reports_written[0], env.sb.drops[0], env.sb.model_reports[0], env.sb.ok_after_err[0]);
+      if (env.sb.ok_after_err[0] == 0) tb_error("ring fail: no OKAY burst followed the failed one");
+      for (int t = 0; t < 2; t++) env.check_counters(t);
     endtask
   endclass
 

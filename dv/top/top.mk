@@ -93,5 +93,6 @@ $(eval $(call toptest,top_latency_adversary,top_build_full,47,+TEST=perf +PERF=l
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: dv/tb/imd_tb_tests_report.sv
 $(eval $(call toptest,top_trunc_lists,top_build_small,38,+TEST=trunc_lists))
 $(eval $(call toptest,top_ring_fail,top_build_small,39,+TEST=ring_fail))
+$(eval $(call toptest,top_ring_fail_mid,top_build_small,40,+TEST=ring_fail_mid))
 $(eval $(call toptest,top_bridge_pieces,top_build_small,29,+TEST=bridge_pieces))
 $(eval $(call toptest,top_latency_ring_fail,top_build_full,48,+TEST=latency_ring_fail,1200))
