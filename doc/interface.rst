@@ -158,8 +158,9 @@ TREADY is low while ``rst_ni`` is low and until the initialization sweeps have
 ended (``RegStatus`` bit 0). It can also drop when the segment buffer's write
 port, the piece channel or the flow store is busy. The flow store takes one
 segment every four cycles, so segments of 64 bytes and more run at 16 bytes
-per cycle and shorter ones can see TREADY low. While the flow store charges
-the piece record of a bridge piece, TREADY can be low for one cycle. TREADY
+per cycle and shorter ones can see TREADY low. For each segment of 64 bytes
+or more of a tenant with a draining image, TREADY can be low for two cycles
+while the flow store asks for the piece record of a bridge piece. TREADY
 never waits on one tenant's allotment of blocks or records.
 
 AXI4 master
@@ -879,14 +880,16 @@ its tenant one. Markers are weighed like the reports of their tenant but cost
 nothing.
 
 When lanes ask and none of their tenants has a positive deficit, one of them
-is taken round robin and a refill starts. A refill adds its quantum
+is taken round robin and a refill starts. A refill adds twice its quantum
 (``rpt_quantum``, 0 counts as 1) to every tenant's deficit and clips the sum
-at one quantum. It takes effect two cycles after it starts, and no refill
+at two quanta. The refill is twice the quantum because refills come at most
+every third cycle, and a refill of one quantum would let a tenant on many
+lanes take more than its share at small quanta. It takes effect two cycles after it starts, and no refill
 starts in the cycle after another. Reports taken before a refill takes effect
 are charged as well, and a deficit never falls below -4. Deficits are zero
 after reset and are not changed by a tenant reset.
 
-An idle tenant therefore keeps at most one quantum. Tenants whose lanes keep
+An idle tenant therefore keeps at most two quanta. Tenants whose lanes keep
 offering reports share the collected reports in proportion to their quanta,
 whatever the number of lanes each one occupies. A tenant that offers fewer
 reports than its share has every one of them taken, and the rest of its share
