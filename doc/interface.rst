@@ -158,8 +158,10 @@ TREADY is low while ``rst_ni`` is low and until the initialization sweeps have
 ended (``RegStatus`` bit 0). It can also drop when the segment buffer's write
 port, the piece channel or the flow store is busy. The flow store takes one
 segment every four cycles, so segments of 64 bytes and more run at 16 bytes
-per cycle and shorter ones can see TREADY low. TREADY never waits on one
-tenant's allotment of blocks or records.
+per cycle and shorter ones can see TREADY low. For each segment of 64 bytes
+or more of a tenant with a draining image, TREADY can be low for two cycles
+while the flow store asks for the piece record of a bridge piece. TREADY
+never waits on one tenant's allotment of blocks or records.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -242,9 +244,10 @@ floor and a cap for each, and the global registers size the shared pools.
   A segment that follows more closely can still find the allotment full. A
   block released by a lane is back at most ``NumLanes`` + 6 cycles after the
   lane raises the release.
-- Piece records are taken at the end of the segment, one per piece, by the
-  same rule. A segment whose pieces cannot be granted is refused with
-  ``StNoBuffer``.
+- Piece records are taken at the end of the segment, one per scan or state
+  piece, by the same rule. A segment whose pieces cannot be granted is refused
+  with ``StNoBuffer``. The record of a bridge piece is taken later, by the
+  flow store, and only for a segment that migrates (see Flows).
 
 The checks become known at different points of the segment, and the first
 refusal found gives the record's status. At the first beat the checks are
@@ -342,14 +345,17 @@ moves it. The flow store compares the flow's epoch with the epoch of the
 tenant's active slot when it accepts a segment (other than an ``open``):
 
 - Same epoch: the segment runs on that image.
-- The flow's slot is draining after an activation, and the segment has
-  pieces and at least 64 bytes: the segment migrates. Its bridge piece runs
-  on the old image from the saved state, its other pieces run on the active
-  image, the flow is pinned to the active slot and its record carries
+- The flow's slot is draining after an activation, the segment has at
+  least 64 bytes, and a piece record can be granted to the tenant for the
+  bridge piece: the segment migrates. The flow store takes that record by
+  the admission rule of Segments and refusals. The bridge piece runs on the
+  old image from the saved state, the segment's other pieces run on the
+  active image, the flow is pinned to the active slot and the record carries
   ``FlagMigrate``.
 - The flow's slot is draining after an activation, and the segment is
-  shorter than 64 bytes or has no piece: the segment runs on the old image
-  and the flow stays there.
+  shorter than 64 bytes or no piece record can be granted for a bridge
+  piece: the segment runs on the old image and the flow stays there. Its
+  next segment of 64 bytes or more tries again.
 - The flow's slot was retired by the drain command, or the sweep has unpinned
   the flow: the segment takes a gap. It starts from the root on the active
   image, its record carries ``FlagGap``, and the flow is pinned to the active
@@ -407,12 +413,16 @@ In a migrating segment scan piece 0 starts from the root on the active image
 and owns end offsets from 63, so the bridge piece reports matches that end
 on bytes 0 to 62 from the old image and every later match comes from the
 active image. The segment's final state comes from the active image, from its
-state piece or last scan piece as usual. Every segment of at least 64 bytes is
-cut with a bridge piece, which takes a piece record. When the segment does not
-migrate, the flow store empties the bridge piece, and it ends at dispatch
-without a read, which releases block 0 and the record. Ingress may cut the
-bridge piece at any place among the pieces of its segment, and the design cuts
-it after the last scan piece.
+state piece or last scan piece as usual.
+
+Only a migrating segment has a bridge piece. The flow store makes it when it
+finds that the segment migrates, takes one piece record for it and hands it
+the saved state, so it joins its tenant's queue as a dependent piece does. A
+segment that does not migrate has its scan and state pieces only, and takes
+no piece record, no dispatch and no context for a bridge piece. A segment
+of n bytes that passes the ingress checks therefore takes
+``max(1, ceil(n/512))`` piece records, one more when n > 1,024, and one more
+again when it migrates.
 
 A match is reported only by the piece that owns its end offset. A 64-byte
 match that ends on the first owned byte of scan piece k starts on that
@@ -426,11 +436,15 @@ rather than a whole piece. Zero-length and refused segments have no piece.
 
 Segment data sits in 64-byte blocks from byte 0. Scan piece 0 reads blocks 0
 to 7 and scan piece k >= 1 reads blocks 8k-1 to 8k+7, at most nine blocks.
-Each block carries a reference count of the pieces that read it, set when the
-segment is cut. A migrating segment's bridge piece holds one extra reference
-on block 0. The reference is taken for every segment of at least 64 bytes at
-cutting and dropped by the flow store when the segment does not migrate, so
-block 0 cannot be freed and reused while a bridge piece still has to read it.
+The bridge piece reads block 0. Each block carries a reference count of the
+pieces that read it, set when the segment is cut. Block 0 of every segment of
+64 bytes or more carries one extra reference from the cut, because only the
+flow store knows whether the segment migrates. The bridge piece drops it
+after its read, and the flow store drops it for a segment that does not
+migrate. Block 0 of such a segment is therefore back in the tenant's
+allotment only after the later of the lane's release and the flow store's
+drop. The extra reference is a count on a block the segment already holds,
+not a piece record, so it never changes admission.
 
 Scheduling
 ----------
@@ -866,18 +880,25 @@ its tenant one. Markers are weighed like the reports of their tenant but cost
 nothing.
 
 When lanes ask and none of their tenants has a positive deficit, one of them
-is taken round robin and a refill starts. A refill adds its quantum
+is taken round robin and a refill starts. A refill adds twice its quantum
 (``rpt_quantum``, 0 counts as 1) to every tenant's deficit and clips the sum
-at one quantum. It takes effect two cycles after it starts, and no refill
+at two quanta. The refill is twice the quantum because refills come at most
+every third cycle, and a refill of one quantum would let a tenant on many
+lanes take more than its share at small quanta. It takes effect two cycles after it starts, and no refill
 starts in the cycle after another. Reports taken before a refill takes effect
 are charged as well, and a deficit never falls below -4. Deficits are zero
 after reset and are not changed by a tenant reset.
 
-An idle tenant therefore keeps at most one quantum. Tenants whose lanes keep
+An idle tenant therefore keeps at most two quanta. Tenants whose lanes keep
 offering reports share the collected reports in proportion to their quanta,
 whatever the number of lanes each one occupies. A tenant that offers fewer
 reports than its share has every one of them taken, and the rest of its share
 goes to the others in proportion to their quanta.
+
+A tenant whose ring has failed or is disabled offers only its piece-end
+markers. Its lanes drop its reports as they find them and count them in the
+piece, so a tenant that matches on every byte takes one turn of the report
+path per piece, and its contexts never wait on the report path.
 
 Ring
 ~~~~
@@ -910,13 +931,42 @@ Stall and truncate
 
 A tenant is held while its report queue (``RptQueueDepth`` entries) has fewer
 than ``NumLanes`` free entries, so a report already offered by every lane
-still fits. In stall mode
-(``RegTCtrl`` bit 1 clear) its contexts stop at their next output and resume
-once ring credits return, and no report is lost. In truncate mode the reports
-of an output found while the tenant is held are dropped in the lane and
-counted per piece, so they never reach the report queue. The record carries
-the count and ``FlagTrunc``. A tenant is also held after a tenant reset until
-every report of before the reset is written or dropped.
+still fits. Each tenant chooses in ``RegTCtrl`` bit 1 what a hold does to its
+contexts.
+
+In stall mode (bit 1 clear) a context of a held tenant stops at its next
+output and resumes once ring credits return. No report is lost. A tenant
+whose ring has failed or is disabled is never stalled, so its stopped
+contexts resume and drop their reports (see Collection).
+
+In truncate mode (bit 1 set) a context never waits for ring credits or queue
+space. The hold is checked for every report of an output, in list order,
+when its lane offers it. When the tenant is held, that report and every
+later report of the same output are dropped in the lane and counted in the
+piece, and the context goes on with its walk at its own rate. It still reads
+every list line of the output, so the node reads of a piece do not depend on
+the hold. The next output is checked again from its first report, so it is
+written if the hold has ended. Dropped reports never reach the report queue.
+The record carries the segment's count of dropped reports and ``FlagTrunc``.
+
+Which reports are dropped depends on when the hold begins and ends, so
+verification checks the following, which hold whatever the timing.
+
+- Written and dropped reports of a record add up to the reports of the
+  segment.
+- The written reports of each output are a prefix of its list in list order
+  (the inline IDs, then the IDs of each list line), possibly empty or whole.
+- The written reports of one piece enter the ring in scan order.
+- ``FlagTrunc`` is set exactly when a lane dropped a report of the segment
+  for a hold.
+- A tenant in stall mode loses no report, whatever the truncating tenants on
+  the same lanes do.
+- A truncating tenant whose ring has no credit keeps scanning. Its pieces
+  end at their own rate, so its node reads reach the walk's count for every
+  segment it has sent, while records wait for the reports already queued.
+
+A tenant is also held after a tenant reset until every report of before the
+reset is written or dropped.
 
 Completion records
 ------------------
@@ -959,12 +1009,12 @@ Completion records
      - ring head after the segment's reports
 
 Reserved bits are zero. Every report of a segment is counted once, either as
-written (its burst received OKAY) or as dropped. The head of a record with
-pieces is the tenant's count of queued reports, modulo 2^16, after the piece
-end that completed the segment. The head of a record without pieces is the
-tenant's count of written and dropped reports when the record is built. Both
-count from zero after a tenant reset and equal the ring head while the ring
-has no error and stays enabled.
+written (its burst received OKAY and no earlier burst of the tenant failed)
+or as dropped. The head of a record with pieces is the tenant's count of
+queued reports, modulo 2^16, after the piece end that completed the segment.
+The head of a record without pieces is the tenant's count of written and
+dropped reports when the record is built. Both count from zero after a tenant
+reset and equal the ring head while the ring has no error and stays enabled.
 
 .. list-table::
    :header-rows: 1
@@ -1020,7 +1070,7 @@ has no error and stays enabled.
      - scanned from the root after a gap
    * - 3
      - ``FlagTrunc``
-     - reports dropped in truncate mode (by a lane)
+     - reports dropped by a lane in truncate mode while the tenant was held
    * - 4
      - ``FlagRingErr``
      - the ring was disabled by a write error
@@ -1313,7 +1363,7 @@ cycles.
      - node reads charged to the tenant by the lanes
    * - 0x18
      - ``RegCntReports``
-     - reports entered into the tenant's report queue
+     - reports entered into the tenant's report queue, without those dropped in a lane
    * - 0x20
      - ``RegCntNoRecord``
      - segments refused without a record, added from the ``unrec`` field of each completion record
@@ -1325,7 +1375,7 @@ cycles.
      - reports written, from beat 1 of every completion record
    * - 0x38
      - ``RegCntDropped``
-     - reports dropped in truncate mode or by a ring error, from beat 1 of every completion record
+     - reports dropped, from beat 1 of every completion record
    * - 0x40 + 8 s
      - ``RegCntStatus0`` to ``RegCntStatus9``
      - completion records with status s, for s from 0 (``StOk``) to 9 (``StNoImage``)
@@ -1517,13 +1567,25 @@ Errors
   of the failed burst and every later report of the tenant are dropped and
   counted in their records, its records carry ``FlagRingErr``, and
   ``RegIrqStatus`` bit 2 is set. Bursts already issued when the error
-  response arrives still complete, and their reports count as written if
-  their own response is OKAY. The head moves only over bursts with an OKAY
-  response. The ring stays disabled until a tenant reset.
+  response arrives still complete on the bus, but their reports count as
+  dropped whatever their own response, and the head stays at the start of
+  the failed burst, so no report counted as written lies beyond the head.
+  The ring stays disabled until a tenant reset.
 - Reports of a tenant whose ring is disabled by ``ring_en``, and reports still
   queued when the tenant is reset, are dropped and counted in the same way,
   without ``FlagRingErr``. After a tenant reset the tenant's new reports wait
   until every report of before the reset is written or dropped.
+- These drops are counted in bulk. A ring error, a clear of ``ring_en`` or a
+  tenant reset moves the entries of the tenant's report queue, and for a ring
+  error those of the failed and of the later outstanding bursts, into the
+  dropped counts of their segments once. That costs one step per entry, at
+  most ``RptQueueDepth`` entries plus the entries of eight bursts, on a path
+  of its own and never on the piece-end channel. After that the lanes drop
+  the tenant's reports as they find them and count them per piece (see
+  Collection), so no later report costs a step of its own. A tenant with a
+  failed or disabled ring therefore takes no more of the report path and the
+  completion unit than its piece ends, however many reports it drops, and
+  the other tenants keep their report shares and their completion latency.
 - An error response on an image read fails the load with ``CmdDmaErr``. The
   tenant keeps its active image.
 
