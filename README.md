@@ -135,7 +135,7 @@ not finish it in 45 minutes.
 | drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit |
 | bridge piece cost | every segment of 64 bytes or more takes one more piece record and one dispatch, also when it does not migrate |
 | file size | `imd_lane.sv` holds slightly over 600 lines of logic |
-| planted faults | 51 rows in `dv/mutants/table.tsv`: 43 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, and four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`); the whole table takes about 27 minutes on a loaded 8-core machine |
+| planted faults | 51 rows in `dv/mutants/table.tsv`: 40 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`), and three are not run yet (M60, M61, M62, drawn to replace rows whose lines are gone); the whole table takes about 27 minutes on a loaded 8-core machine |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
