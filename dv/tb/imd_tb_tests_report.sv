@@ -204,7 +204,8 @@
       seg(4, 0, 100);
       seg(2, 0, 100);
       seg(4, 0, 100, 1);
-      for (int i = 0; i < 20; i++) env.send(env.make(1, 10 + i % 3, i < 3, 0, rand_range(1, 600)));
+      // within tenant 1's floors of records and pieces, so nothing of it is refused
+      for (int i = 0; i < 12; i++) env.send(env.make(1, 10 + i % 3, i < 3, 0, rand_range(1, 200)));
       env.idle(2000);
       dispatch(1);
       env.wait_done();
