@@ -587,6 +587,7 @@ module imd_ingress
   logic                               cut_wait_q;  // cutter offered, not taken
   logic                               cut_ref_valid;
   block_t                             cut_ref_block;
+  logic [1:0]                         cut_ref_count;
   logic                               cut_ref_ready;
   logic                               rel_valid;
   bridge_rel_t                        rel_head;
@@ -611,6 +612,7 @@ module imd_ingress
   assign rel_sel       = rel_valid && !cut_wait_q;
   assign ref_valid_o   = rel_sel || cut_ref_valid;
   assign ref_block_o   = rel_sel ? rel_head.block0 : cut_ref_block;
+  assign ref_count_o   = rel_sel ? 2'd0 : cut_ref_count;
   assign ref_release_o = rel_sel;
   assign cut_ref_ready = ref_ready_i && !rel_sel;
 
@@ -639,7 +641,7 @@ module imd_ingress
       .seg_pop_o     (segq_pop),
       .ref_valid_o   (cut_ref_valid),
       .ref_block_o   (cut_ref_block),
-      .ref_count_o   (ref_count_o),
+      .ref_count_o   (cut_ref_count),
       .ref_ready_i   (cut_ref_ready),
       .hdr_valid_o   (hdr_valid_o),
       .hdr_o         (hdr_o),

@@ -1140,6 +1140,8 @@ module tb_ingress;
     int unsigned first_cycle;
     int unsigned beats0;
     env.run_until_idle(20000);
+    // no tenant has a draining image, so the flow store asks for no record
+    env.migrate_pct = 0;
     env.valid_pct  = 100;
     env.hdr_every4 = 1;
     env.piece_pct  = 100;
@@ -1157,6 +1159,7 @@ module tb_ingress;
     rate = real'(rate_bytes) / real'(rate_cycles);
     beat_rate = real'(rate_beats) / real'(rate_cycles);
     env.run_until_idle(20000);
+    env.migrate_pct = 30;
     env.hdr_every4 = 0;
     env.piece_pct  = 70;
     env.lane_pct   = 80;
