@@ -900,7 +900,8 @@ package tb_ingress_pkg;
     function bit busy();
       bit b = cur_on || to_send.size() != 0 || observed.size() != 0
               || pending_jobs.size() != 0 || jobs.size() != 0
-              || rec_rets.size() != 0 || piece_rets.size() != 0;
+              || rec_rets.size() != 0 || piece_rets.size() != 0
+              || bridge_todo.size() != 0 || ask_step != 0 || rel_on;
       for (int l = 0; l < NumLanes; l++) b |= lane_busy[l];
       return b;
     endfunction
