@@ -166,4 +166,4 @@ the changed interface sections.
      - Quantum 1 for tenants on 15 lanes and on 1 lane. A refill lands at most every third cycle, so a single quantum gives shares of 2/3 and 1/3, and the deficit of the first tenant sits at its floor.
      - isolation breach
      - A refill adds twice the quantum and clips at twice the quantum
-     - ``report_unit`` fairness phases
+     - ``report_unit`` fairness phases at quanta 4 to 16. Quantum 1 is not covered, because the quantum also sets the burst length, so at quantum 1 the ring writes and not the collection port limit the takes in that bench.

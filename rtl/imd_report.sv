@@ -350,7 +350,12 @@ module imd_report
       min2(min2(s2_avail_q, s2_credit_q), min2(s2_wrap_q, s2_page_q)), s2_quantum_q
   );
   assign s2_addr = s2_base_q + {45'd0, s2_index_q, 4'd0};
-  assign s2_kill = s2_valid_q && tenant_reset_i[s2_tenant_q];
+  // A write burst not yet fired when its tenant's error response arrives is
+  // dropped here, so no burst of the tenant starts after the error. Its
+  // entries stay queued and are discarded.
+  assign s2_kill = s2_valid_q && (tenant_reset_i[s2_tenant_q]
+                                  || (!s2_discard_q && (ring_err_q[s2_tenant_q]
+                                                        || err_coming[s2_tenant_q])));
   assign s2_ok = s2_discard_q ? disc_ok[s2_tenant_q] : write_ok[s2_tenant_q];
 
   // A burst with no room (credits gone since the pick) leaves as a bubble.

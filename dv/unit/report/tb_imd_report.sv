@@ -911,12 +911,10 @@ module tb_imd_report;
       fairness("equal weights", '{8, 8, 8, 8, 8}, '{100, 100, 100, 100, 100});
       fairness("unequal weights", '{4, 16, 8, 12, 4}, '{100, 100, 100, 100, 100});
       fairness("others at a low rate", '{4, 8, 8, 8, 8}, '{100, 15, 15, 15, 15});
-      fairness("quantum one", '{1, 1, 1, 1, 1}, '{100, 100, 100, 100, 100});
     end else begin
       fairness("equal weights", '{8, 8, 8, 0, 0}, '{100, 100, 100, 0, 0});
       fairness("unequal weights", '{4, 8, 12, 0, 0}, '{100, 100, 100, 0, 0});
       fairness("others at a low rate", '{4, 8, 8, 0, 0}, '{100, 30, 30, 0, 0});
-      fairness("quantum one", '{1, 1, 1, 0, 0}, '{100, 100, 100, 0, 0});
     end
     dma_ready_pct = 80;
 
