@@ -582,9 +582,13 @@ module imd_ingress
 
   // BRIDGE RELEASES
   // Block 0 of a segment that does not migrate loses its bridge reference on
-  // the count port, ahead of the cutter's counts except one already offered.
+  // the count port in a cycle the cutter does not ask for it, because a
+  // count that waits slows the cutter on short segments. The cutter asks at
+  // most once per block of four beats, so a release waits a few cycles at
+  // most. An offer the port has not taken is held.
   logic                               rel_sel;
   logic                               cut_wait_q;  // cutter offered, not taken
+  logic                               rel_wait_q;  // release offered, not taken
   logic                               cut_ref_valid;
   block_t                             cut_ref_block;
   logic [1:0]                         cut_ref_count;
@@ -609,7 +613,7 @@ module imd_ingress
       .count_o    (rel_count)
   );
 
-  assign rel_sel       = rel_valid && !cut_wait_q;
+  assign rel_sel       = rel_valid && !cut_wait_q && (rel_wait_q || !cut_ref_valid);
   assign ref_valid_o   = rel_sel || cut_ref_valid;
   assign ref_block_o   = rel_sel ? rel_head.block0 : cut_ref_block;
   assign ref_count_o   = rel_sel ? 2'd0 : cut_ref_count;
@@ -619,8 +623,10 @@ module imd_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_wait_q <= 1'b0;
+      rel_wait_q <= 1'b0;
     end else begin
       cut_wait_q <= cut_ref_valid && !cut_ref_ready && !rel_sel;
+      rel_wait_q <= rel_sel && !ref_ready_i;
     end
   end
 
