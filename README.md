@@ -129,11 +129,11 @@ not finish it in 45 minutes.
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | only the segment buffer's RAMs are simulated on models of the macros (`segbuf_small_macros`, `segbuf_full_macros`); the other units' macro tilings, including `fakeregfile_32x46` and `fakeram7_2048x39`, are built only by synthesis |
 | matcher bench feed | the 16-lane matcher bench's reads per cycle depend on how many contexts it keeps fed, which shifts with the image's size and load time |
-| truncate mode | truncation per report is built and passes the unit benches, but the top-level tests `top_trunc` and `top_trunc_lists` have not been run on it |
+| truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails (see `dv/known_failures.txt`) |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
-| bulk drop counts | lane drops for a failed or disabled ring and the per-record drop table pass `report_unit` and `cpl_unit`, but `top_axi_err`, `top_ring_fail`, `top_ring_fail_mid` and `top_latency_ring_fail` have not been run on them |
-| bridge piece | the bridge piece made only for a migrating segment passes `flowctx_random`, `flowctx_migrate`, `flowctx_directed` and `flowctx_rate`, but the top-level tests (`top_swap`, `top_bridge_block`, `top_bridge_slot`, `top_bridge_pieces`, `top_epoch_random`) and the performance runs have not been run on it |
+| bulk drop counts | lane drops for a failed or disabled ring and the per-record drop table pass `report_unit`, `cpl_unit` and `top_axi_err`; `top_ring_fail` and `top_ring_fail_mid` failed on a ring burst raised after the error response, which the burst stage now stops, and have not been run again; `top_latency_ring_fail` has not been run |
+| bridge piece | the bridge piece made only for a migrating segment passes `flowctx_random`, `flowctx_migrate`, `flowctx_directed`, `flowctx_rate`, `top_swap`, `top_bridge_block` and `top_bridge_slot`; `top_bridge_pieces`, `top_epoch_random` and the full-size performance runs have not been run on it |
 | file size | `imd_lane.sv` holds slightly over 600 lines of logic |
 | planted faults | 51 rows in `dv/mutants/table.tsv`: 40 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`), and three are not run yet (M60, M61, M62, drawn to replace rows whose lines are gone); the whole table takes about 27 minutes on a loaded 8-core machine |
 
