@@ -294,13 +294,15 @@ Front end
   and reused under the bridge piece. For every other segment of 64 bytes or
   more with pieces, including one that the store refuses, the flow store
   sends block 0 back to ingress on the bridge release channel. Ingress
-  releases it on the segment buffer's count port ahead of its own count
-  settings, except a count it has already offered. A segment whose flow is on
+  releases it on the segment buffer's count port in a cycle its cutter does
+  not ask for the port, because a count that waits slows the cutter on
+  64-byte segments. The cutter asks at most once per block, so a release
+  waits a few cycles. A segment whose flow is on
   its tenant's current epoch therefore takes no piece record and no dispatch
   for a bridge piece, only one count update. The channel has two entries in
   the flow store and four in ingress, and the header op waits while the first
-  is full. Its drain depends only on the count port's round robin, so the
-  wait cannot close a loop.
+  is full. Its drain depends only on the count port and the cutter's gaps,
+  never on the flow store, so the wait cannot close a loop.
 - The drain command marks a slot retired. The sweep clears the pin of every
   idle flow on a retired slot, so the slot is freed one sweep pass after its
   last segment retires, and the flow's next segment takes a gap on the active
