@@ -58,6 +58,7 @@ module tb_matcher;
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .tenant_held_i      (tenant_held_i),
+      .tenant_drop_i      ('0),
       .tenant_stop_i      (tenant_stop_i),
       .disp_valid_i       (disp_valid[l]),
       .disp_i             (disp[l]),
