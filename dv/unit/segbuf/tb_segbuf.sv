@@ -485,6 +485,7 @@ module tb_segbuf;
       .ref_valid_i      (sif.ref_valid),
       .ref_block_i      (sif.ref_block),
       .ref_count_i      (sif.ref_count),
+      .ref_release_i    (1'b0),
       .ref_ready_o      (sif.ref_ready),
       .freed_valid_o    (sif.freed_valid),
       .freed_tenant_o   (sif.freed_tenant),
