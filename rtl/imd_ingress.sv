@@ -582,11 +582,16 @@ module imd_ingress
 
   // BRIDGE RELEASES
   // Block 0 of a segment that does not migrate loses its bridge reference on
-  // the count port, ahead of the cutter's counts except one already offered.
+  // the count port in a cycle the cutter does not ask for it, because a
+  // count that waits slows the cutter on short segments. The cutter asks at
+  // most once per block of four beats, so a release waits a few cycles at
+  // most. An offer the port has not taken is held.
   logic                               rel_sel;
   logic                               cut_wait_q;  // cutter offered, not taken
+  logic                               rel_wait_q;  // release offered, not taken
   logic                               cut_ref_valid;
   block_t                             cut_ref_block;
+  logic [1:0]                         cut_ref_count;
   logic                               cut_ref_ready;
   logic                               rel_valid;
   bridge_rel_t                        rel_head;
@@ -608,17 +613,20 @@ module imd_ingress
       .count_o    (rel_count)
   );
 
-  assign rel_sel       = rel_valid && !cut_wait_q;
+  assign rel_sel       = rel_valid && !cut_wait_q && (rel_wait_q || !cut_ref_valid);
   assign ref_valid_o   = rel_sel || cut_ref_valid;
   assign ref_block_o   = rel_sel ? rel_head.block0 : cut_ref_block;
+  assign ref_count_o   = rel_sel ? 2'd0 : cut_ref_count;
   assign ref_release_o = rel_sel;
   assign cut_ref_ready = ref_ready_i && !rel_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_wait_q <= 1'b0;
+      rel_wait_q <= 1'b0;
     end else begin
       cut_wait_q <= cut_ref_valid && !cut_ref_ready && !rel_sel;
+      rel_wait_q <= rel_sel && !ref_ready_i;
     end
   end
 
@@ -639,7 +647,7 @@ module imd_ingress
       .seg_pop_o     (segq_pop),
       .ref_valid_o   (cut_ref_valid),
       .ref_block_o   (cut_ref_block),
-      .ref_count_o   (ref_count_o),
+      .ref_count_o   (cut_ref_count),
       .ref_ready_i   (cut_ref_ready),
       .hdr_valid_o   (hdr_valid_o),
       .hdr_o         (hdr_o),

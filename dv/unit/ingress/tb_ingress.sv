@@ -900,7 +900,8 @@ package tb_ingress_pkg;
     function bit busy();
       bit b = cur_on || to_send.size() != 0 || observed.size() != 0
               || pending_jobs.size() != 0 || jobs.size() != 0
-              || rec_rets.size() != 0 || piece_rets.size() != 0;
+              || rec_rets.size() != 0 || piece_rets.size() != 0
+              || bridge_todo.size() != 0 || ask_step != 0 || rel_on;
       for (int l = 0; l < NumLanes; l++) b |= lane_busy[l];
       return b;
     endfunction
@@ -1140,6 +1141,8 @@ module tb_ingress;
     int unsigned first_cycle;
     int unsigned beats0;
     env.run_until_idle(20000);
+    // no tenant has a draining image, so the flow store asks for no record
+    env.migrate_pct = 0;
     env.valid_pct  = 100;
     env.hdr_every4 = 1;
     env.piece_pct  = 100;
@@ -1157,6 +1160,7 @@ module tb_ingress;
     rate = real'(rate_bytes) / real'(rate_cycles);
     beat_rate = real'(rate_beats) / real'(rate_cycles);
     env.run_until_idle(20000);
+    env.migrate_pct = 30;
     env.hdr_every4 = 0;
     env.piece_pct  = 70;
     env.lane_pct   = 80;
