@@ -36,7 +36,7 @@ Units
    * - ``imd_segbuf``
      - eight single-port banks interleaved by 32-byte chunk, free-block list, reference counts, lane fetch and release ports
    * - ``imd_flowctx``
-     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (header op in ``imd_flowctx_hdr``, generations and flow counts in ``imd_flowctx_gen``, pin events in ``imd_flowctx_pins``, piece stamping in ``imd_flowctx_stamp``)
+     - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (header op in ``imd_flowctx_hdr``, generations and flow counts in ``imd_flowctx_gen``, pin events in ``imd_flowctx_pins``, piece stamping and bridge pieces in ``imd_flowctx_stamp``)
    * - ``imd_sched``
      - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch
    * - ``imd_lane``
@@ -52,7 +52,7 @@ Units
    * - ``imd_image``
      - image slots, load, activate, attach, drain, slot counts, tenant stop and reset
    * - ``imd_cpl``
-     - segment records in per-tenant arrival order, completion stream (head choice in ``imd_cpl_pick``)
+     - segment records in per-tenant arrival order, completion stream (head choice in ``imd_cpl_pick``, drop table in ``imd_cpl_drop``)
    * - ``imd_regs``
      - APB register block, commands, interrupt, counters
 
@@ -95,13 +95,19 @@ What passes between units
      - final state (``fstate_t``), read charges and context release (``charge_t``), malformed image
    * - report path
      - DMA, completion unit
-     - ring bursts, piece ends with the snapshot (``piece_end_t``), acknowledged counts
+     - ring bursts, piece ends with the snapshot (``piece_end_t``), record indexes of dropped queued reports, acknowledged counts
+   * - report path
+     - lanes
+     - hold and drop bit per tenant
    * - completion unit
      - ingress, image update
      - record release, segment count release per slot, old-slot hold release of a migrated segment
    * - flow store
      - image update
      - pin events, segment counts per slot
+   * - flow store
+     - ingress
+     - bridge piece record request and take, block 0 of a segment that does not migrate (``bridge_rel_t``)
 
 Scan loop
 ---------
@@ -219,6 +225,8 @@ Flow control
   held tenant's report never blocks another tenant's report in the same lane.
 - The report path holds a tenant early enough that reports already in lanes
   still fit in its queue.
+- A context of a truncating tenant never waits for queue space or ring
+  credits. It waits only for its turn on the lane's report port.
 
 Front end
 ---------
@@ -230,9 +238,10 @@ Front end
   the first meeting on a bank after reset, and an access alone on its bank
   leaves the turn as it is. Fetch data
   returns three cycles after the request is taken.
-- Block releases from the lanes and the reference counts set by ingress
-  share one count update per cycle, round robin, so a release waits at most
-  NumLanes cycles.
+- Block releases from the lanes and the count port of ingress share one
+  count update per cycle, round robin, so a release waits at most NumLanes
+  cycles. Ingress sets the reference counts of new blocks on that port and
+  releases the block-0 reference of a segment that does not migrate.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the
@@ -257,16 +266,45 @@ Front end
   segment's own pieces.
 - Image update keeps two slots per tenant. A flow records the epoch of the
   image its saved state belongs to. When the tenant has activated a new image,
-  the flow's next segment of 64 bytes or more migrates. Ingress cuts every such
-  segment with a bridge piece and one extra reference on block 0, because only
-  the flow store knows whether the segment migrates. The flow store then gives
-  the bridge piece the old slot and the saved state, starts scan piece 0 from
-  the root on the new slot, and moves the flow's pin to the new slot. The old
-  pin stays in place as the segment's count on the old slot and is released
-  by the completion unit when the record retires, so the old image can never
-  be freed under the bridge piece. A segment that does not migrate gets its
-  bridge piece emptied, and the lane releases block 0 at dispatch. The cost is
-  one piece record and one dispatch per segment of 64 bytes or more.
+  the flow's next segment of 64 bytes or more migrates. The flow store then
+  gives scan piece 0 the new slot and the root as its start, and moves the
+  flow's pin to the new slot. The old pin stays in place as the segment's
+  count on the old slot and is released by the completion unit when the record
+  retires, so the old image can never be freed under the bridge piece.
+- Only the flow store knows whether a segment migrates, so the flow store
+  makes the bridge piece and ingress cuts only the scan and state pieces. The
+  stamping stage sends the bridge piece ahead of the segment's first piece
+  and holds its input for that cycle, so the piece is parked before any
+  hand-off of its start state can reach the scheduler. The piece covers bytes
+  0 to 62 and owns their end offsets, runs on the old slot from the saved
+  state, and is parked on the record like scan piece 0 of a chain member. The
+  record counts it as one more piece than ingress cut.
+- The bridge piece takes its piece record from the tenant's allotment, and
+  only when the segment migrates. The header op of a segment of 64 bytes or
+  more whose tenant has a draining image asks ingress's piece admission for
+  one record in its compute cycle and takes it in its write cycle. Ingress
+  takes no beat in the cycle before either of them, so the admission has no
+  other request in those cycles, and its answer stays valid in between
+  because only returns can happen there. Without a record the segment runs on
+  the old image, and its flow tries again with its next segment. Each such
+  header costs the stream two cycles, and only while its tenant has a
+  draining image.
+- Ingress takes one extra reference on block 0 of every segment of 64 bytes
+  or more when it cuts the segment. A reference taken by the flow store would
+  be too late, because scan piece 0 may end and release block 0 before it
+  lands (for example when the tenant is stopped), and block 0 would be freed
+  and reused under the bridge piece. For every other segment of 64 bytes or
+  more with pieces, including one that the store refuses, the flow store
+  sends block 0 back to ingress on the bridge release channel. Ingress
+  releases it on the segment buffer's count port in a cycle its cutter does
+  not ask for the port, because a count that waits slows the cutter on
+  64-byte segments. The cutter asks at most once per block, so a release
+  waits a few cycles. A segment whose flow is on
+  its tenant's current epoch therefore takes no piece record and no dispatch
+  for a bridge piece, only one count update. The channel has two entries in
+  the flow store and four in ingress, and the header op waits while the first
+  is full. Its drain depends only on the count port and the cutter's gaps,
+  never on the flow store, so the wait cannot close a loop.
 - The drain command marks a slot retired. The sweep clears the pin of every
   idle flow on a retired slot, so the slot is freed one sweep pass after its
   last segment retires, and the flow's next segment takes a gap on the active
@@ -333,12 +371,73 @@ own adder and clip. The reservation is summed in eight interleaved partial
 sums and one final sum, so it is two cycles old when it is used, and lending
 keeps two contexts in hand for that delay.
 
+The deficits only decide which queued piece goes next, so a tenant's read
+share follows its weight only while the tenant has pieces waiting. With
+every tenant on its own 300-pattern image (``top_isolation_reads_own``)
+about a third of the bytes are root steps without a read, and the 16-byte
+segment stream, not the rule memory, is the limit. That run carries about
+15.4 bytes per cycle (14.77 for the seven tenants beside the adversary and
+about 0.6 for the adversary at about three reads per byte) and makes 11.3
+reads per cycle. A tenant there cannot ask for more reads than its bytes
+need, so the rounds end because the others have no piece waiting, and the
+adversary's reads above its share (about 128%) come from rule-memory
+capacity that no other tenant asks for. Its extra reads are not taken from a
+backlogged tenant, and the others keep at least 94.4% of an equal split of
+the reads made, which a tenant limited by its own input cannot reach. The
+scheduler's queue occupancy in that run was not traced.
+
 Back end
 --------
 
 - The report path takes one report or marker per cycle from the lanes and
   holds a tenant while fewer than NumLanes entries of its 32-entry queue are
   free. Markers take the tenant's enqueued count as their snapshot.
+- In stall mode a context of a held tenant stops at the start of its next
+  output. In truncate mode the output walker reads the hold again for every
+  report. While the tenant is held, a truncating context withdraws its offer,
+  counts the IDs left in its current list line as dropped and reads the rest
+  of the match list only to count its IDs, which drops the rest of that list
+  in the lane. Its next output is decided afresh at its start. The rest of
+  the list still costs its list-line reads, because the count must be exact
+  and a list line does not give the number of IDs after it.
+- The walker registers its view of the hold per context, off the path from
+  the report path to the lane's offer. An entry counts in the occupancy from
+  the cycle after its take and the hold is registered from the occupancy, so
+  a truncating tenant adds at most two reports after the take that crosses
+  the hold level (NumLanes free entries). The report path takes one report
+  per cycle, the queue of a truncating tenant never becomes full, and its
+  entries are taken as soon as the lane choice picks them.
+- A tenant whose ring has failed or is disabled has its reports dropped in
+  the lanes. The report path gives every lane a drop bit per tenant, taken
+  from the same registers as the ring state of the take, and a context of
+  such a tenant drops and counts its reports as a held truncating context
+  does, in either mode, so the bit also releases contexts stopped by a stall
+  hold. Its markers still go to the report path, so the tenant takes one turn
+  of the report path and one of the completion unit per piece. The take
+  refuses every entry of a tenant whose ring is off, and also waits in the
+  cycle before a ring change, so no entry is taken that the lanes should
+  have dropped.
+- A marker carries the reports the piece wrote to the queue, those it
+  dropped, and whether it dropped one for a hold, which sets ``FlagTrunc``.
+- Once a ring burst of a tenant fails, the later responses of its bursts
+  are treated as failed too, until a tenant reset. Their reports are dropped
+  and the head stays at the start of the failed burst, so no report is
+  counted as written behind a head that will not move.
+- Reports already queued when the ring goes off or the tenant is reset, and
+  the reports of failed bursts, are resolved in the completion unit's drop
+  table (``imd_cpl_drop``) rather than by messages on the piece-end channel.
+  The report path reads them out one per cycle and sends each record index on
+  the drop port, and the completion unit adds one to that record's entry.
+  The entry is cleared when the record is created, and the emission of the
+  record reads and clears it in the cycle it reads the record, moving that
+  many reports from written to dropped. The completion unit returns every
+  counted drop to the report path, which only then advances the tenant's
+  acknowledged count, so a record whose snapshot is acknowledged has every
+  drop in the table. The table is a read-modify-write pipeline of two stages
+  with one forwarding register, and a clear or an emission goes ahead of an
+  increment in the same cycle. The cost is one transfer per such report,
+  once per ring error, ring disable or tenant reset, at most RptQueueDepth
+  plus the entries of eight bursts.
 - The lane choice is weighted by a deficit per tenant in reports, kept in its
   own unit (``imd_report_take``). A per-tenant credit bit is registered, so
   each lane looks up one bit of its offer's tenant, and the choice falls back

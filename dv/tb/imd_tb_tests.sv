@@ -1673,6 +1673,7 @@ package imd_tb_tests_pkg;
   endclass
 
 `include "imd_tb_tests_cover.sv"
+`include "dv/tb/imd_tb_tests_report.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1720,6 +1721,11 @@ package imd_tb_tests_pkg;
       "head_wrap": begin test_head_wrap t = new(env); test = t; end
       "two_live": begin test_two_live t = new(env); test = t; end
       "refusals": begin test_refusals t = new(env); test = t; end
+      "trunc_lists": begin test_trunc_lists t = new(env); test = t; end
+      "ring_fail": begin test_ring_fail t = new(env); test = t; end
+      "ring_fail_mid": begin test_ring_fail_mid t = new(env); test = t; end
+      "bridge_pieces": begin test_bridge_pieces t = new(env); test = t; end
+      "latency_ring_fail": begin test_latency_ring_fail t = new(env); test = t; end
       default: begin
         $display("unknown test %s", name);
         $display("TEST FAILED");

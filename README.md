@@ -88,9 +88,11 @@ corner, 2.222 ns, data pins only, before placement.
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
 about 15 node reads per cycle. With every tenant on its own 300-pattern image
-about a third of the bytes are root steps without a read, so the lanes cap
-the rule memory at about 11.3 reads per cycle, and the reads adversary then
-takes about 128% of its share while every other tenant keeps at least 94%.
+about a third of the bytes are root steps without a read, so the 16-byte
+segment stream limits the other tenants at about 11.3 reads per cycle, and
+the reads adversary takes about 128% of an equal split of the reads made from
+rule-memory capacity that no other tenant asks for, while every other tenant
+keeps at least 94%.
 
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
@@ -124,17 +126,16 @@ not finish it in 45 minutes.
 | timing | every unit meets 2.222 ns alone before placement, `imd_ingress` by only 48.4 ps on a path between two of its ports; the paths between units, including the cutter's header path into the flow store, are not timed, and address nets of up to 48 macro pins are unbuffered before placement; no layout |
 | image size | a 2,000-pattern image of 1 to 64 bytes is 1.7 times the budget, because every pattern end without children is a bitmap line of its own (a path node holds no rule IDs) and a path node holds at most 36 states and four pointers. A path node that ends on a leaf holding its one rule ID inline was built and gave 3,521 lines, but it lowered `matcher_throughput_min2` to 12.71 reads per cycle for a cause not found, so it was not kept. By a count of the same pattern set, only layouts with tagged pointer slots (2,957 lines) or two chains per line (about 2,550) meet the budget with a margin; neither is built |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
-| own-image isolation | with every tenant on its own 300-pattern image the reads adversary takes about 128% of its share of node reads (`top_isolation_reads_own`), while the others keep at least 94%; the cause of the excess is not found |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | only the segment buffer's RAMs are simulated on models of the macros (`segbuf_small_macros`, `segbuf_full_macros`); the other units' macro tilings, including `fakeregfile_32x46` and `fakeram7_2048x39`, are built only by synthesis |
 | matcher bench feed | the 16-lane matcher bench's reads per cycle depend on how many contexts it keeps fed, which shifts with the image's size and load time |
-| truncate mode | a truncating tenant's output already started when it is held sends its whole list |
+| truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails (see `dv/known_failures.txt`) |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
-| drop messages | each report lost to a ring error, a disabled ring or a tenant reset costs one message on the piece-end channel to the completion unit |
-| bridge piece cost | every segment of 64 bytes or more takes one more piece record and one dispatch, also when it does not migrate |
+| bulk drop counts | lane drops for a failed or disabled ring and the per-record drop table pass `report_unit`, `cpl_unit` and `top_axi_err`; `top_ring_fail` and `top_ring_fail_mid` failed on a ring burst raised after the error response, which the burst stage now stops, and have not been run again; `top_latency_ring_fail` has not been run |
+| bridge piece | the bridge piece made only for a migrating segment passes `flowctx_random`, `flowctx_migrate`, `flowctx_directed`, `flowctx_rate`, `top_swap`, `top_bridge_block` and `top_bridge_slot`; `top_bridge_pieces`, `top_epoch_random` and the full-size performance runs have not been run on it |
 | file size | `imd_lane.sv` holds slightly over 600 lines of logic |
-| planted faults | 51 rows in `dv/mutants/table.tsv`: 43 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, and four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`); the whole table takes about 27 minutes on a loaded 8-core machine |
+| planted faults | 51 rows in `dv/mutants/table.tsv`: 40 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`), and three are not run yet (M60, M61, M62, drawn to replace rows whose lines are gone); the whole table takes about 27 minutes on a loaded 8-core machine |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
