@@ -167,7 +167,9 @@ The lane is split by function into these modules.
    * - Module
      - Work
    * - ``imd_lane``
-     - context state, dispatch, RSP1 and RSP2, path-line cache, context update, malformed-image output
+     - dispatch, RSP1 and RSP2, path-line cache, malformed-image output
+   * - ``imd_lane_ctx``
+     - context state and its update from dispatch, pass results and the output walker
    * - ``imd_lane_issue``
      - candidate selection in REQ, age order, grants and denials, passes without a read
    * - ``imd_lane_window``

@@ -22,6 +22,7 @@ rtl/imd_lane_end.sv
 rtl/imd_lane_rank.sv
 rtl/imd_lane_path.sv
 rtl/imd_lane_step.sv
+rtl/imd_lane_ctx.sv
 rtl/imd_lane.sv
 rtl/imd_bank.sv
 rtl/imd_xbar.sv

@@ -52,36 +52,30 @@ module imd_lane import imd_pkg::*; #(
   localparam int unsigned PathBytes = 4;  // chain bytes compared per pass
   localparam int unsigned UsedW = $clog2(PathBytes + 1);
 
-  typedef enum logic [2:0] {
-    CtxFree,
-    CtxReady,    // read to offer
-    CtxRoot,     // pass without a read, at the root or on a chain
-    CtxOffered,
-    CtxFlight,
-    CtxOut,      // output walker busy
-    CtxEnd
-  } ctx_phase_e;
-
   // PIECE AND CONTEXT STATE
   // verilator lint_off UNUSEDSIGNAL
   dispatch_t disp_q[NumCtx];
   // verilator lint_on UNUSEDSIGNAL
-  ctx_phase_e phase_q[NumCtx];
   lane_step_e step_q[NumCtx];
-  line_t line_q[NumCtx];  // line of the next read
-  logic [DepthW-1:0] exp_q[NumCtx];  // depth the read is checked against
+  line_t line_q[NumCtx];
+  logic [DepthW-1:0] exp_q[NumCtx];
   logic [HalfW-1:0] half_q[NumCtx];
-  logic [NumCtx-1:0] list_q;  // the pending read is a list line
+  logic [NumCtx-1:0] list_q;
   line_t list_line_q[NumCtx];
   logic [HalfW-1:0] list_half_q[NumCtx];
-  len_t pos_q[NumCtx];  // next byte to consume
-  logic [PosW-1:0] cpos_q[NumCtx];  // state in the path node
+  len_t pos_q[NumCtx];
+  logic [PosW-1:0] cpos_q[NumCtx];
   line_t st_line_q[NumCtx];
   logic [PosW-1:0] st_pos_q[NumCtx];
   logic [DepthW-1:0] st_depth_q[NumCtx];
   status_e status_q[NumCtx];
   logic [255:0] root_bm_q[NumCtx];
   line_t root_child_q[NumCtx];
+  logic [NumCtx-1:0] ctx_free;
+  logic [NumCtx-1:0] ctx_ready;
+  logic [NumCtx-1:0] ctx_root;
+  logic [NumCtx-1:0] ctx_flight;
+  logic [NumCtx-1:0] ctx_end;
 
   // per-context views for the submodules
   tenant_t ctx_tenant[NumCtx];
@@ -127,7 +121,7 @@ module imd_lane import imd_pkg::*; #(
     disp_ctx = '0;
     busy_o   = '0;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      free[c] = (phase_q[c] == CtxFree);
+      free[c] = ctx_free[c];
       busy_o  = busy_o + (CtxW + 1)'(!free[c]);
     end
     for (int c = NumCtx - 1; c >= 0; c--) begin
@@ -158,8 +152,8 @@ module imd_lane import imd_pkg::*; #(
 
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      win_active[c] = (phase_q[c] != CtxFree) && (phase_q[c] != CtxEnd);
-      win_ending[c] = (phase_q[c] == CtxEnd);
+      win_active[c] = !ctx_free[c] && !ctx_end[c];
+      win_ending[c] = ctx_end[c];
     end
   end
 
@@ -211,8 +205,8 @@ module imd_lane import imd_pkg::*; #(
       logic needs_byte;
       needs_byte = !list_q[c] && (pos_q[c] != ctx_last[c]) &&
           !((step_q[c] == StepRootLoad) && (disp_q[c].piece.start.line != line_t'(RootLine)));
-      ready[c] = ((phase_q[c] == CtxReady) || denied[c]) && (!needs_byte || byte_ok[c]);
-      root_ready[c] = (phase_q[c] == CtxRoot) && (byte_ok[c] || (pos_q[c] == ctx_last[c]));
+      ready[c] = (ctx_ready[c] || denied[c]) && (!needs_byte || byte_ok[c]);
+      root_ready[c] = ctx_root[c] && (byte_ok[c] || (pos_q[c] == ctx_last[c]));
       issue_half[c] = list_q[c] ? list_half_q[c] : half_q[c];
       issue_line[c] = list_q[c] ? list_line_q[c] : line_q[c];
     end
@@ -413,15 +407,12 @@ module imd_lane import imd_pkg::*; #(
   logic         [ HalfW-1:0] next_half;
 
   always_comb begin
-    out_node  = bitmap_node_t'({(LineBits - FieldW)'(0), next_q.fields});
+    out_node = bitmap_node_t'({(LineBits - FieldW)'(0), next_q.fields});
     list_line = list_line_t'({(LineBits - FieldW)'(0), next_q.fields});
-    ow_start  = next_q.valid && next_q.output_hit;
-    ow_line   = next_q.valid && next_q.list;
+    ow_start = next_q.valid && next_q.output_hit;
+    ow_line = next_q.valid && next_q.list;
     next_half = HalfW'(ctx_base[next_q.ctx]) + HalfW'(next_q.line);
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      ow_read_take[c] = (phase_q[c] == CtxOut) && ow_read[c];
-      ow_end[c]       = (phase_q[c] == CtxEnd);
-    end
+    ow_end = ctx_end;
   end
 
   imd_outwalk #(
@@ -475,16 +466,18 @@ module imd_lane import imd_pkg::*; #(
   end
 
   // PIECE END
-  logic [NumCtx-1:0] next_here;  // pass result for the context in NEXT
   logic [NumCtx-1:0] read_back;  // line for the context in RANK1
+  logic [NumCtx-1:0] root_load;
   logic [NumCtx-1:0] ending;
   logic [NumCtx-1:0] scanning;
   logic [NumCtx-1:0] freed;
 
   always_comb begin
+    ending   = ctx_end;
+    scanning = ~ctx_free & ~ctx_end;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      ending[c]   = (phase_q[c] == CtxEnd);
-      scanning[c] = (phase_q[c] != CtxFree) && (phase_q[c] != CtxEnd);
+      read_back[c] = r1_q.valid && !r1_q.inject && (32'(r1_q.ctx) == c);
+      root_load[c] = read_back[c] && (r1_q.step == StepRootLoad) && !r1_q.list;
     end
   end
 
@@ -517,148 +510,55 @@ module imd_lane import imd_pkg::*; #(
       .charge_ready_i(charge_ready_i)
   );
 
-  // CONTEXT UPDATE
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      next_here[c] = next_q.valid && (32'(next_q.ctx) == c);
-      read_back[c] = r1_q.valid && !r1_q.inject && (32'(r1_q.ctx) == c);
-      enter[c] = disp_take[c] ||
-          (next_here[c] && !next_q.list && !next_q.output_hit &&
-           (next_q.step != StepEnd) && !(next_q.bad || next_q.stopped)) ||
-          (ow_read_take[c]) ||
-          ((phase_q[c] == CtxOut) && ow_idle[c] && !ow_read[c] &&
-           (step_q[c] != StepEnd) && !(next_here[c] && next_q.list));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_q <= '0;
-      for (int unsigned c = 0; c < NumCtx; c++) begin
-        disp_q[c]       <= '0;
-        phase_q[c]      <= CtxFree;
-        step_q[c]       <= StepRootLoad;
-        line_q[c]       <= '0;
-        exp_q[c]        <= '0;
-        half_q[c]       <= '0;
-        list_line_q[c]  <= '0;
-        list_half_q[c]  <= '0;
-        pos_q[c]        <= '0;
-        cpos_q[c]       <= '0;
-        st_line_q[c]    <= '0;
-        st_pos_q[c]     <= '0;
-        st_depth_q[c]   <= '0;
-        status_q[c]     <= StOk;
-        root_bm_q[c]    <= '0;
-        root_child_q[c] <= '0;
-      end
-    end else begin
-      for (int unsigned c = 0; c < NumCtx; c++) begin
-
-        // root cache, written as the root line streams through RANK1
-        if (read_back[c] && (r1_q.step == StepRootLoad) && !r1_q.list) begin
-          root_bm_q[c]    <= node.bitmap;
-          root_child_q[c] <= node.child;
-        end
-
-        if (disp_take[c]) begin
-          disp_q[c] <= disp_i;
-          // A piece of a refused segment comes empty and only releases
-          // its blocks, so it ends without a rule-memory read.
-          phase_q[c]    <= (tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ||
-                            (disp_i.piece.first == disp_i.piece.last)) ? CtxEnd : CtxReady;
-          status_q[c] <= tenant_stop_i[TenIdxW'(disp_i.piece.tenant)] ? StImageErr : StOk;
-          step_q[c] <= StepRootLoad;
-          line_q[c] <= line_t'(RootLine);
-          exp_q[c] <= '0;
-          half_q[c] <= HalfW'(disp_i.base + line_t'(RootLine));
-          list_q[c] <= 1'b0;
-          pos_q[c] <= disp_i.piece.first;
-          cpos_q[c] <= '0;
-          st_line_q[c] <= line_t'(RootLine);
-          st_pos_q[c] <= '0;
-          st_depth_q[c] <= '0;
-        end else if (next_here[c]) begin
-          // pass result
-          pos_q[c] <= pos_q[c] + len_t'(next_q.pos_add);
-          if (next_q.st_upd) begin
-            st_line_q[c]  <= next_q.st_line;
-            st_pos_q[c]   <= next_q.st_pos;
-            st_depth_q[c] <= next_q.st_depth;
-          end
-          if (next_q.list) begin
-            list_q[c] <= 1'b0;
-            if (next_q.stopped || line_bad) begin
-              phase_q[c]  <= CtxEnd;
-              status_q[c] <= StImageErr;
-            end else begin
-              phase_q[c] <= CtxOut;
-            end
-          end else begin
-            step_q[c] <= next_q.step;
-            line_q[c] <= next_q.line;
-            cpos_q[c] <= next_q.cpos;
-            exp_q[c]  <= next_q.exp;
-            half_q[c] <= next_half;
-            if (next_q.bad || next_q.stopped) begin
-              phase_q[c]  <= CtxEnd;
-              status_q[c] <= StImageErr;
-            end else if (next_q.output_hit) begin
-              phase_q[c] <= CtxOut;
-            end else begin
-              phase_q[c] <= phase_of(next_q.step);
-            end
-          end
-        end else begin
-          unique case (phase_q[c])
-            CtxReady: begin
-              if (offer[c]) begin
-                phase_q[c] <= CtxOffered;
-              end
-            end
-            CtxRoot: begin
-              if (pass_valid && pass_inject && (32'(pass_ctx) == c)) begin
-                phase_q[c] <= CtxFlight;
-              end
-            end
-            CtxOffered: begin
-              if (pass_valid && !pass_inject && (32'(pass_ctx) == c)) begin
-                phase_q[c] <= CtxFlight;
-              end else if (denied[c]) begin
-                phase_q[c] <= offer[c] ? CtxOffered : CtxReady;
-              end
-            end
-            CtxOut: begin
-              if (ow_read_take[c]) begin
-                phase_q[c]     <= CtxReady;
-                list_q[c]      <= 1'b1;
-                list_line_q[c] <= ow_read_line[c];
-                list_half_q[c] <= HalfW'(ctx_base[c]) + HalfW'(ow_read_line[c]);
-              end else if (ow_idle[c]) begin
-                phase_q[c] <= phase_of(step_q[c]);
-              end
-            end
-            CtxEnd: begin
-              if (freed[c]) begin
-                phase_q[c] <= CtxFree;
-              end
-            end
-            default: ;
-          endcase
-        end
-      end
-    end
-  end
-
-  function automatic ctx_phase_e phase_of(lane_step_e step);
-    unique case (step)
-      StepRoot: return CtxRoot;
-      StepPath: return CtxRoot;
-      StepEnd:  return CtxEnd;
-      default:  return CtxReady;
-    endcase
-  endfunction
+  // CONTEXT STATE
+  imd_lane_ctx #(
+      .Cfg   (Cfg),
+      .next_t(next_t)
+  ) u_ctx (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tenant_stop_i (tenant_stop_i),
+      .start_i       (disp_take),
+      .disp_i        (disp_i),
+      .next_i        (next_q),
+      .next_half_i   (next_half),
+      .line_bad_i    (line_bad),
+      .root_load_i   (root_load),
+      .root_bm_i     (node.bitmap),
+      .root_child_i  (node.child),
+      .offer_i       (offer),
+      .denied_i      (denied),
+      .pass_valid_i  (pass_valid),
+      .pass_ctx_i    (pass_ctx),
+      .pass_inject_i (pass_inject),
+      .ow_read_i     (ow_read),
+      .ow_read_line_i(ow_read_line),
+      .ow_idle_i     (ow_idle),
+      .freed_i       (freed),
+      .disp_o        (disp_q),
+      .free_o        (ctx_free),
+      .ready_o       (ctx_ready),
+      .root_o        (ctx_root),
+      .flight_o      (ctx_flight),
+      .end_o         (ctx_end),
+      .ow_read_take_o(ow_read_take),
+      .enter_o       (enter),
+      .step_o        (step_q),
+      .line_o        (line_q),
+      .exp_o         (exp_q),
+      .half_o        (half_q),
+      .list_o        (list_q),
+      .list_line_o   (list_line_q),
+      .list_half_o   (list_half_q),
+      .pos_o         (pos_q),
+      .cpos_o        (cpos_q),
+      .st_line_o     (st_line_q),
+      .st_pos_o      (st_pos_q),
+      .st_depth_o    (st_depth_q),
+      .status_o      (status_q),
+      .root_bm_o     (root_bm_q),
+      .root_child_o  (root_child_q)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -674,8 +574,7 @@ module imd_lane import imd_pkg::*; #(
     $error("imd_lane %0d: response for context %0d, expected %0d", LaneIdx, rm_rsp_i.ctx, r1_q.ctx);
 
   pass_in_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    next_q.valid |-> (phase_q[next_q.ctx] == CtxFlight));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_q.valid |-> ctx_flight[next_q.ctx]);
 
   byte_ready_in_rank1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -684,10 +583,7 @@ module imd_lane import imd_pkg::*; #(
 
   dispatch_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    disp_valid_i && disp_ready_o |-> phase_q[disp_ctx] == CtxFree);
-
-
-
+    disp_valid_i && disp_ready_o |-> ctx_free[disp_ctx]);
 `endif
 
 endmodule

@@ -388,7 +388,7 @@ module tb_lanesmoke;
       $display(
           "  context %0d: phase %0d step %0d pos %0d list %0d outwalk %0d byte_ok %0d",
           c,
-          u_dut.phase_q[c],
+          u_dut.u_ctx.phase_q[c],
           u_dut.step_q[c],
           u_dut.pos_q[c],
           u_dut.list_q[c],
