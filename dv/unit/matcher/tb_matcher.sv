@@ -88,6 +88,44 @@ module tb_matcher;
     );
   end
 
+  // LANE PROBES
+  // Read-only views of each lane's issue slot, context phases and pass
+  // results, summed over the throughput window.
+  localparam int NumPhases = 7;
+  logic                 probe_pass     [Lanes];
+  logic                 probe_inject   [Lanes];
+  logic [Cfg.NumCtx-1:0] probe_ready   [Lanes];
+  logic [Cfg.NumCtx-1:0] probe_eligible[Lanes];
+  logic [Cfg.NumCtx-1:0] probe_root    [Lanes];
+  logic [Cfg.NumCtx-1:0] probe_offer   [Lanes];
+  logic [Cfg.NumCtx-1:0] probe_denied  [Lanes];
+  logic [2:0]           probe_phase    [Lanes][Cfg.NumCtx];
+  logic                 probe_r1_valid [Lanes];
+  logic                 probe_r1_inject[Lanes];
+  logic                 probe_r1_list  [Lanes];
+  lane_step_e           probe_r1_step  [Lanes];
+  logic                 probe_next     [Lanes];
+  logic [2:0]           probe_pos_add  [Lanes];
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_probe
+    assign probe_pass[l]      = g_lane[l].u_lane.pass_valid;
+    assign probe_inject[l]    = g_lane[l].u_lane.pass_inject;
+    assign probe_ready[l]     = g_lane[l].u_lane.ready;
+    assign probe_eligible[l]  = g_lane[l].u_lane.u_issue.eligible;
+    assign probe_root[l]      = g_lane[l].u_lane.root_ready;
+    assign probe_offer[l]     = g_lane[l].u_lane.offer;
+    assign probe_denied[l]    = g_lane[l].u_lane.denied;
+    assign probe_r1_valid[l]  = g_lane[l].u_lane.r1_q.valid;
+    assign probe_r1_inject[l] = g_lane[l].u_lane.r1_q.inject;
+    assign probe_r1_list[l]   = g_lane[l].u_lane.r1_q.list;
+    assign probe_r1_step[l]   = g_lane[l].u_lane.r1_q.step;
+    assign probe_next[l]      = g_lane[l].u_lane.next_q.valid && !g_lane[l].u_lane.next_q.list;
+    assign probe_pos_add[l]   = 3'(g_lane[l].u_lane.next_q.pos_add);
+    for (genvar c = 0; c < Cfg.NumCtx; c++) begin : g_ctx
+      assign probe_phase[l][c] = 3'(g_lane[l].u_lane.u_ctx.phase_q[c]);
+    end
+  end
+
   imd_rulemem #(.Cfg(Cfg)) u_rulemem (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -606,6 +644,7 @@ module tb_matcher;
         else if (!due.err && due.line < RmLines && mirror_valid[due.line] &&
                  rm_rsp[l].data !== mirror[due.line])
           log.fail($sformatf("lane %0d: line %0d read back wrong", l, due.line));
+        if (window_open && !due.err && due.line < RmLines) profile_read(due.line);
       end else if (rm_rsp[l].valid) begin
         log.fail($sformatf("lane %0d: response without a grant", l));
       end
@@ -716,6 +755,91 @@ module tb_matcher;
     end
     for (int l = 0; l < Lanes; l++)
       if (busy[l] != 0) log.fail($sformatf("lane %0d: busy_o %0d when idle", l, busy[l]));
+  endfunction
+
+  // WINDOW PROFILE
+  longint grants_mark;
+  longint prof_read_slots[Lanes];   // RANK1 slots of granted reads
+  longint prof_root_slots[Lanes];   // passes without a read at the root
+  longint prof_path_slots[Lanes];   // passes without a read along a chain
+  longint prof_idle_slots[Lanes];
+  longint prof_list_reads;
+  longint prof_offers;
+  longint prof_denied;
+  longint prof_ready;               // ready contexts, summed per cycle
+  longint prof_blocked;             // ready but behind an older context on the same half
+  longint prof_root_wait;           // root passes waiting for a slot
+  longint prof_phase[NumPhases];
+  longint prof_bytes;
+  longint prof_half[64];
+  longint prof_kind[8];
+  longint prof_depth[4];            // reads of depth 0, 1, 2 and deeper
+  int     prof_line_hits[int];
+
+  task automatic sample_probes();
+    for (int l = 0; l < Lanes; l++) begin
+      if (probe_r1_valid[l] && !probe_r1_inject[l]) prof_read_slots[l]++;
+      else if (probe_r1_valid[l] && probe_r1_step[l] == StepPath) prof_path_slots[l]++;
+      else if (probe_r1_valid[l]) prof_root_slots[l]++;
+      else prof_idle_slots[l]++;
+      if (probe_r1_valid[l] && !probe_r1_inject[l] && probe_r1_list[l]) prof_list_reads++;
+      prof_offers   += $countones(probe_offer[l]);
+      prof_denied   += $countones(probe_denied[l]);
+      prof_ready    += $countones(probe_ready[l]);
+      prof_blocked  += $countones(probe_ready[l] & ~probe_eligible[l]);
+      prof_root_wait += (probe_root[l] != '0 && !(probe_pass[l] && probe_inject[l]));
+      for (int c = 0; c < Cfg.NumCtx; c++) prof_phase[probe_phase[l][c]]++;
+      if (probe_next[l]) prof_bytes += probe_pos_add[l];
+    end
+  endtask
+
+  function automatic void profile_read(int line);
+    bitmap_node_t n = bitmap_node_t'(mirror[line]);
+    prof_half[line % (1 << HalfBits)]++;
+    prof_kind[int'(n.kind) % 8]++;
+    if (n.kind != LineList) prof_depth[n.depth > 3 ? 3 : int'(n.depth)]++;
+    if (prof_line_hits.exists(line)) prof_line_hits[line]++;
+    else prof_line_hits[line] = 1;
+  endfunction
+
+  function automatic void report_profile();
+    string names[NumPhases] = '{"free", "ready", "root", "offered", "flight", "output", "end"};
+    longint reads = 0, roots = 0, paths = 0, idle = 0, lo = -1, hi = 0, top = 0, hot[$];
+    real w = real'(window);
+    int halves = 1 << HalfBits;
+    for (int l = 0; l < Lanes; l++) begin
+      reads += prof_read_slots[l];
+      roots += prof_root_slots[l];
+      paths += prof_path_slots[l];
+      idle  += prof_idle_slots[l];
+      if (lo < 0 || prof_read_slots[l] < lo) lo = prof_read_slots[l];
+      if (prof_read_slots[l] > hi) hi = prof_read_slots[l];
+    end
+    $display("profile: lane slots per cycle, %.2f reads, %.2f root passes, %.2f chain passes, %.2f idle",
+             reads / w, roots / w, paths / w, idle / w);
+    $display("profile: reads per lane and cycle from %.3f to %.3f, %.2f bytes per cycle, %.3f reads per byte",
+             lo / w, hi / w, prof_bytes / w, real'(reads) / real'(prof_bytes));
+    $display("profile: %.2f offers, %.2f denied, %.2f ready, %.2f blocked on a half, %.2f lanes with a root pass waiting (per cycle)",
+             prof_offers / w, prof_denied / w, prof_ready / w, prof_blocked / w, prof_root_wait / w);
+    for (int p = 0; p < NumPhases; p++)
+      $display("profile: contexts %-8s %6.2f on average", names[p], prof_phase[p] / w);
+    lo = -1;
+    hi = 0;
+    for (int h = 0; h < halves; h++) begin
+      if (lo < 0 || prof_half[h] < lo) lo = prof_half[h];
+      if (prof_half[h] > hi) hi = prof_half[h];
+    end
+    $display("profile: reads per bank half from %.3f to %.3f per cycle (mean %.3f)",
+             lo / w, hi / w, real'(reads) / w / halves);
+    $display("profile: reads of bitmap %0d, path %0d, list %0d, other %0d; depth 0 %0d, 1 %0d, 2 %0d, deeper %0d",
+             prof_kind[LineBitmap], prof_kind[LinePath], prof_kind[LineList],
+             prof_kind[0] + prof_kind[LineHeader] + prof_kind[5] + prof_kind[6] + prof_kind[7],
+             prof_depth[0], prof_depth[1], prof_depth[2], prof_depth[3]);
+    foreach (prof_line_hits[line]) hot.push_back(prof_line_hits[line]);
+    hot.rsort();
+    for (int i = 0; i < 32 && i < hot.size(); i++) top += hot[i];
+    $display("profile: %0d lines read, the 32 hottest take %.1f%% of the reads, the hottest %.2f per cycle",
+             hot.size(), 100.0 * top / reads, hot.size() > 0 ? hot[0] / w : 0.0);
   endfunction
 
   // MAIN
@@ -857,6 +981,12 @@ module tb_matcher;
         end
         if (window_open) begin
           window_busy += held;
+          sample_probes();
+          if ((cycle - window_start) % 2000 == 0) begin
+            $display("profile: cycle %0d of the window, %0d reads in the last 2000 cycles, %0d contexts held, %0d pieces retired",
+                     cycle - window_start, grants_window - grants_mark, held, sb.retired);
+            grants_mark = grants_window;
+          end
           if (stim.pending.size() < 32) stim.shared_piece(tenants[made++ % tenants.size()]);
           if (cycle - window_start >= window) begin
             window_open = 0;
@@ -865,6 +995,7 @@ module tb_matcher;
                      grants_window, window, reads_per_cycle, real'(window_busy) / real'(window), max_held);
             $display("throughput: %0d patterns of %0d to %0d bytes, path nodes %0d, %.3f reports per cycle",
                      patterns, min_len, max_len, paths, real'(reports_window) / real'(window));
+            report_profile();
             while (stim.pending.size() > 0) stim.retire(stim.pending.pop_front());
           end
         end
