@@ -471,6 +471,7 @@ module tb_matcher;
       segbuf.hold(p);
       busy_count[disp_lane]++;
       accepted[disp_lane]++;
+      if (window_open) feed_taken++;
       if (accepted[disp_lane] - frees_seen[disp_lane] > Cfg.NumCtx)
         log.fail($sformatf("lane %0d takes a piece with %0d contexts held", disp_lane, Cfg.NumCtx));
       p.tenant.dispatched++;
@@ -776,7 +777,17 @@ module tb_matcher;
   longint prof_depth[4];            // reads of depth 0, 1, 2 and deeper
   int     prof_line_hits[int];
 
+  longint feed_offered;             // a piece offered to a lane and not taken yet
+  longint feed_no_piece;            // no piece pending
+  longint feed_no_lane;             // no lane with a free context
+  longint feed_taken;
+
   task automatic sample_probes();
+    bit any_ready = 0;
+    for (int l = 0; l < Lanes; l++) any_ready |= disp_ready[l];
+    if (disp_lane >= 0) feed_offered++;
+    if (stim.pending.size() == 0) feed_no_piece++;
+    if (!any_ready) feed_no_lane++;
     for (int l = 0; l < Lanes; l++) begin
       if (probe_r1_valid[l] && !probe_r1_inject[l]) prof_read_slots[l]++;
       else if (probe_r1_valid[l] && probe_r1_step[l] == StepPath) prof_path_slots[l]++;
@@ -819,6 +830,8 @@ module tb_matcher;
              reads / w, roots / w, paths / w, idle / w);
     $display("profile: reads per lane and cycle from %.3f to %.3f, %.2f bytes per cycle, %.3f reads per byte",
              lo / w, hi / w, prof_bytes / w, real'(reads) / real'(prof_bytes));
+    $display("profile: feed, %0d pieces taken, a piece waits at a lane in %0d cycles, no piece in %0d, no free context in %0d",
+             feed_taken, feed_offered, feed_no_piece, feed_no_lane);
     $display("profile: %.2f offers, %.2f denied, %.2f ready, %.2f blocked on a half, %.2f lanes with a root pass waiting (per cycle)",
              prof_offers / w, prof_denied / w, prof_ready / w, prof_blocked / w, prof_root_wait / w);
     for (int p = 0; p < NumPhases; p++)
@@ -983,8 +996,8 @@ module tb_matcher;
           window_busy += held;
           sample_probes();
           if ((cycle - window_start) % 2000 == 0) begin
-            $display("profile: cycle %0d of the window, %0d reads in the last 2000 cycles, %0d contexts held, %0d pieces retired",
-                     cycle - window_start, grants_window - grants_mark, held, sb.retired);
+            $display("profile: cycle %0d of the window, %0d reads in the last 2000 cycles, %0d contexts held, %0d pieces retired, %0d taken, %0d cycles with a piece waiting at a lane",
+                     cycle - window_start, grants_window - grants_mark, held, sb.retired, feed_taken, feed_offered);
             grants_mark = grants_window;
           end
           if (stim.pending.size() < 32) stim.shared_piece(tenants[made++ % tenants.size()]);
