@@ -183,6 +183,60 @@ The lane is split by function into these modules.
    * - ``imd_outwalk``
      - output unrolling and report slots
 
+Image layout
+------------
+
+Most states of a large random rule set sit on chains. With 2,000 random
+patterns of 1 to 64 bytes, the root and the depth-1 nodes are the only
+states with several children, and almost every pattern is a chain from
+depth 2 to a pattern end without children. A line per chain and a line per
+pattern end would be about two lines per pattern, so a path node holds the
+pattern end of its chain as a leaf, with up to three rule IDs inline.
+
+A path node holds 42 states and three tagged slots. A slot names the state
+it belongs to and holds its failure pointer, its list pointer or its inline
+IDs, so slots go where the chain needs them and the lane finds them by
+comparing the state field, never by counting. Two kinds of link need no
+slot, because the lane can form them from the cached root bitmap.
+
+- A failure to the depth-1 node of the last byte, or to the root, as the
+  line's ``fdepth1`` bit chooses. Only failures to depth 2 and deeper take
+  a slot, about 3% of the states in the set above.
+- An output that is exactly the output of the depth-1 node of the last
+  byte. One-byte patterns give such an output to about 12% of all states,
+  and each would otherwise take a slot.
+
+We counted both candidate layouts in the image builder on the set of
+``make test-image_budget``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Lines
+   * - bitmap nodes and path nodes without leaves, four pointers (previous format)
+     - 5,397
+   * - tagged slots, leaves, no implicit outputs
+     - 4,405
+   * - tagged slots, leaves, implicit failures and outputs (chosen)
+     - 3,032
+   * - two chains of 17 states per line, leaves held, no slot limit
+     - at least 2,675
+
+The chosen layout is 3,032 lines (194,048 bytes) against the 3,200 of the
+budget. Two chains per line could be smaller, but a chain that does not
+start its line can only be reached by a pointer that also names the half,
+so ``next`` and every failure target would grow a position, and every pass
+would select one of two chain headers before its compare. We kept one chain
+per line and the compare of four positions out of 42. The implicit links
+carry most of the saving, and without them the tagged slots alone miss the
+budget by more than 1,200 lines.
+
+The worst case of a byte does not grow. A failure read always goes to a
+strictly shallower node, a goto into a leaf reads nothing and ``next`` ends
+the transition, so one byte reads at most 64 nodes before its output, and
+at most one implicit depth-1 node and 256 list lines for its output.
+
 Memories
 --------
 
@@ -396,7 +450,7 @@ Budgets
      - ``make test-flowctx_rate``
    * - image size
      - 2,000 random patterns of 1 to 64 bytes within 200 KiB
-     - 3,958 KiB with bitmap nodes only
+     - 3,032 lines, 189.5 KiB
      - ``make test-image_budget``
    * - segment latency
      - 8,000 cycles from the last beat at the 99th percentile, 70% load

@@ -560,7 +560,7 @@ Relative line 0. The root is always relative line 1.
      - 0x494D4431
    * - 47:40
      - version
-     - 1
+     - 2
    * - 71:56
      - n_lines
      - lines in the image, header included
@@ -613,15 +613,19 @@ Bitmap node
 
 The child on byte b is the line ``child + rank(b)``, where rank(b) counts the
 set bitmap bits below b, so a node's children are consecutive lines in byte
-order.
+order. A pattern end without children that is not held in a path node is a
+bitmap node with an empty bitmap.
 
 Path-compressed node
 ~~~~~~~~~~~~~~~~~~~~
 
 A path-compressed node holds a chain of states s_0 to s_(n-1), each with a
 single child. State s_i has depth ``depth + i`` and its only goto is on byte
-``byte_i`` to s_(i+1). The goto of s_(n-1) leads to the line ``next``, which
-has depth ``depth + n``.
+``byte_i`` to s_(i+1). When ``leaf`` is clear, the goto of s_(n-1) leads to
+the line ``next``, which has depth ``depth + n``. When ``leaf`` is set, it
+leads to the leaf state s_n, which is held in the same line, has depth
+``depth + n`` and has no goto. A leaf is a pattern end without children, so
+a pattern that ends on a leaf costs no line of its own.
 
 .. list-table::
    :header-rows: 1
@@ -637,49 +641,110 @@ has depth ``depth + n``.
      - depth of s_0
    * - 16:11
      - n
-     - states in the chain, 1 to 36
+     - states with a goto, 1 to 42
+   * - 17
+     - leaf
+     - the line holds the leaf state s_n
+   * - 18
+     - fdepth1
+     - a state without a failure slot fails to the depth-1 node of the last
+       byte of its string when set, and to the root when clear
    * - 31:19
      - next
-     - line reached from s_(n-1)
+     - line reached from s_(n-1), reserved when ``leaf`` is set
    * - 39:32
      - lead
      - byte of the goto into s_0, the last byte of the string of s_0
-   * - 63:40, 18:17
+   * - 82:40
+     - out
+     - bit 40+i set when s_i has an output, i from 0 to 42
+   * - 83
      - reserved
      - zero
-   * - 99:64
-     - out
-     - bit i set when s_i has an output
-   * - 171:100
-     - fcode
-     - failure code of s_i at bits 100+2i
-   * - 223:172
-     - ptr
-     - four explicit 13-bit pointers at bits 172+13j
-   * - 511:224
+   * - 170:84
+     - slots
+     - three 29-bit slots, slot k at bits 84+29k
+   * - 175:171
+     - reserved
+     - zero
+   * - 511:176
      - bytes
-     - byte_i at bits 224+8i
+     - byte_i at bits 176+8i, i from 0 to 41
 
-The failure code of a state is 0 for the root, 1 for the depth-1 node of the
-last byte of the state's string, and 2 for an explicit failure pointer. Code 3
-is invalid. The last byte of the string of s_i is ``byte_(i-1)`` for i > 0 and
-``lead`` for s_0, so code 1 is resolved from the line and the cached root
-bitmap alone. Explicit pointers are used in chain order: every state with
-code 2 takes the next one as its failure pointer, then every state with
-``out`` set takes the next one as its first match-list line. A path state has
-no inline IDs, so its output is read entirely from list lines. An image whose
-chain needs more than four pointers splits the chain into two nodes.
+The last byte of the string of s_i is ``byte_(i-1)`` for i > 0 and ``lead``
+for s_0. Out bits, slots and bytes of positions the line does not hold are
+reserved.
 
-Every pointer (a bitmap node's child base and failure pointer, ``next``, an
-explicit pointer) leads to the first state of a line, so a state that is the
+A slot belongs to the state it names. Its fields are given relative to the
+slot's first bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - tag
+     - what the slot holds, see below
+   * - 8:3
+     - state
+     - index i of the state s_i the slot belongs to, 0 to ``n``
+   * - 28:9
+     - value
+     - a 13-bit line in bits 21:9 with bits 28:22 zero, or a 20-bit rule ID
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Slot
+   * - 0
+     - empty, or the second or third slot of a run of rule IDs
+   * - 1
+     - failure pointer of the state
+   * - 2
+     - list pointer, the first match-list line of the state's output after
+       its inline IDs
+   * - 3
+     - one inline rule ID of the state
+   * - 4
+     - run of two inline rule IDs, this slot's and the next slot's value
+   * - 5
+     - run of three inline rule IDs, this slot's and the next two slots'
+       values
+   * - 6, 7
+     - undefined
+
+A slot that continues a run of IDs has tag 0, and its state field is
+reserved. A state names at most one slot of each of tags 1 and 2 and at
+most one run of IDs. Slots are found by the state they name, never by their
+order, and empty slots can sit anywhere.
+
+The failure of s_i is its tag-1 slot if it has one. Otherwise it is the
+depth-1 node of the last byte of its string when ``fdepth1`` is set, and the
+root when ``fdepth1`` is clear. A failure slot that holds the root line is a
+failure to the root.
+
+The output of s_i, when its out bit is set, is taken from its slots if it
+has a run of IDs or a tag-2 slot: first the IDs of the run in slot order,
+then every ID of the list lines from the tag-2 slot. A state with its out
+bit set and neither is an implicit output. Its output is the whole output
+of the depth-1 node of the last byte of its string, the inline IDs of that
+bitmap node and then its list lines. An implicit output is correct exactly
+when the state has no pattern of its own and its longest suffix that is a
+pattern is that one byte.
+
+Every pointer (a bitmap node's child base and failure pointer, ``next``, a
+failure slot) leads to the first state of a line, so a state that is the
 failure target of another state begins a node of its own.
 
 A state inside a chain is written in ``ac_state_t`` as ``line`` = the path
-node's line, ``pos`` = i and ``depth`` = ``depth + i`` for s_i. The state
-s_0 is written with ``pos`` 0 on the path node's line, and a state on a
-bitmap node always has ``pos`` 0. In every state, ``pos`` names the next
-chain byte to compare, so a piece that starts from s_i compares its first
-byte against ``byte_i``.
+node's line, ``pos`` = i and ``depth`` = ``depth + i`` for s_i, the leaf
+s_n included. The state s_0 is written with ``pos`` 0 on the path node's
+line, and a state on a bitmap node always has ``pos`` 0. In every state,
+``pos`` names the next chain byte to compare, so a piece that starts from
+s_i compares its first byte against ``byte_i``.
 
 Match-list line
 ~~~~~~~~~~~~~~~
@@ -715,13 +780,13 @@ Match-list line
      - reserved
      - zero
 
-A pattern's IDs beyond its node's inline slots sit in one or more list lines
-of the pattern's depth, chained by ``next`` with ``cont`` falling by one per
+A pattern's IDs beyond the IDs held inline sit in one or more list lines of
+the pattern's depth, chained by ``next`` with ``cont`` falling by one per
 line. The last line of a pattern's list (``cont`` 0) links by ``next`` to the
 first list line of the longest proper suffix that is also a pattern (its
 dictionary suffix), or has ``next_vld`` clear. A pattern that is some state's
 dictionary suffix therefore has all its IDs in list lines, even where they are
-also inline in its own node.
+also inline in its own node or leaf.
 
 Walk
 ~~~~
@@ -737,34 +802,34 @@ there. A failure to the root is resolved on the cached root bitmap in the
 same pass.
 
 On a path node the context compares the next bytes of the piece against
-``byte_i``, ``byte_(i+1)`` and so on, from the state s_i it stands on. A pass
-compares at most four bytes, and only bytes of one 32-byte chunk of the
-segment, so a pass may compare fewer. The compare of a pass stops at the
-first of these events.
+``byte_i``, ``byte_(i+1)`` and so on, from the state s_i it stands on. A byte
+compared at the leaf s_n never matches. A pass compares at most four bytes,
+and only bytes of one 32-byte chunk of the segment, so a pass may compare
+fewer. The compare of a pass stops at the first of these events.
 
-- A byte differs from the chain byte at s_j. The failure of s_j is taken in
-  the same pass. Code 0 goes to the root, where the byte is looked up on the
-  cached root bitmap as above. Code 1 goes to the depth-1 node of the last
-  byte of the string of s_j, found on the cached root bitmap, and code 2 to
-  the explicit pointer. For codes 1 and 2 the target line is read and must
-  be strictly shallower than s_j, and the byte that differed is looked up
-  there again.
-- The byte matches ``byte_(n-1)``. The goto reads ``next``, which must be
-  exactly one deeper than s_(n-1).
-- The byte leads to a state with ``out`` set at an end offset the piece owns.
-  The compare stops on that state, its output starts, and the next pass
-  continues from it.
+- A byte differs from the chain byte at s_j, or is compared at the leaf
+  (j = n). The failure of s_j is taken in the same pass. A failure to the
+  root looks the byte up on the cached root bitmap as above. A failure to
+  the depth-1 node of the last byte of the string of s_j finds that node on
+  the cached root bitmap, and a tag-1 slot gives its line. The target line
+  is read and must be strictly shallower than s_j, and the byte that
+  differed is looked up there again.
+- The byte matches ``byte_(n-1)`` with ``leaf`` clear. The goto reads
+  ``next``, which must be exactly one deeper than s_(n-1).
+- The byte leads to a state with its out bit set at an end offset the piece
+  owns, the leaf included. The compare stops on that state, its output
+  starts, and the next pass continues from it.
 - The piece has no byte left. The context ends on the state reached, inside
   the chain or not.
 
-On arriving at a state with ``out`` set by a goto, at an end offset the piece
+On arriving at a state with output by a goto, at an end offset the piece
 owns, the lane reports the state's output: a bitmap node's inline IDs and then
-every ID of the list lines from ``list``, or for a path state every ID of the
-list lines from its explicit pointer, one list line per step of the context.
-A context that arrives at s_0 of a path node by a goto and reports its output
+every ID of the list lines from ``list``, or a path state's output as given
+above, one list line or implicit depth-1 node per step of the context. A
+context that arrives at s_0 of a path node by a goto and reports its output
 compares the chain from its next pass. A state reached by a failure reports
-nothing before it consumes a byte. A piece that starts from a state
-other than the root reports nothing for that state.
+nothing before it consumes a byte. A piece that starts from a state other
+than the root reports nothing for that state.
 
 Every read of a line is charged to the tenant as one node read. A piece
 charges exactly these reads, and a pass without a read charges nothing.
@@ -776,23 +841,40 @@ charges exactly these reads, and a pass without a read charges nothing.
      - Node reads
    * - start of a piece
      - 1 for the root, then 1 for the start state's line when that is not the root
-   * - goto on a bitmap node, or on ``byte_(n-1)`` of a path node
+   * - goto on a bitmap node, or on ``byte_(n-1)`` of a path node with ``leaf`` clear
      - 1 for the line reached
+   * - goto on ``byte_(n-1)`` into the leaf
+     - 0
    * - compare along a chain, stop on a state with an owned output
      - 0
-   * - failure to the root, with the byte's lookup on the cached root bitmap
+   * - failure to the root, by any pointer, slot or ``fdepth1`` clear
      - 0, then 1 when the root has a child on the byte
-   * - code-1 failure
+   * - failure to the depth-1 node of the last byte
      - 1 for the depth-1 node, where the byte is looked up again
-   * - failure by a bitmap failure pointer or a code-2 pointer
+   * - failure by a bitmap failure pointer or a tag-1 slot, not to the root
      - 1 for the target line
-   * - output
-     - 1 per match-list line
+   * - inline IDs of a bitmap node or of a run of ID slots
+     - 0
+   * - implicit output
+     - 1 for the depth-1 node
+   * - match-list line
+     - 1 per line
    * - end of the piece
      - 0
 
 A piece that starts inside a chain reads the root and the path line in its
 first two passes, then compares its first byte against ``byte_pos``.
+
+One byte costs at most 64 node reads before its output. Every failure read
+goes to a strictly shallower node other than the root, so a byte that misses
+on the leaf of depth 64 reads at most the 63 nodes of depths 63 to 1, fails
+to the root without a read and reads the root's child on the byte. A goto
+into a leaf reads nothing and a goto by ``next`` ends the byte's transition,
+so chains of path nodes add no read to this count. The output of the state
+reached reads at most one implicit depth-1 node and 256 list lines, so one
+byte costs at most 321 node reads in all, on any image that is not found
+malformed. The same bound holds on a malformed image up to the read where
+the fault is found.
 
 Malformed images
 ~~~~~~~~~~~~~~~~
@@ -803,26 +885,39 @@ finds any of these.
 - A line of invalid kind where a node or a list line is expected, or a root
   that is not a bitmap node of depth 0.
 - A goto that does not lead to a node exactly one deeper, ``next`` included.
-- A failure pointer that does not lead to a strictly shallower node, code-1
-  and code-2 failures of path states included, or a code-1 failure whose byte
-  has no child at the root.
+- A failure that does not lead to a strictly shallower node, by a bitmap
+  failure pointer, a tag-1 slot or a depth-1 failure.
+- A depth-1 failure or an implicit output whose byte has no child at the
+  root, or an implicit output whose depth-1 line is not a bitmap node of
+  depth 1 with ``out`` set.
 - A first list line deeper than the node, a continuation line whose depth
   differs from the previous line or whose ``cont`` is not one less, a
   dictionary-suffix link to a line that is not strictly shallower, or more than
   256 list lines read for one output.
 - A pointer, absolute or relative, outside the region (the rule-memory region
-  check, with no read made).
+  check, with no read made), a tag-1 or tag-2 slot's line included.
 - ``n_inline`` or ``n_ids`` above 8.
-- A path node with ``n`` outside 1 to 36, code 3 at any of s_0 to s_(n-1),
-  or more code-2 states and states with ``out`` set than its four pointers.
-  These are checked on every read of the line, over all n states.
-- A piece whose start state has ``pos`` of ``n`` or more on a path node, or
-  a ``pos`` other than 0 on a bitmap node.
+- A path node with any of these, checked on every read of the line over all
+  three slots and all n states:
+
+  - ``n`` outside 1 to 42
+  - a slot of undefined tag (6 or 7)
+  - a run of IDs that passes the last slot (tag 4 in slot 2, or tag 5 in
+    slot 1 or 2)
+  - a slot inside a run of IDs whose tag is not 0
+  - a slot of tag 1 to 5 that names a state the line does not hold, above
+    ``n``, or ``n`` with ``leaf`` clear
+  - two tag-1 slots, two tag-2 slots or two runs of IDs naming one state
+  - a tag-2 slot or a run of IDs naming a state whose out bit is clear
+
+- A node deeper than 64, or a path node whose ``depth + n`` is above 64.
+- A piece whose start state has ``pos`` above ``n``, or equal to ``n`` with
+  ``leaf`` clear, on a path node, or a ``pos`` other than 0 on a bitmap node.
 
 Each failure is strictly shallower and each suffix link strictly shorter, so
 a loop of either kind is found within 64 steps.
 
-The header is checked when the image is loaded: kind 4, the magic, version 1
+The header is checked when the image is loaded: kind 4, the magic, version 2
 and ``n_lines`` from 1 to the region's length. Reserved header fields are not
 checked. A load reads exactly the region's length in lines, and host bytes
 0 to 15 of a line arrive in the first beat (bits 127:0). A load that fails the

@@ -101,6 +101,12 @@ int imd_dpi_image_set_paths(int handle, int on)
   return image ? imd_image_set_paths(image, on) : IMD_ERR_ARG;
 }
 
+int imd_dpi_image_set_layout(int handle, int leaves, int implicit)
+{
+  imd_image_t *image = image_of(handle);
+  return image ? imd_image_set_layout(image, leaves, implicit) : IMD_ERR_ARG;
+}
+
 int imd_dpi_image_count(int handle, int what)
 {
   imd_image_t *image = image_of(handle);

@@ -21,6 +21,7 @@ int  imd_dpi_image_add(int handle, int rule);
 int  imd_dpi_image_build(int handle);
 int  imd_dpi_image_set_paths(int handle, int on);
 // Lines of the built image: 0 bitmap nodes, 1 path nodes, 2 match lists
+int  imd_dpi_image_set_layout(int handle, int leaves, int implicit);
 int  imd_dpi_image_count(int handle, int what);
 int  imd_dpi_image_lines(int handle);
 int  imd_dpi_image_line(int handle, int line, svBitVecVal *data);

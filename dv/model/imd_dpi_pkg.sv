@@ -8,10 +8,12 @@ package imd_dpi_pkg;
   localparam int BadKind       = 5;
   localparam int BadRange      = 6;
   localparam int BadPathLoop   = 7;
-  localparam int BadPathCode   = 8;
+  localparam int BadPathTag    = 8;
   localparam int BadPathCount  = 9;
-  localparam int BadPathPtrs   = 10;
+  localparam int BadPathRun    = 10;
   localparam int BadPathNext   = 11;
+  localparam int BadSlotDeeper = 12;
+  localparam int BadSlotRange  = 13;
 
   // STAGED BYTES
   import "DPI-C" function void imd_dpi_bytes_clear();
@@ -26,6 +28,8 @@ package imd_dpi_pkg;
   import "DPI-C" function int  imd_dpi_image_build(input int handle);
   import "DPI-C" function int  imd_dpi_image_set_paths(input int handle, input int on);
   // Lines of the built image: 0 bitmap nodes, 1 path nodes, 2 match lists
+  import "DPI-C" function int  imd_dpi_image_set_layout(input int handle, input int leaves,
+                                                        input int implicit);
   import "DPI-C" function int  imd_dpi_image_count(input int handle, input int what);
   import "DPI-C" function int  imd_dpi_image_lines(input int handle);
   import "DPI-C" function int  imd_dpi_image_line(input int handle, input int line,

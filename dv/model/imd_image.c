@@ -13,6 +13,7 @@ typedef struct {
   uint32_t  pos;         // position in its path node
   int32_t   head;        // state at the start of its line
   int       path;        // held in a path node
+  int       leaf;        // leaf state s_n of its path node: LEAF_IDS or LEAF_LIST
   int32_t   parent;
   int32_t   fail;
   int32_t   dict;        // nearest pattern node on the failure chain, or -1
@@ -41,6 +42,9 @@ struct imd_image {
   uint32_t   n_rules;
   int        built;
   int        paths;      // build path nodes
+  int        fdepth1;    // a failure without a slot goes to the depth-1 node
+  int        no_leaves;  // layouts for the count only
+  int        no_implicit;
   uint32_t   n_lines;
   uint32_t   bitmap_lines;
   uint32_t   path_lines;
@@ -194,25 +198,54 @@ static int is_out(const node_t *n)
   return n->pattern >= 0 || n->dict >= 0;
 }
 
-// Failure code of a state in a path node
-static unsigned fail_code(const imd_image_t *image, const node_t *n)
+enum { LEAF_NONE = 0, LEAF_IDS, LEAF_LIST };
+
+// Failure a path line gives a state without a slot, -1 when there is none
+static int32_t implicit_fail(const imd_image_t *image, const node_t *n)
 {
-  if (n->fail == 0)
-    return IMD_FCODE_ROOT;
-  if (image->nodes[n->fail].depth == 1)
-    return IMD_FCODE_DEPTH1;
-  return IMD_FCODE_PTR;
+  if (!image->fdepth1)
+    return 0;
+  return child_of(image, 0, n->byte);
 }
 
-static uint32_t pointers_of(const imd_image_t *image, const node_t *n)
+static int needs_fail_slot(const imd_image_t *image, const node_t *n)
 {
-  return (fail_code(image, n) == IMD_FCODE_PTR) + (uint32_t)is_out(n);
+  return n->fail != implicit_fail(image, n);
 }
 
-// Own IDs inline in a bitmap node
+// Output of the depth-1 node of the last byte, read from that bitmap node
+static int implicit_out(const imd_image_t *image, const node_t *n)
+{
+  if (n->pattern >= 0 || n->dict < 0 || image->no_implicit)
+    return 0;
+  const node_t *d = &image->nodes[n->dict];
+  return d->depth == 1 && !(image->paths && d->n_kids == 1);
+}
+
+// Slots of a chain state with a goto
+static uint32_t chain_slots(const imd_image_t *image, const node_t *n)
+{
+  uint32_t out = (n->pattern >= 0 || n->dict >= 0) && !implicit_out(image, n);
+  return (uint32_t)needs_fail_slot(image, n) + out;
+}
+
+// Leaf held in the line with the slots left, LEAF_NONE when it does not fit
+static int leaf_mode(const imd_image_t *image, const node_t *n, uint32_t free)
+{
+  uint32_t fail = (uint32_t)needs_fail_slot(image, n);
+  if (free < fail)
+    return LEAF_NONE;
+  free -= fail;
+  uint32_t ids = image->patterns[n->pattern].n_ids;
+  if (ids <= IMD_PATH_SLOTS && ids + (n->dict >= 0) <= free)
+    return LEAF_IDS;
+  return free >= 1 ? LEAF_LIST : LEAF_NONE;
+}
+
+// Own IDs inline in a bitmap node or a leaf
 static uint32_t inline_ids(const imd_image_t *image, const node_t *n)
 {
-  if (n->pattern < 0 || n->path)
+  if (n->pattern < 0 || (n->path && n->leaf != LEAF_IDS))
     return 0;
   uint32_t count = image->patterns[n->pattern].n_ids;
   return count < IMD_INLINE_IDS ? count : IMD_INLINE_IDS;
@@ -260,41 +293,67 @@ static void encode_bitmap(imd_image_t *image, int32_t node)
       put_field(line, N_BITMAP + byte, 1, 1);
 }
 
+typedef struct {
+  uint8_t *line;
+  uint32_t used;
+} slots_t;
+
+static void put_slot(slots_t *slots, unsigned tag, uint32_t state, uint32_t value)
+{
+  unsigned lsb = IMD_P_SLOT_LSB + IMD_SLOT_BITS * slots->used++;
+  put_field(slots->line, lsb + IMD_S_TAG, tag);
+  put_field(slots->line, lsb + IMD_S_STATE, state);
+  put_field(slots->line, lsb + IMD_S_VALUE, value);
+}
+
 // The chain starts at head and runs down the only child of each state
 static void encode_path(imd_image_t *image, int32_t head)
 {
   const node_t *h = &image->nodes[head];
   uint8_t *line = &image->lines[(size_t)h->line * IMD_LINE_BYTES];
-  uint32_t fail_ptrs[IMD_PATH_STATES];
-  uint32_t list_ptrs[IMD_PATH_STATES];
-  uint32_t n_fail = 0;
-  uint32_t n_list = 0;
+  slots_t slots = {line, 0};
   uint32_t n = 0;
 
   put_field(line, F_KIND, IMD_KIND_PATH);
   put_field(line, F_DEPTH, h->depth);
   put_field(line, IMD_P_LEAD, h->byte);
+  put_field(line, IMD_P_FDEPTH1, (uint64_t)image->fdepth1);
   for (int32_t v = head;; n++) {
     const node_t *s = &image->nodes[v];
+    if (needs_fail_slot(image, s))
+      put_slot(&slots, IMD_TAG_FAIL, n, image->nodes[s->fail].line);
+
+    // leaf s_n
+    if (s->n_kids == 0) {
+      const pattern_t *p = &image->patterns[s->pattern];
+      put_field(line, IMD_P_LEAF, 1);
+      put_field(line, IMD_P_OUT_LSB + n, 1, 1);
+      if (s->leaf == LEAF_IDS) {
+        put_slot(&slots, IMD_TAG_IDS1 + p->n_ids - 1, n, p->ids[0]);
+        for (uint32_t i = 1; i < p->n_ids; i++)
+          put_slot(&slots, IMD_TAG_EMPTY, 0, p->ids[i]);
+      }
+      uint32_t list = list_start_for_node(image, v);
+      if (list)
+        put_slot(&slots, IMD_TAG_LIST, n, list);
+      break;
+    }
+
     int32_t child = s->kids[0];
-    unsigned code = fail_code(image, s);
-    put_field(line, IMD_P_FCODE_LSB + 2 * n, 2, code);
     put_field(line, IMD_P_BYTES_LSB + 8 * n, 8, image->nodes[child].byte);
-    if (code == IMD_FCODE_PTR)
-      fail_ptrs[n_fail++] = image->nodes[s->fail].line;
     if (is_out(s)) {
       put_field(line, IMD_P_OUT_LSB + n, 1, 1);
-      list_ptrs[n_list++] = list_start_for_node(image, v);
+      if (!implicit_out(image, s))
+        put_slot(&slots, IMD_TAG_LIST, n, list_start_for_node(image, v));
     }
     if (image->nodes[child].head == child) {
       put_field(line, IMD_P_NEXT, image->nodes[child].line);
+      n++;
       break;
     }
     v = child;
   }
-  put_field(line, IMD_P_N, n + 1);
-  for (uint32_t j = 0; j < n_fail + n_list; j++)
-    put_field(line, IMD_P_PTR_LSB + 13 * j, 13, j < n_fail ? fail_ptrs[j] : list_ptrs[j - n_fail]);
+  put_field(line, IMD_P_N, n);
 }
 
 static void encode_list(imd_image_t *image, const pattern_t *p)
@@ -354,22 +413,33 @@ static void link_states(imd_image_t *image)
 }
 
 // Gather a chain from head: single-child states, no failure target after
-// s_0, at most 36 states and four pointers. Every state takes the line of
-// head and its position. Returns the state after the chain.
+// s_0, at most 42 states and three slots, and the leaf after them when it
+// fits. Every state takes the line of head and its position. Returns the
+// state after the chain, or -1 when the chain ends on a leaf it holds.
 static int32_t gather_chain(imd_image_t *image, int32_t head, const uint8_t *fail_target)
 {
-  uint32_t pointers = 0;
+  uint32_t used = 0;
   int32_t v = head;
   for (uint32_t pos = 0;; pos++) {
     node_t *s = &image->nodes[v];
     s->head = head;
     s->pos = pos;
     s->path = 1;
-    pointers += pointers_of(image, s);
+    used += chain_slots(image, s);
     int32_t child = s->kids[0];
-    const node_t *c = &image->nodes[child];
+    node_t *c = &image->nodes[child];
+    if (c->n_kids == 0 && !fail_target[child] && !image->no_leaves) {
+      int mode = leaf_mode(image, c, IMD_PATH_SLOTS - used);
+      if (mode != LEAF_NONE) {
+        c->head = head;
+        c->pos = pos + 1;
+        c->path = 1;
+        c->leaf = mode;
+        return -1;
+      }
+    }
     if (pos + 1 == IMD_PATH_STATES || c->n_kids != 1 || fail_target[child] ||
-        pointers + pointers_of(image, c) > IMD_PATH_PTRS)
+        used + chain_slots(image, c) > IMD_PATH_SLOTS)
       return child;
     v = child;
   }
@@ -400,10 +470,15 @@ static uint32_t place_nodes(imd_image_t *image)
       n->pos = 0;
       if (v != 0 && n->n_kids == 1 && image->paths) {
         int32_t next = gather_chain(image, v, fail_target);
-        for (int32_t s = v; s != next; s = image->nodes[s].kids[0])
+        for (int32_t s = v; s != next; s = image->nodes[s].kids[0]) {
           image->nodes[s].line = n->line;
-        bucket[image->nodes[next].depth][count[image->nodes[next].depth]++] = next;
-        image->nodes[next].head = next;
+          if (image->nodes[s].n_kids == 0)
+            break;
+        }
+        if (next >= 0) {
+          bucket[image->nodes[next].depth][count[image->nodes[next].depth]++] = next;
+          image->nodes[next].head = next;
+        }
         image->path_lines++;
       } else {
         for (uint32_t j = 0; j < n->n_kids; j++) {
@@ -429,12 +504,14 @@ int imd_image_build(imd_image_t *image)
     return IMD_ERR_ARG;
   image->built = 1;
   link_states(image);
+  image->fdepth1 = image->nodes[0].n_kids > 128;
   uint32_t next_line = place_nodes(image);
 
   // Every dictionary-suffix target holds all of its IDs in list lines,
   // inline copies included, because a suffix link enters the list and
-  // never reads the target's node. A pattern on a path node has no inline
-  // slots either. Other patterns list only the IDs past the inline ones.
+  // never reads the target's node. A pattern inside a chain, or on a leaf
+  // without its IDs inline, lists all of its IDs. A leaf with its IDs
+  // inline lists none, and a bitmap node lists those past the inline ones.
   for (uint32_t i = 0; i < image->n_nodes; i++)
     if (image->nodes[i].dict >= 0)
       image->patterns[image->nodes[image->nodes[i].dict].pattern].target = 1;
@@ -442,7 +519,11 @@ int imd_image_build(imd_image_t *image)
   int result = IMD_OK;
   for (uint32_t i = 0; i < image->n_patterns; i++) {
     pattern_t *p = &image->patterns[i];
-    p->first_id = p->target || image->nodes[p->node].path ? 0 : IMD_INLINE_IDS;
+    const node_t *n = &image->nodes[p->node];
+    if (p->target || (n->path && n->leaf != LEAF_IDS))
+      p->first_id = 0;
+    else
+      p->first_id = n->leaf == LEAF_IDS ? p->n_ids : IMD_INLINE_IDS;
     if (p->n_ids > p->first_id) {
       p->list_lines = (p->n_ids - p->first_id + IMD_IDS_PER_LINE - 1) / IMD_IDS_PER_LINE;
       p->list_first = next_line;
@@ -512,13 +593,53 @@ int imd_image_set_paths(imd_image_t *image, int on)
   return IMD_OK;
 }
 
+int imd_image_set_layout(imd_image_t *image, int leaves, int implicit)
+{
+  if (image->built)
+    return IMD_ERR_ARG;
+  image->no_leaves = !leaves;
+  image->no_implicit = !implicit;
+  return IMD_OK;
+}
+
+// Two chains of up to 17 states per line, leaves held and never a split for
+// pointers, so the count is a lower bound for that layout
+static uint32_t two_chain_lines(const imd_image_t *image)
+{
+  uint32_t halves = 0;
+  uint32_t lines = 1 + image->list_lines;
+  for (uint32_t i = 0; i < image->n_nodes; i++) {
+    const node_t *n = &image->nodes[i];
+    const node_t *p = n->parent >= 0 ? &image->nodes[n->parent] : NULL;
+    if (n->n_kids != 1 || i == 0) {
+      if (n->n_kids > 0 || i == 0 || !p || p->n_kids != 1 || n->parent == 0)
+        lines++;
+      continue;
+    }
+    if (p && p->n_kids == 1 && n->parent != 0)
+      continue;
+    uint32_t states = 0;
+    for (int32_t v = (int32_t)i; image->nodes[v].n_kids == 1; v = image->nodes[v].kids[0])
+      states++;
+    halves += (states + 16) / 17;
+  }
+  return lines + (halves + 1) / 2;
+}
+
 uint32_t imd_image_count(const imd_image_t *image, int what)
 {
   switch (what) {
-  case IMD_COUNT_BITMAP: return image->bitmap_lines;
-  case IMD_COUNT_PATH:   return image->path_lines;
-  case IMD_COUNT_LIST:   return image->list_lines;
-  default:               return 0;
+  case IMD_COUNT_BITMAP:     return image->bitmap_lines;
+  case IMD_COUNT_PATH:       return image->path_lines;
+  case IMD_COUNT_LIST:       return image->list_lines;
+  case IMD_COUNT_LEAVES: {
+    uint32_t leaves = 0;
+    for (uint32_t i = 0; i < image->n_nodes; i++)
+      leaves += image->nodes[i].leaf != LEAF_NONE;
+    return leaves;
+  }
+  case IMD_COUNT_TWO_CHAINS: return image->order ? two_chain_lines(image) : 0;
+  default:                   return 0;
   }
 }
 
@@ -633,39 +754,55 @@ static int keep_path(const imd_image_t *image, int32_t node)
   return keep_head(image, node) && image->nodes[node].path;
 }
 
-// A path node of enough states to need a fifth pointer with every output set
-static int keep_long_path(const imd_image_t *image, int32_t node)
+// A path node with an empty slot, or whose s_0 has a failure slot already
+static int fail_slot_of_first(const uint8_t *line)
 {
-  if (!keep_path(image, node))
-    return 0;
-  uint32_t states = 1;
-  for (int32_t v = image->nodes[node].kids[0]; image->nodes[v].head != v; v = image->nodes[v].kids[0])
-    states++;
-  return states > IMD_PATH_PTRS;
+  int empty = -1;
+  unsigned covered = 0;
+  for (unsigned k = 0; k < IMD_PATH_SLOTS; k++) {
+    unsigned lsb = IMD_P_SLOT_LSB + IMD_SLOT_BITS * k;
+    unsigned tag = (unsigned)get_field(line, lsb + IMD_S_TAG);
+    if (covered) {
+      covered--;
+      continue;
+    }
+    if (tag == IMD_TAG_FAIL && get_field(line, lsb + IMD_S_STATE) == 0)
+      return (int)k;
+    if (tag == IMD_TAG_EMPTY && empty < 0)
+      empty = (int)k;
+    if (tag >= IMD_TAG_IDS1)
+      covered = tag - IMD_TAG_IDS1;
+  }
+  return empty;
 }
 
-// A path node with a pointer to spare, or whose s_0 has one already
 static int keep_path_room(const imd_image_t *image, int32_t node)
 {
   if (!keep_path(image, node))
     return 0;
-  const uint8_t *line = &image->lines[(size_t)image->nodes[node].line * IMD_LINE_BYTES];
-  uint32_t used = 0;
-  for (unsigned i = 0; i < get_field(line, IMD_P_N); i++)
-    used += (get_field(line, IMD_P_FCODE_LSB + 2 * i, 2) == IMD_FCODE_PTR) +
-            (uint32_t)get_field(line, IMD_P_OUT_LSB + i, 1);
-  return used < IMD_PATH_PTRS || get_field(line, IMD_P_FCODE_LSB, 2) == IMD_FCODE_PTR;
+  return fail_slot_of_first(&image->lines[(size_t)image->nodes[node].line * IMD_LINE_BYTES]) >= 0;
 }
 
-// Make s_0 of a path line fail through the first pointer to target
+static int keep_leaf_path(const imd_image_t *image, int32_t node)
+{
+  if (!keep_path(image, node))
+    return 0;
+  return (int)get_field(&image->lines[(size_t)image->nodes[node].line * IMD_LINE_BYTES], IMD_P_LEAF);
+}
+
+// Make s_0 of a path line fail through a slot to target
 static void fail_first_to(uint8_t *line, uint32_t target)
 {
-  if (get_field(line, IMD_P_FCODE_LSB, 2) != IMD_FCODE_PTR) {
-    for (unsigned j = IMD_PATH_PTRS - 1; j > 0; j--)
-      put_field(line, IMD_P_PTR_LSB + 13 * j, 13, get_field(line, IMD_P_PTR_LSB + 13 * (j - 1), 13));
-    put_field(line, IMD_P_FCODE_LSB, 2, IMD_FCODE_PTR);
-  }
-  put_field(line, IMD_P_PTR_LSB, 13, target);
+  unsigned lsb = IMD_P_SLOT_LSB + IMD_SLOT_BITS * (unsigned)fail_slot_of_first(line);
+  put_field(line, lsb + IMD_S_TAG, IMD_TAG_FAIL);
+  put_field(line, lsb + IMD_S_STATE, 0);
+  put_field(line, lsb + IMD_S_VALUE, target);
+}
+
+// A byte that leaves s_0 of a path node
+static int first_miss(const imd_image_t *image, int32_t node, uint32_t *seed)
+{
+  return (image->nodes[image->nodes[node].kids[0]].byte + 1 + next_random(seed) % 255) & 255;
 }
 
 static int node_bytes(const imd_image_t *image, int32_t node, uint8_t *bytes)
@@ -734,24 +871,22 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     break;
   }
 
+  // A state whose output enters its dictionary suffix's list
   case IMD_BAD_SUFFIX_LOOP: {
     uint32_t count = 0;
-    for (uint32_t i = 0; i < image->n_patterns; i++)
-      count += image->patterns[i].target;
+    for (uint32_t i = 0; i < image->n_nodes; i++)
+      count += image->nodes[i].dict >= 0 && !implicit_out(image, &image->nodes[i]);
     if (!count)
       return IMD_ERR_NO_SITE;
     uint32_t choice = next_random(&seed) % count;
-    const pattern_t *p = NULL;
-    for (uint32_t i = 0; i < image->n_patterns; i++)
-      if (image->patterns[i].target && choice-- == 0)
-        p = &image->patterns[i];
+    for (uint32_t i = 0; i < image->n_nodes && a < 0; i++)
+      if (image->nodes[i].dict >= 0 && !implicit_out(image, &image->nodes[i]) && choice-- == 0)
+        a = (int32_t)i;
+    const pattern_t *p = &image->patterns[image->nodes[image->nodes[a].dict].pattern];
     uint32_t last = p->list_first + p->list_lines - 1;
     uint8_t *line = &image->lines[(size_t)last * IMD_LINE_BYTES];
     put_field(line, L_NEXT, last);
     put_field(line, L_NEXTVLD, 1);
-    for (uint32_t i = 0; i < image->n_nodes && a < 0; i++)
-      if (image->nodes[i].dict == p->node)
-        a = (int32_t)i;
     break;
   }
 
@@ -806,12 +941,13 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     break;
   }
 
-  case IMD_BAD_PATH_CODE:
+  // Every read of the line finds these
+  case IMD_BAD_PATH_TAG:
     a = pick_node(image, 2, &seed, keep_path);
     if (a < 0)
       return IMD_ERR_NO_SITE;
-    put_field(line_of_node(image, a), IMD_P_FCODE_LSB, 2, 3);
-    extra = (image->nodes[image->nodes[a].kids[0]].byte + 1) & 255;
+    put_field(line_of_node(image, a), IMD_P_SLOT_LSB + IMD_SLOT_BITS * (next_random(&seed) % IMD_PATH_SLOTS),
+              3, 6 + next_random(&seed) % 2);
     break;
 
   case IMD_BAD_PATH_COUNT:
@@ -822,19 +958,33 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
               next_random(&seed) % 2 ? 0 : IMD_PATH_STATES + 1 + next_random(&seed) % 27);
     break;
 
-  // Output flags on every state ask for more pointers than the line has
-  case IMD_BAD_PATH_PTRS: {
-    a = pick_node(image, 2, &seed, keep_long_path);
+  // The leaf's IDs run past the last slot, every other slot left empty
+  case IMD_BAD_PATH_RUN: {
+    a = pick_node(image, 2, &seed, keep_leaf_path);
     if (a < 0)
       return IMD_ERR_NO_SITE;
     uint8_t *line = line_of_node(image, a);
-    for (unsigned i = 0; i < get_field(line, IMD_P_N); i++)
-      put_field(line, IMD_P_OUT_LSB + i, 1, 1);
+    unsigned slot = 1 + next_random(&seed) % 2;
+    put_field(line, IMD_P_SLOT_LSB, IMD_SLOT_BITS * IMD_PATH_SLOTS, 0);
+    put_field(line, IMD_P_SLOT_LSB + IMD_SLOT_BITS * slot + IMD_S_TAG, slot == 1 ? IMD_TAG_IDS3 : IMD_TAG_IDS2);
+    put_field(line, IMD_P_SLOT_LSB + IMD_SLOT_BITS * slot + IMD_S_STATE, get_field(line, IMD_P_N));
     break;
   }
 
+  // s_0 fails through a slot to its own line, or to a line past any region
+  case IMD_BAD_SLOT_DEEPER:
+  case IMD_BAD_SLOT_RANGE:
+    a = pick_node(image, 2, &seed, keep_path_room);
+    if (a < 0)
+      return IMD_ERR_NO_SITE;
+    fail_first_to(line_of_node(image, a), kind == IMD_BAD_SLOT_DEEPER ? image->nodes[a].line : IMD_MAX_LINES - 1);
+    extra = first_miss(image, a, &seed);
+    break;
+
   case IMD_BAD_PATH_NEXT: {
     a = pick_node(image, 2, &seed, keep_path);
+    while (a >= 0 && get_field(line_of_node(image, a), IMD_P_LEAF))
+      a = pick_node(image, image->nodes[a].depth + 1, &seed, keep_path);
     if (a < 0)
       return IMD_ERR_NO_SITE;
     uint8_t *line = line_of_node(image, a);

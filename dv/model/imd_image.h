@@ -26,11 +26,13 @@ enum imd_corrupt {
   IMD_BAD_CONT,             // continuation count that does not fall
   IMD_BAD_KIND,             // node line with an unknown type
   IMD_BAD_RANGE,            // child base outside the image
-  IMD_BAD_PATH_LOOP,        // code-2 failure pointers of two path nodes pointing at each other
-  IMD_BAD_PATH_CODE,        // failure code 3 on s_0 of a path node
-  IMD_BAD_PATH_COUNT,       // path node of 0 or more than 36 states
-  IMD_BAD_PATH_PTRS,        // path node that needs more than four pointers
-  IMD_BAD_PATH_NEXT         // next of a path node outside the image
+  IMD_BAD_PATH_LOOP,        // failure slots of two path nodes pointing at each other
+  IMD_BAD_PATH_TAG,         // slot of an undefined tag
+  IMD_BAD_PATH_COUNT,       // path node of 0 or more than 42 states
+  IMD_BAD_PATH_RUN,         // run of inline IDs past the last slot
+  IMD_BAD_PATH_NEXT,        // next of a path node outside the image
+  IMD_BAD_SLOT_DEEPER,      // failure slot to a node that is not shallower
+  IMD_BAD_SLOT_RANGE        // failure slot to line 8191, outside any shorter region
 };
 
 typedef struct {
@@ -47,11 +49,13 @@ typedef struct imd_image imd_image_t;
 // line 1, every other node line in order of depth with the children of a
 // bitmap node on consecutive lines in byte order, then the match-list lines.
 // Runs of single-child states go into path nodes. A chain ends before a
-// state that is some failure target, after 36 states, or where it would
-// need a fifth pointer.
+// state that is some failure target, after 42 states, or where it would
+// need a fourth slot. A pattern end without children after a chain is held
+// as the chain's leaf when its slots fit, with its IDs inline when there
+// are at most three of them.
 // A bitmap node holds up to 8 of its own IDs inline. Its list pointer leads
 // to the rest of its own IDs, or else to the first list line of its
-// dictionary suffix. A pattern on a path node, or that is the dictionary
+// dictionary suffix. A pattern inside a chain, or that is the dictionary
 // suffix of some state, keeps every one of its IDs in list lines.
 imd_image_t *imd_image_new(void);
 void         imd_image_free(imd_image_t *image);
@@ -68,10 +72,16 @@ uint32_t     imd_image_lines(const imd_image_t *image);
 uint32_t     imd_image_patterns(const imd_image_t *image);
 uint32_t     imd_image_nodes(const imd_image_t *image);
 
+// Layouts that are counted but never loaded: no leaves held in path
+// nodes, or no implicit outputs
+int          imd_image_set_layout(imd_image_t *image, int leaves, int implicit);
+
 enum imd_count {
   IMD_COUNT_BITMAP = 0,
   IMD_COUNT_PATH,
-  IMD_COUNT_LIST
+  IMD_COUNT_LIST,
+  IMD_COUNT_LEAVES,      // leaves held in path nodes
+  IMD_COUNT_TWO_CHAINS   // lower bound of a layout of two chains per line
 };
 
 uint32_t     imd_image_count(const imd_image_t *image, int what);

@@ -93,9 +93,9 @@ static unsigned path_n(const uint8_t *node)
   return (unsigned)imd_get_field(node, IMD_P_N);
 }
 
-static unsigned path_code(const uint8_t *node, unsigned i)
+static unsigned path_leaf(const uint8_t *node)
 {
-  return (unsigned)imd_get_field(node, IMD_P_FCODE_LSB + 2 * i, 2);
+  return (unsigned)imd_get_field(node, IMD_P_LEAF);
 }
 
 static int path_out(const uint8_t *node, unsigned i)
@@ -108,26 +108,45 @@ static unsigned path_byte(const uint8_t *node, unsigned i)
   return (unsigned)imd_get_field(node, IMD_P_BYTES_LSB + 8 * i, 8);
 }
 
-static uint32_t path_ptr(const uint8_t *node, unsigned j)
+// Last byte of the string of s_i
+static unsigned path_last(const uint8_t *node, unsigned i)
 {
-  return (uint32_t)imd_get_field(node, IMD_P_PTR_LSB + 13 * j, 13);
+  return i > 0 ? path_byte(node, i - 1) : (unsigned)imd_get_field(node, IMD_P_LEAD);
 }
 
-// Failure pointers of code-2 states come first, then list pointers
-static unsigned fail_ptr_index(const uint8_t *node, unsigned i)
+static unsigned slot_get(const uint8_t *node, unsigned k, unsigned lsb, unsigned width)
 {
-  unsigned index = 0;
-  for (unsigned k = 0; k < i; k++)
-    index += path_code(node, k) == IMD_FCODE_PTR;
-  return index;
+  return (unsigned)imd_get_field(node, IMD_P_SLOT_LSB + IMD_SLOT_BITS * k + lsb, width);
 }
 
-static unsigned list_ptr_index(const uint8_t *node, unsigned i)
+// Slots a state names, -1 for none
+typedef struct {
+  int      fail;
+  int      list;
+  int      ids;
+  unsigned n_ids;
+} state_slots_t;
+
+// Runs of IDs are skipped past their continuation slots, so this expects a
+// line that node_ok has passed
+static state_slots_t slots_of(const uint8_t *node, unsigned i)
 {
-  unsigned index = fail_ptr_index(node, path_n(node));
-  for (unsigned k = 0; k < i; k++)
-    index += (unsigned)path_out(node, k);
-  return index;
+  state_slots_t found = {-1, -1, -1, 0};
+  for (unsigned k = 0; k < IMD_PATH_SLOTS; k++) {
+    unsigned tag = slot_get(node, k, IMD_S_TAG);
+    if (tag == IMD_TAG_EMPTY || slot_get(node, k, IMD_S_STATE) != i)
+      continue;
+    if (tag == IMD_TAG_FAIL)
+      found.fail = (int)k;
+    else if (tag == IMD_TAG_LIST)
+      found.list = (int)k;
+    else {
+      found.ids = (int)k;
+      found.n_ids = tag - IMD_TAG_IDS1 + 1;
+      k += found.n_ids - 1;
+    }
+  }
+  return found;
 }
 
 // Whole-line checks of a node on arrival
@@ -135,17 +154,44 @@ static int node_ok(walker_t *w, const uint8_t *node)
 {
   unsigned kind = kind_of(node);
   if (kind == IMD_KIND_BITMAP)
-    return 1;
+    return depth_of(node) <= IMD_MAX_DEPTH ? 1 : bad(w);
   if (kind != IMD_KIND_PATH)
     return bad(w);
   unsigned n = path_n(node);
-  if (n < 1 || n > IMD_PATH_STATES)
+  unsigned leaf = path_leaf(node);
+  if (n < 1 || n > IMD_PATH_STATES || depth_of(node) + n > IMD_MAX_DEPTH)
     return bad(w);
-  for (unsigned i = 0; i < n; i++)
-    if (path_code(node, i) == 3)
+
+  // slots
+  unsigned covered = 0;
+  uint64_t seen[3] = {0, 0, 0};
+  for (unsigned k = 0; k < IMD_PATH_SLOTS; k++) {
+    unsigned tag = slot_get(node, k, IMD_S_TAG);
+    if (covered) {
+      covered--;
+      if (tag != IMD_TAG_EMPTY)
+        return bad(w);
+      continue;
+    }
+    if (tag == IMD_TAG_EMPTY)
+      continue;
+    if (tag > IMD_TAG_IDS3)
       return bad(w);
-  if (list_ptr_index(node, n) > IMD_PATH_PTRS)
-    return bad(w);
+    unsigned state = slot_get(node, k, IMD_S_STATE);
+    if (state > n || (state == n && !leaf))
+      return bad(w);
+    unsigned group = tag < IMD_TAG_IDS1 ? tag - 1 : 2;
+    if ((seen[group] >> state) & 1u)
+      return bad(w);
+    seen[group] |= 1ull << state;
+    if (tag != IMD_TAG_FAIL && !path_out(node, state))
+      return bad(w);
+    if (tag >= IMD_TAG_IDS1) {
+      covered = tag - IMD_TAG_IDS1;
+      if (k + covered >= IMD_PATH_SLOTS)
+        return bad(w);
+    }
+  }
   return 1;
 }
 
@@ -198,11 +244,33 @@ static void output(walker_t *w, const cursor_t *c, int index)
   if (index < w->own_lo || index >= w->own_hi)
     return;
   const uint8_t *node = c->node;
+  unsigned depth = c->depth;
   if (kind_of(node) == IMD_KIND_PATH) {
     if (!path_out(node, c->pos))
       return;
-    walk_list(w, path_ptr(node, list_ptr_index(node, c->pos)), c->depth, (uint32_t)index);
-    return;
+    state_slots_t slots = slots_of(node, c->pos);
+    if (slots.ids >= 0 || slots.list >= 0) {
+      for (unsigned i = 0; slots.ids >= 0 && i < slots.n_ids; i++)
+        emit(w, slot_get(node, (unsigned)slots.ids + i, IMD_S_VALUE), (uint32_t)index);
+      if (slots.list >= 0)
+        walk_list(w, slot_get(node, (unsigned)slots.list, IMD_S_LINE), c->depth, (uint32_t)index);
+      return;
+    }
+
+    // implicit output, read from the depth-1 node of the last byte
+    unsigned last = path_last(node, c->pos);
+    if (!has_bit(w->root, IMD_N_BITMAP_LSB + last)) {
+      bad(w);
+      return;
+    }
+    node = read_line(w, (uint32_t)imd_get_field(w->root, IMD_N_CHILD) + rank_below(w->root, last));
+    if (!node)
+      return;
+    if (kind_of(node) != IMD_KIND_BITMAP || depth_of(node) != 1 || !imd_get_field(node, IMD_N_OUT)) {
+      bad(w);
+      return;
+    }
+    depth = 1;
   }
 
   if (!imd_get_field(node, IMD_N_OUT))
@@ -215,7 +283,7 @@ static void output(walker_t *w, const cursor_t *c, int index)
   for (unsigned i = 0; i < n_inline; i++)
     emit(w, (uint32_t)imd_get_field(node, IMD_F_IDS_LSB + 20 * i, 20), (uint32_t)index);
   if (imd_get_field(node, IMD_N_LISTVLD))
-    walk_list(w, (uint32_t)imd_get_field(node, IMD_N_LIST), c->depth, (uint32_t)index);
+    walk_list(w, (uint32_t)imd_get_field(node, IMD_N_LIST), depth, (uint32_t)index);
 }
 
 // TRANSITIONS
@@ -293,11 +361,12 @@ static int step(walker_t *w, cursor_t *c, unsigned byte, int index)
       continue;
     }
 
-    // path node, chained compare
+    // path node, chained compare; the leaf s_n matches no byte
     unsigned i = c->pos;
-    if (path_byte(node, i) == byte) {
+    unsigned n = path_n(node);
+    if (i < n && path_byte(node, i) == byte) {
       w->result->path_bytes++;
-      if (i + 1 < path_n(node)) {
+      if (i + 1 < n || path_leaf(node)) {
         c->pos = i + 1;
         c->depth++;
         if (c->depth > w->result->deepest)
@@ -311,25 +380,19 @@ static int step(walker_t *w, cursor_t *c, unsigned byte, int index)
     // chain mismatch, the same byte again at the failure target
     if (c->depth >= IMD_MAX_DEPTH - 1)
       w->result->deep_misses++;
-    switch (path_code(node, i)) {
-    case IMD_FCODE_ROOT:
-      go_root(w, c);
-      break;
-
-    case IMD_FCODE_DEPTH1: {
-      unsigned consumed = i > 0 ? path_byte(node, i - 1) : (unsigned)imd_get_field(node, IMD_P_LEAD);
-      if (!has_bit(w->root, IMD_N_BITMAP_LSB + consumed))
+    state_slots_t slots = slots_of(node, i);
+    if (slots.fail >= 0) {
+      if (!go_fail(w, c, slot_get(node, (unsigned)slots.fail, IMD_S_LINE), 1))
+        return 0;
+    } else if (imd_get_field(node, IMD_P_FDEPTH1)) {
+      unsigned last = path_last(node, i);
+      if (!has_bit(w->root, IMD_N_BITMAP_LSB + last))
         return bad(w);
-      uint32_t target = (uint32_t)imd_get_field(w->root, IMD_N_CHILD) + rank_below(w->root, consumed);
+      uint32_t target = (uint32_t)imd_get_field(w->root, IMD_N_CHILD) + rank_below(w->root, last);
       if (!go_fail(w, c, target, 0))
         return 0;
-      break;
-    }
-
-    default:
-      if (!go_fail(w, c, path_ptr(node, fail_ptr_index(node, i)), 0))
-        return 0;
-      break;
+    } else {
+      go_root(w, c);
     }
   }
 }
@@ -354,7 +417,7 @@ void imd_walk(const imd_region_t *region, imd_state_t start, const uint8_t *byte
     const uint8_t *node = read_line(&w, start.line);
     if (!node || !node_ok(&w, node))
       return;
-    unsigned positions = kind_of(node) == IMD_KIND_PATH ? path_n(node) : 1;
+    unsigned positions = kind_of(node) == IMD_KIND_PATH ? path_n(node) + path_leaf(node) : 1;
     if (start.pos >= positions) {
       bad(&w);
       return;
@@ -365,9 +428,14 @@ void imd_walk(const imd_region_t *region, imd_state_t start, const uint8_t *byte
     c.depth = depth_of(node) + start.pos;
   }
 
-  for (int j = 0; j < len; j++)
-    if (!step(&w, &c, bytes[j], j))
+  for (int j = 0; j < len; j++) {
+    uint32_t before = result->reads;
+    int ok = step(&w, &c, bytes[j], j);
+    if (result->reads - before > result->byte_reads_max)
+      result->byte_reads_max = result->reads - before;
+    if (!ok)
       return;
+  }
 
   result->final_state.line = c.line;
   result->final_state.pos = c.pos;

@@ -19,12 +19,18 @@ extern "C" {
 #define IMD_N_LISTVLD    63, 1
 #define IMD_N_BITMAP_LSB 256
 #define IMD_P_N          11, 6
+#define IMD_P_LEAF       17, 1
+#define IMD_P_FDEPTH1    18, 1
 #define IMD_P_NEXT       19, 13
 #define IMD_P_LEAD       32, 8
-#define IMD_P_OUT_LSB    64
-#define IMD_P_FCODE_LSB  100
-#define IMD_P_PTR_LSB    172
-#define IMD_P_BYTES_LSB  224
+#define IMD_P_OUT_LSB    40
+#define IMD_P_SLOT_LSB   84
+#define IMD_P_BYTES_LSB  176
+#define IMD_SLOT_BITS    29
+#define IMD_S_TAG        0, 3     // slot fields, from the slot's first bit
+#define IMD_S_STATE      3, 6
+#define IMD_S_VALUE      9, 20
+#define IMD_S_LINE       9, 13
 #define IMD_L_NIDS       12, 4
 #define IMD_L_NEXT       16, 13
 #define IMD_L_NEXTVLD    31, 1
@@ -41,10 +47,10 @@ extern "C" {
 #define IMD_INLINE_IDS   8
 #define IMD_IDS_PER_LINE 8
 #define IMD_MAX_LIST     256    // list lines read per output
-#define IMD_PATH_STATES  36
-#define IMD_PATH_PTRS    4
+#define IMD_PATH_STATES  42
+#define IMD_PATH_SLOTS   3
 #define IMD_MAGIC        0x494D4431u  // "IMD1"
-#define IMD_VERSION      1u
+#define IMD_VERSION      2u
 
 enum imd_kind {
   IMD_KIND_INVALID = 0,
@@ -54,10 +60,13 @@ enum imd_kind {
   IMD_KIND_HEADER = 4
 };
 
-enum imd_fcode {
-  IMD_FCODE_ROOT = 0,
-  IMD_FCODE_DEPTH1 = 1,
-  IMD_FCODE_PTR = 2
+enum imd_tag {
+  IMD_TAG_EMPTY = 0,
+  IMD_TAG_FAIL = 1,
+  IMD_TAG_LIST = 2,
+  IMD_TAG_IDS1 = 3,     // runs of one to three rule IDs
+  IMD_TAG_IDS2 = 4,
+  IMD_TAG_IDS3 = 5
 };
 
 uint64_t imd_get_field(const uint8_t *line, unsigned lsb, unsigned width);
@@ -91,6 +100,7 @@ typedef struct {
   uint32_t    deep_misses;     // bytes that miss at depth 63 or 64
   uint32_t    failure_reads;   // failure targets read
   uint32_t    path_bytes;      // bytes consumed inside path nodes
+  uint32_t    byte_reads_max;  // most reads one byte cost, its output included
 } imd_walk_t;
 
 // Walk bytes[0, len) from start the way a lane context does, with the

@@ -27,7 +27,7 @@ module tb_image_budget;
       if (line_type_e'(data[3:0]) == LineBitmap) begin
         bitmap_node_t node = bitmap_node_t'(data);
         for (int k = 0; k < $countones(node.bitmap); k++) hot[int'(node.child) + k] = 1'b1;
-      end else if (data[16:11] == 6'd1) begin
+      end else if (data[16:11] == 6'd1 && !data[17]) begin
         hot[int'(data[31:19])] = 1'b1;
       end
     end
@@ -47,18 +47,41 @@ module tb_image_budget;
     return high - low;
   endfunction
 
+  // Lines of the same set in a layout that is counted only
+  function automatic int layout_lines(byte unsigned set[$][$], int leaves, int implicit);
+    int other = imd_dpi_image_new();
+    int count;
+    void'(imd_dpi_image_set_paths(other, 1));
+    void'(imd_dpi_image_set_layout(other, leaves, implicit));
+    foreach (set[i]) begin
+      imd_dpi_bytes_clear();
+      foreach (set[i][k]) imd_dpi_bytes_push(set[i][k]);
+      void'(imd_dpi_image_add(other, i));
+    end
+    void'(imd_dpi_image_build(other));
+    count = imd_dpi_image_lines(other);
+    imd_dpi_image_free(other);
+    return count;
+  endfunction
+
   initial begin
     int result;
     int errors = 0;
     longint bytes_total = 0;
     bit hot[int];
+    byte unsigned set[$][$];
 
     image = imd_dpi_image_new();
     void'(imd_dpi_image_set_paths(image, 1));
     for (int i = 0; i < Patterns; i++) begin
       automatic int len = 1 + $urandom % 64;
+      automatic byte unsigned bytes[$];
       imd_dpi_bytes_clear();
-      for (int k = 0; k < len; k++) imd_dpi_bytes_push(byte'($urandom));
+      for (int k = 0; k < len; k++) begin
+        bytes.push_back(byte'($urandom));
+        imd_dpi_bytes_push(bytes[k]);
+      end
+      set.push_back(bytes);
       bytes_total += len;
       if (imd_dpi_image_add(image, i) != 0) begin
         $display("ERROR: pattern %0d refused", i);
@@ -70,9 +93,11 @@ module tb_image_budget;
     lines = imd_dpi_image_lines(image);
     $display("image of %0d patterns (%0d pattern bytes): %0d lines, %0d bytes, build code %0d",
              Patterns, bytes_total, lines, lines * 64, result);
-    $display("%0d bitmap node lines, %0d path node lines, %0d match-list lines",
+    $display("%0d bitmap node lines, %0d path node lines, %0d match-list lines, %0d leaves in path nodes",
              imd_dpi_image_count(image, 0), imd_dpi_image_count(image, 1),
-             imd_dpi_image_count(image, 2));
+             imd_dpi_image_count(image, 2), imd_dpi_image_count(image, 3));
+    $display("other layouts: %0d lines without implicit outputs, %0d without leaves or implicit outputs, at least %0d with two chains per line",
+             layout_lines(set, 1, 0), layout_lines(set, 0, 0), imd_dpi_image_count(image, 4));
     if (result != 0) begin
       $display("ERROR: the image does not build (code %0d)", result);
       errors++;
