@@ -14,6 +14,8 @@ package imd_dpi_pkg;
   localparam int BadPathNext   = 11;
   localparam int BadSlotDeeper = 12;
   localparam int BadSlotRange  = 13;
+  localparam int BadPathCode   = BadPathTag;  // names of the previous format
+  localparam int BadPathPtrs   = BadPathRun;
 
   // STAGED BYTES
   import "DPI-C" function void imd_dpi_bytes_clear();

@@ -193,9 +193,9 @@ module tb_matcher;
     void'(imd_dpi_image_set_paths(t.image, paths));
     result = imd_dpi_image_build(t.image);
     if (result != 0) log.fail($sformatf("tenant %0d: image build fails with code %0d", t.id, result));
-    $display("tenant %0d: %0d bitmap, %0d path and %0d list lines, %0d leaves in path nodes, at least %0d lines with two chains per line", t.id,
+    $display("tenant %0d: %0d bitmap, %0d path and %0d list lines", t.id,
              imd_dpi_image_count(t.image, 0), imd_dpi_image_count(t.image, 1),
-             imd_dpi_image_count(t.image, 2), imd_dpi_image_count(t.image, 3), imd_dpi_image_count(t.image, 4));
+             imd_dpi_image_count(t.image, 2));
     if (paths != 0 && imd_dpi_image_count(t.image, 1) == 0)
       log.fail($sformatf("tenant %0d: no path node in the image", t.id));
 
@@ -779,9 +779,9 @@ module tb_matcher;
       "badkind":    setup_corrupt(BadKind);
       "badrange":   setup_corrupt(BadRange);
       "pathloop":   setup_corrupt(BadPathLoop, 40);
-      "pathcode":   setup_corrupt(BadPathTag, 40);
+      "pathcode":   setup_corrupt(BadPathCode, 40);
       "pathcount":  setup_corrupt(BadPathCount, 40);
-      "pathptrs":   setup_corrupt(BadPathRun, 40);
+      "pathptrs":   setup_corrupt(BadPathPtrs, 40);
       "pathnext":   setup_corrupt(BadPathNext, 40);
       "overlap":    setup_overlap();
       "span3":      setup_span3();
