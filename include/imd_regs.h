@@ -106,7 +106,7 @@
 #define IMD_VERSION_IMAGE_MASK   0x000000FFu
 #define IMD_VERSION_MAP_SHIFT    8
 #define IMD_VERSION_MAP_MASK     0x0000FF00u
-#define IMD_VERSION_IMAGE        1u
+#define IMD_VERSION_IMAGE        2u
 #define IMD_VERSION_MAP          2u
 
 /* STATUS, CTRL */

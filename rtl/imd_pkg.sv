@@ -146,7 +146,7 @@ package imd_pkg;
   } line_type_e;
 
   localparam logic [31:0] ImageMagic   = 32'h494D_4431;  // "IMD1"
-  localparam logic [7:0]  ImageVersion = 8'd1;
+  localparam logic [7:0]  ImageVersion = 8'd2;
 
   // Bitmap node, one 512-bit line
   typedef struct packed {

@@ -206,6 +206,7 @@ int imd_dpi_walk_stat(int which)
   case 1:  return (int)last_walk.deep_misses;
   case 2:  return (int)last_walk.failure_reads;
   case 3:  return (int)last_walk.path_bytes;
+  case 4:  return (int)last_walk.byte_reads_max;
   default: return -1;
   }
 }

@@ -14,6 +14,7 @@ typedef struct {
   int32_t   head;        // state at the start of its line
   int       path;        // held in a path node
   int       leaf;        // leaf state s_n of its path node: LEAF_IDS or LEAF_LIST
+  int       fdepth1;     // line of a path node: failures without a slot to depth 1
   int32_t   parent;
   int32_t   fail;
   int32_t   dict;        // nearest pattern node on the failure chain, or -1
@@ -42,7 +43,7 @@ struct imd_image {
   uint32_t   n_rules;
   int        built;
   int        paths;      // build path nodes
-  int        fdepth1;    // a failure without a slot goes to the depth-1 node
+  int        fdepth1;    // fdepth1 of the path line being laid out
   int        no_leaves;  // layouts for the count only
   int        no_implicit;
   uint32_t   n_lines;
@@ -317,6 +318,7 @@ static void encode_path(imd_image_t *image, int32_t head)
   put_field(line, F_KIND, IMD_KIND_PATH);
   put_field(line, F_DEPTH, h->depth);
   put_field(line, IMD_P_LEAD, h->byte);
+  image->fdepth1 = h->fdepth1;
   put_field(line, IMD_P_FDEPTH1, (uint64_t)image->fdepth1);
   for (int32_t v = head;; n++) {
     const node_t *s = &image->nodes[v];
@@ -414,35 +416,59 @@ static void link_states(imd_image_t *image)
 
 // Gather a chain from head: single-child states, no failure target after
 // s_0, at most 42 states and three slots, and the leaf after them when it
-// fits. Every state takes the line of head and its position. Returns the
-// state after the chain, or -1 when the chain ends on a leaf it holds.
-static int32_t gather_chain(imd_image_t *image, int32_t head, const uint8_t *fail_target)
+// fits. Returns the states gathered, the leaf counted. With commit, every
+// state takes the line of head and its position, and next is the state
+// after the chain, or -1 when the chain ends on a leaf it holds.
+static uint32_t gather_chain(imd_image_t *image, int32_t head, const uint8_t *fail_target,
+                             int commit, int32_t *next)
 {
   uint32_t used = 0;
   int32_t v = head;
   for (uint32_t pos = 0;; pos++) {
     node_t *s = &image->nodes[v];
-    s->head = head;
-    s->pos = pos;
-    s->path = 1;
+    if (commit) {
+      s->head = head;
+      s->pos = pos;
+      s->path = 1;
+    }
     used += chain_slots(image, s);
     int32_t child = s->kids[0];
     node_t *c = &image->nodes[child];
     if (c->n_kids == 0 && !fail_target[child] && !image->no_leaves) {
       int mode = leaf_mode(image, c, IMD_PATH_SLOTS - used);
       if (mode != LEAF_NONE) {
-        c->head = head;
-        c->pos = pos + 1;
-        c->path = 1;
-        c->leaf = mode;
-        return -1;
+        if (commit) {
+          c->head = head;
+          c->pos = pos + 1;
+          c->path = 1;
+          c->leaf = mode;
+          *next = -1;
+        }
+        return pos + 2;
       }
     }
     if (pos + 1 == IMD_PATH_STATES || c->n_kids != 1 || fail_target[child] ||
-        used + chain_slots(image, c) > IMD_PATH_SLOTS)
-      return child;
+        used + chain_slots(image, c) > IMD_PATH_SLOTS) {
+      if (commit)
+        *next = child;
+      return pos + 1;
+    }
     v = child;
   }
+}
+
+// The line's fdepth1 is the one that holds more of the chain
+static int32_t place_chain(imd_image_t *image, int32_t head, const uint8_t *fail_target)
+{
+  int32_t next = -1;
+  image->fdepth1 = 0;
+  uint32_t to_root = gather_chain(image, head, fail_target, 0, &next);
+  image->fdepth1 = 1;
+  uint32_t to_depth1 = gather_chain(image, head, fail_target, 0, &next);
+  image->fdepth1 = to_depth1 >= to_root;
+  image->nodes[head].fdepth1 = image->fdepth1;
+  gather_chain(image, head, fail_target, 1, &next);
+  return next;
 }
 
 // Line starts in order of depth. The children of a bitmap node sit on
@@ -469,7 +495,7 @@ static uint32_t place_nodes(imd_image_t *image)
       n->head = v;
       n->pos = 0;
       if (v != 0 && n->n_kids == 1 && image->paths) {
-        int32_t next = gather_chain(image, v, fail_target);
+        int32_t next = place_chain(image, v, fail_target);
         for (int32_t s = v; s != next; s = image->nodes[s].kids[0]) {
           image->nodes[s].line = n->line;
           if (image->nodes[s].n_kids == 0)
@@ -504,7 +530,6 @@ int imd_image_build(imd_image_t *image)
     return IMD_ERR_ARG;
   image->built = 1;
   link_states(image);
-  image->fdepth1 = image->nodes[0].n_kids > 128;
   uint32_t next_line = place_nodes(image);
 
   // Every dictionary-suffix target holds all of its IDs in list lines,
@@ -626,6 +651,33 @@ static uint32_t two_chain_lines(const imd_image_t *image)
   return lines + (halves + 1) / 2;
 }
 
+// Slots and implicit links in the path lines, read from the lines
+static uint32_t line_count(const imd_image_t *image, int what)
+{
+  uint32_t count = 0;
+  for (uint32_t l = 0; image->lines && l < image->n_lines; l++) {
+    const uint8_t *line = &image->lines[(size_t)l * IMD_LINE_BYTES];
+    if (get_field(line, F_KIND) != IMD_KIND_PATH)
+      continue;
+    uint32_t positions = (uint32_t)(get_field(line, IMD_P_N) + get_field(line, IMD_P_LEAF));
+    uint64_t owned = 0;
+    for (unsigned k = 0; k < IMD_PATH_SLOTS; k++) {
+      unsigned lsb = IMD_P_SLOT_LSB + IMD_SLOT_BITS * k;
+      unsigned tag = (unsigned)get_field(line, lsb + IMD_S_TAG);
+      count += what == IMD_COUNT_FAIL_SLOTS && tag == IMD_TAG_FAIL;
+      count += what == IMD_COUNT_ID_RUNS && tag >= IMD_TAG_IDS1;
+      if (tag == IMD_TAG_LIST || tag >= IMD_TAG_IDS1)
+        owned |= 1ull << (unsigned)get_field(line, lsb + IMD_S_STATE);
+      if (tag >= IMD_TAG_IDS1)
+        k += tag - IMD_TAG_IDS1;
+    }
+    for (uint32_t i = 0; what == IMD_COUNT_IMPLICIT && i < positions; i++)
+      count += get_field(line, IMD_P_OUT_LSB + i, 1) && !((owned >> i) & 1u);
+    count += what == IMD_COUNT_FDEPTH1 && get_field(line, IMD_P_FDEPTH1);
+  }
+  return count;
+}
+
 uint32_t imd_image_count(const imd_image_t *image, int what)
 {
   switch (what) {
@@ -639,7 +691,7 @@ uint32_t imd_image_count(const imd_image_t *image, int what)
     return leaves;
   }
   case IMD_COUNT_TWO_CHAINS: return image->order ? two_chain_lines(image) : 0;
-  default:                   return 0;
+  default:                   return what <= IMD_COUNT_FDEPTH1 ? line_count(image, what) : 0;
   }
 }
 

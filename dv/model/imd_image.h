@@ -81,7 +81,11 @@ enum imd_count {
   IMD_COUNT_PATH,
   IMD_COUNT_LIST,
   IMD_COUNT_LEAVES,      // leaves held in path nodes
-  IMD_COUNT_TWO_CHAINS   // lower bound of a layout of two chains per line
+  IMD_COUNT_TWO_CHAINS,  // lower bound of a layout of two chains per line
+  IMD_COUNT_FAIL_SLOTS,  // slots and links read from the path lines
+  IMD_COUNT_ID_RUNS,
+  IMD_COUNT_IMPLICIT,    // implicit outputs
+  IMD_COUNT_FDEPTH1      // path lines with fdepth1 set
 };
 
 uint32_t     imd_image_count(const imd_image_t *image, int what);

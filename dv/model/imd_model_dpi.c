@@ -76,6 +76,8 @@ int imd_ref_set_random(int set, int count, int min_len, int max_len, int alphabe
   return 0;
 }
 
+int imd_ref_set_count(int set, int what) { return (int)imd_image_count(sets[set].image, what); }
+
 int imd_ref_set_build(int set) {
   int r = imd_image_build(sets[set].image);
   if (r != IMD_OK) {

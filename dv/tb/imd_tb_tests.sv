@@ -1671,6 +1671,8 @@ package imd_tb_tests_pkg;
     endtask
   endclass
 
+`include "imd_tb_tests_image.sv"
+
   task automatic run_test(virtual imd_tb_if vif);
     string name;
     imd_env env;
@@ -1712,6 +1714,17 @@ package imd_tb_tests_pkg;
       "path": begin test_path t = new(env); test = t; end
       "counters": begin test_counters t = new(env); test = t; end
       "irq": begin test_irq t = new(env); test = t; end
+      "bad_tag": begin test_bad_slot t = new(env, BadPathTag); test = t; end
+      "bad_run": begin test_bad_slot t = new(env, BadPathRun); test = t; end
+      "bad_slot_deeper": begin test_bad_slot t = new(env, BadSlotDeeper); test = t; end
+      "bad_slot_range": begin test_bad_slot t = new(env, BadSlotRange); test = t; end
+      "two_images": begin test_two_images t = new(env); test = t; end
+      "byte_reads": begin test_byte_reads t = new(env); test = t; end
+      "overlap_image": begin test_overlap_image t = new(env); test = t; end
+      "span_image": begin test_span_image t = new(env); test = t; end
+      "deep_image": begin test_deep_image t = new(env); test = t; end
+      "swap_image": begin test_swap_image t = new(env); test = t; end
+      "path_loops_image": begin test_path_loops_image t = new(env); test = t; end
       default: begin
         $display("unknown test %s", name);
         $display("TEST FAILED");

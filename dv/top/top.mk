@@ -5,11 +5,12 @@ TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
   dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_top.sv \
   dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
   dv/model/imd_naive.c
-TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model
+TOP_INC  := dv/tb/imd_tb_tests_image.sv
+TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+dv/tb
 
 # build name, file list, extra Verilator arguments
 define topbuild
-$(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h) | $(BUILD)
+$(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(TOP_INC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
@@ -68,6 +69,20 @@ $(eval $(call toptest,top_long_path,top_build_small,16,+TEST=long +PATHS))
 $(eval $(call toptest,top_random_path,top_build_small,404,+TEST=random +PATHS))
 $(eval $(call toptest,top_counters,top_build_small,35,+TEST=counters))
 $(eval $(call toptest,top_irq,top_build_small,36,+TEST=irq))
+
+# Image format: malformed slots, two full images in one tenant, the reads
+# of one byte, and the corner cases on images with leaves in path nodes
+$(eval $(call toptest,top_bad_tag,top_build_small,51,+TEST=bad_tag))
+$(eval $(call toptest,top_bad_run,top_build_small,52,+TEST=bad_run))
+$(eval $(call toptest,top_bad_slot_deeper,top_build_small,53,+TEST=bad_slot_deeper))
+$(eval $(call toptest,top_bad_slot_range,top_build_small,54,+TEST=bad_slot_range))
+$(eval $(call toptest,top_two_images,top_build_full,55,+TEST=two_images,1200))
+$(eval $(call toptest,top_byte_reads,top_build_small,56,+TEST=byte_reads))
+$(eval $(call toptest,top_overlap_image,top_build_small,13,+TEST=overlap_image))
+$(eval $(call toptest,top_span_image,top_build_small,3,+TEST=span_image))
+$(eval $(call toptest,top_deep_image,top_build_small,4,+TEST=deep_image))
+$(eval $(call toptest,top_swap_image,top_build_small,21,+TEST=swap_image))
+$(eval $(call toptest,top_path_loops_image,top_build_small,37,+TEST=path_loops_image))
 
 # Performance at full size, each judged against its target
 $(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughput))

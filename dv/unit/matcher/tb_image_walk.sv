@@ -5,10 +5,15 @@ module tb_image_walk;
   localparam int Sets      = 60;
   localparam int TextBytes = 3000;
 
+  localparam int ByteReadsBound = 321;   // transition and output of one byte
+
   int errors;
   int checked_segments;
   int mid_chain_states;
   int path_bytes;
+  int byte_reads_max;
+  int kinds[9];
+  int path_lines;
 
   function automatic void fail(string text);
     errors++;
@@ -47,6 +52,8 @@ module tb_image_walk;
       fail($sformatf("set %0d: build fails", set));
       return;
     end
+    for (int k = 3; k <= 8; k++) if (k != 4) kinds[k] += imd_dpi_image_count(image, k);
+    path_lines += imd_dpi_image_count(image, 1);
     // random text with patterns planted at random, some cut short
     while (text.size() < TextBytes) begin
       byte unsigned bytes[$] = patterns[$urandom % patterns.size()];
@@ -77,6 +84,7 @@ module tb_image_walk;
       count_walk = imd_dpi_image_walk(image, imd_dpi_image_lines(image), line, pos, depth, 0, len,
                                       malformed, reads, end_line, end_pos, end_depth);
       path_bytes += imd_dpi_walk_stat(3);
+      if (imd_dpi_walk_stat(4) > byte_reads_max) byte_reads_max = imd_dpi_walk_stat(4);
       if (malformed) fail($sformatf("set %0d: walk finds the image malformed at %0d", set, at));
       if (count_walk != count_naive)
         fail($sformatf("set %0d at %0d: walk %0d matches, naive %0d", set, at, count_walk,
@@ -138,6 +146,13 @@ module tb_image_walk;
     $display("%0d segments checked, %0d end inside a path node, %0d bytes compared in path nodes",
              checked_segments, mid_chain_states, path_bytes);
     if (mid_chain_states == 0 || path_bytes == 0) fail("no segment ends inside a path node");
+    $display("path lines: %0d, %0d with fdepth1; %0d leaves, %0d failure slots, %0d runs of IDs, %0d implicit outputs",
+             path_lines, kinds[8], kinds[3], kinds[5], kinds[6], kinds[7]);
+    if (kinds[3] == 0 || kinds[5] == 0 || kinds[6] == 0 || kinds[7] == 0 || kinds[8] == 0 ||
+        kinds[8] == path_lines)
+      fail("the sets miss a kind of slot, implicit output or fdepth1 value");
+    $display("most node reads for one byte: %0d, bound %0d", byte_reads_max, ByteReadsBound);
+    if (byte_reads_max > ByteReadsBound) fail("one byte reads more lines than the bound");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
