@@ -1246,7 +1246,7 @@ Global registers
    * - 0x058
      - ``RegVersion``
      - RO
-     - 0x00000201
+     - 0x00000202
      - [7:0] image format version, [15:8] register map version
    * - 0x05C
      - ``RegCfg2``
