@@ -519,9 +519,17 @@ Image format
 
 An image is a sequence of 64-byte lines loaded into a region of rule memory.
 Every pointer in an image is a 13-bit line index relative to the region base.
+A line that the lane computes, ``child + rank(b)`` of a bitmap node or of the
+cached root, is formed in 14 bits, and the region check is made on that sum.
 A line's bits are numbered from 0, and bit 8i to 8i+7 of a line is byte i in
 host memory. Every line begins with a 4-bit kind and, except the header, a
-7-bit depth.
+7-bit depth. Reserved fields are written as zero and never checked, and the
+same holds for the positions a path node does not hold and for bits 28:22 of
+a slot that holds a line.
+
+A rule ID belongs to exactly one byte string of the rule set, so that each
+match is reported once. The image builder refuses a rule set that gives an
+ID twice.
 
 .. list-table::
    :header-rows: 1
@@ -613,8 +621,9 @@ Bitmap node
 
 The child on byte b is the line ``child + rank(b)``, where rank(b) counts the
 set bitmap bits below b, so a node's children are consecutive lines in byte
-order. A pattern end without children that is not held in a path node is a
-bitmap node with an empty bitmap.
+order. A bitmap node with ``out`` clear reports nothing, whatever
+``n_inline`` and ``list_vld`` hold. A pattern end without children that is
+not held in a path node is a bitmap node with an empty bitmap.
 
 Path-compressed node
 ~~~~~~~~~~~~~~~~~~~~
@@ -692,7 +701,7 @@ slot's first bit.
      - index i of the state s_i the slot belongs to, 0 to ``n``
    * - 28:9
      - value
-     - a 13-bit line in bits 21:9 with bits 28:22 zero, or a 20-bit rule ID
+     - a 13-bit line in bits 21:9 (bits 28:22 reserved), or a 20-bit rule ID
 
 .. list-table::
    :header-rows: 1
@@ -744,7 +753,10 @@ node's line, ``pos`` = i and ``depth`` = ``depth + i`` for s_i, the leaf
 s_n included. The state s_0 is written with ``pos`` 0 on the path node's
 line, and a state on a bitmap node always has ``pos`` 0. In every state,
 ``pos`` names the next chain byte to compare, so a piece that starts from
-s_i compares its first byte against ``byte_i``.
+s_i compares its first byte against ``byte_i``. States run from depth 0 to
+64, so ``depth`` is 7 bits wide here and in the flow context. The 63-byte
+overlap of a piece still covers every match it owns, because a 64-byte match
+that ends on the first owned byte starts on the piece's first byte.
 
 Match-list line
 ~~~~~~~~~~~~~~~
@@ -763,7 +775,7 @@ Match-list line
      - length of the pattern whose IDs the line holds
    * - 15:12
      - n_ids
-     - rule IDs in the line, 1 to 8
+     - rule IDs in the line, 0 to 8
    * - 28:16
      - next
      - continuation or dictionary-suffix link
@@ -782,11 +794,18 @@ Match-list line
 
 A pattern's IDs beyond the IDs held inline sit in one or more list lines of
 the pattern's depth, chained by ``next`` with ``cont`` falling by one per
-line. The last line of a pattern's list (``cont`` 0) links by ``next`` to the
-first list line of the longest proper suffix that is also a pattern (its
-dictionary suffix), or has ``next_vld`` clear. A pattern that is some state's
+line. A list line reports its ``n_ids`` IDs, none when ``n_ids`` is 0, and a
+line with ``next_vld`` clear ends the output whatever its ``cont``. The last
+line of a pattern's list (``cont`` 0) links by ``next`` to the first list
+line of the longest proper suffix that is also a pattern (its dictionary
+suffix), or has ``next_vld`` clear. A pattern that is some state's
 dictionary suffix therefore has all its IDs in list lines, even where they are
 also inline in its own node or leaf.
+
+A byte string has at most 64 list lines of its own, because ``cont`` counts
+from 63, so at most 512 of its IDs are in list lines. The output of one state
+reads at most 256 list lines. The image builder refuses a rule set that needs
+more.
 
 Walk
 ~~~~
@@ -829,7 +848,9 @@ above, one list line or implicit depth-1 node per step of the context. A
 context that arrives at s_0 of a path node by a goto and reports its output
 compares the chain from its next pass. A state reached by a failure reports
 nothing before it consumes a byte. A piece that starts from a state other
-than the root reports nothing for that state.
+than the root reports nothing for that state. A context ends only after the
+output of its last state is complete, and the reads of that output are
+charged as any other.
 
 Every read of a line is charged to the tenant as one node read. A piece
 charges exactly these reads, and a pass without a read charges nothing.
@@ -882,18 +903,24 @@ Malformed images
 A lane stops its context and reports a malformed image for the tenant when it
 finds any of these.
 
-- A line of invalid kind where a node or a list line is expected, or a root
-  that is not a bitmap node of depth 0.
+- A line whose kind is not the one expected where it is read: a node (kind 1
+  or 2) for a goto, ``next``, a failure target or a start state, a bitmap
+  node (kind 1) for the root and for the depth-1 node of an implicit output,
+  and a list line (kind 3) for ``list``, a tag-2 slot and a list line's
+  ``next``. The root must have depth 0.
+- A node of depth 0 other than the root, reached by a failure or as a start
+  state.
 - A goto that does not lead to a node exactly one deeper, ``next`` included.
 - A failure that does not lead to a strictly shallower node, by a bitmap
   failure pointer, a tag-1 slot or a depth-1 failure.
 - A depth-1 failure or an implicit output whose byte has no child at the
   root, or an implicit output whose depth-1 line is not a bitmap node of
   depth 1 with ``out`` set.
-- A first list line deeper than the node, a continuation line whose depth
-  differs from the previous line or whose ``cont`` is not one less, a
-  dictionary-suffix link to a line that is not strictly shallower, or more than
-  256 list lines read for one output.
+- A first list line deeper than the state whose output it starts (``depth +
+  i`` for s_i of a path node, the leaf included, and 1 for an implicit
+  output), a continuation line whose depth differs from the previous line or
+  whose ``cont`` is not one less, a dictionary-suffix link to a line that is
+  not strictly shallower, or more than 256 list lines read for one output.
 - A pointer, absolute or relative, outside the region (the rule-memory region
   check, with no read made), a tag-1 or tag-2 slot's line included.
 - ``n_inline`` or ``n_ids`` above 8.
@@ -919,9 +946,11 @@ a loop of either kind is found within 64 steps.
 
 The header is checked when the image is loaded: kind 4, the magic, version 2
 and ``n_lines`` from 1 to the region's length. Reserved header fields are not
-checked. A load reads exactly the region's length in lines, and host bytes
-0 to 15 of a line arrive in the first beat (bits 127:0). A load that fails the
-check writes no line and leaves its slot failed. A load that meets a read
+checked. A load reads exactly the region's length in lines, so the host
+buffer must hold that many. Lines past ``n_lines`` are loaded like the others,
+and a pointer into them is inside the region. Host bytes 0 to 15 of a line
+arrive in the first beat (bits 127:0). A load that fails the check writes no
+line and leaves its slot failed. A load that meets a read
 error has written the lines before the failing one and also leaves its slot
 failed.
 

@@ -53,6 +53,7 @@ struct imd_image {
   uint8_t   *lines;
   int32_t   *node_of_line;
   int32_t   *order;      // breadth-first node order
+  uint64_t  *rules_seen; // one bit per rule ID until the build
 };
 
 #define put_field imd_put_field
@@ -157,6 +158,7 @@ void imd_image_free(imd_image_t *image)
   free(image->lines);
   free(image->node_of_line);
   free(image->order);
+  free(image->rules_seen);
   free(image);
 }
 
@@ -164,6 +166,13 @@ int imd_image_add(imd_image_t *image, const uint8_t *bytes, int len, uint32_t ru
 {
   if (image->built || len < 1 || len > IMD_MAX_DEPTH || rule >= (1u << 20))
     return IMD_ERR_ARG;
+
+  // A rule ID names one byte string, once, so that it is reported once
+  if (!image->rules_seen)
+    image->rules_seen = (uint64_t *)calloc((1u << 20) / 64, sizeof(uint64_t));
+  if ((image->rules_seen[rule >> 6] >> (rule & 63)) & 1u)
+    return IMD_ERR_ARG;
+  image->rules_seen[rule >> 6] |= 1ull << (rule & 63);
 
   int32_t node = 0;
   for (int i = 0; i < len; i++) {
@@ -529,6 +538,8 @@ int imd_image_build(imd_image_t *image)
   if (image->built)
     return IMD_ERR_ARG;
   image->built = 1;
+  free(image->rules_seen);
+  image->rules_seen = NULL;
   link_states(image);
   uint32_t next_line = place_nodes(image);
 

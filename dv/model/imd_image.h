@@ -45,9 +45,10 @@ typedef struct imd_image imd_image_t;
 // BUILDER
 // Patterns are added, then imd_image_build lays out the lines. A pattern is
 // 1 to 64 bytes with a 20-bit rule ID. The same bytes may be added again
-// under another ID. The image is header line 0, the root bitmap node at
-// line 1, every other node line in order of depth with the children of a
-// bitmap node on consecutive lines in byte order, then the match-list lines.
+// under another ID, and an ID used before is refused. The image is header
+// line 0, the root bitmap node at line 1, every other node line in order of
+// depth with the children of a bitmap node on consecutive lines in byte
+// order, then the match-list lines.
 // Runs of single-child states go into path nodes. A chain ends before a
 // state that is some failure target, after 42 states, or where it would
 // need a fourth slot. A pattern end without children after a chain is held

@@ -325,7 +325,7 @@ static int go_fail(walker_t *w, cursor_t *c, uint32_t line, int cached_root)
   const uint8_t *node = read_line(w, line);
   if (!node || !node_ok(w, node))
     return 0;
-  if (depth_of(node) >= c->depth)
+  if (depth_of(node) >= c->depth || (depth_of(node) == 0 && line != IMD_ROOT_LINE))
     return bad(w);
   c->line = line;
   c->node = line == IMD_ROOT_LINE ? w->root : node;
@@ -418,7 +418,7 @@ void imd_walk(const imd_region_t *region, imd_state_t start, const uint8_t *byte
     if (!node || !node_ok(&w, node))
       return;
     unsigned positions = kind_of(node) == IMD_KIND_PATH ? path_n(node) + path_leaf(node) : 1;
-    if (start.pos >= positions) {
+    if (start.pos >= positions || depth_of(node) == 0) {
       bad(&w);
       return;
     }
