@@ -23,7 +23,7 @@
 
 #define KIND_HEADER 4
 #define IMAGE_MAGIC 0x494D4431u
-#define IMAGE_VERSION 1
+#define IMAGE_VERSION 2
 
 // STATE
 typedef struct {
