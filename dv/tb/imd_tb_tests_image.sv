@@ -236,6 +236,8 @@
     endtask
   endclass
 
+  // The set of test_span holds no leaf, because the end of each long pattern
+  // needs four slots, so a second tenant matches a leaf across three segments.
   class test_span_image extends test_span;
     function new(imd_env env);
       super.new(env);
@@ -243,7 +245,13 @@
     endfunction
 
     task body();
+      int set_leaf;
       super.body();
+      set_leaf = fixed_set('{"jumpingly", "kx"}, 15);
+      tenant(1, set_leaf);
+      env.send(env.text(1, 4, 1, 0, "kkjum"));
+      env.send(env.text(1, 4, 0, 0, "pin"));
+      env.send(env.text(1, 4, 0, 1, "glyx"));
       check_image_kinds(env, "span");
     endtask
   endclass
