@@ -224,7 +224,8 @@ We counted both candidate layouts in the image builder on the set of
      - at least 2,675
 
 The chosen layout is 3,032 lines (194,048 bytes) against the 3,200 of the
-budget. Two chains per line could be smaller, but a chain that does not
+budget. The 2,000 patterns of 2 to 64 bytes of ``make
+test-matcher_throughput_min2`` take 2,814 lines. Two chains per line could be smaller, but a chain that does not
 start its line can only be reached by a pointer that also names the half,
 so ``next`` and every failure target would grow a position, and every pass
 would select one of two chain headers before its compare. We kept one chain
