@@ -200,14 +200,14 @@ comparing the state field, never by counting. Two kinds of link need no
 slot, because the lane can form them from the cached root bitmap.
 
 - A failure to the depth-1 node of the last byte, or to the root, as the
-  line's ``fdepth1`` bit chooses. Only failures to depth 2 and deeper take
-  a slot, about 3% of the states in the set above.
+  line's ``fdepth1`` bit chooses.
 - An output that is exactly the output of the depth-1 node of the last
-  byte. One-byte patterns give such an output to about 12% of all states,
-  and each would otherwise take a slot.
+  byte, which one-byte patterns give to many states.
 
-We counted both candidate layouts in the image builder on the set of
-``make test-image_budget``.
+In the image of ``make test-image_budget`` (63,272 states) only 1,791
+failures need a slot, while 5,883 states have an implicit output and would
+otherwise take a slot each. We counted both candidate layouts in the image
+builder on that set.
 
 .. list-table::
    :header-rows: 1
@@ -216,7 +216,7 @@ We counted both candidate layouts in the image builder on the set of
      - Lines
    * - bitmap nodes and path nodes without leaves, four pointers (previous format)
      - 5,397
-   * - tagged slots, leaves, no implicit outputs
+   * - tagged slots, leaves, implicit failures, no implicit outputs
      - 4,405
    * - tagged slots, leaves, implicit failures and outputs (chosen)
      - 3,032
@@ -225,13 +225,13 @@ We counted both candidate layouts in the image builder on the set of
 
 The chosen layout is 3,032 lines (194,048 bytes) against the 3,200 of the
 budget. The 2,000 patterns of 2 to 64 bytes of ``make
-test-matcher_throughput_min2`` take 2,814 lines. Two chains per line could be smaller, but a chain that does not
-start its line can only be reached by a pointer that also names the half,
-so ``next`` and every failure target would grow a position, and every pass
-would select one of two chain headers before its compare. We kept one chain
-per line and the compare of four positions out of 42. The implicit links
-carry most of the saving, and without them the tagged slots alone miss the
-budget by more than 1,200 lines.
+test-matcher_throughput_min2`` take 2,814 lines. Two chains per line could
+be smaller, but a chain that does not start its line can only be reached by
+a pointer that also names the half, so ``next`` and every failure target
+would grow a position, and every pass would select one of two chain headers
+before its compare. We kept one chain per line and the compare of four
+positions out of 42. The implicit outputs carry much of the saving, and
+without them the layout misses the budget by 1,205 lines.
 
 The worst case of a byte does not grow. A failure read always goes to a
 strictly shallower node, a goto into a leaf reads nothing and ``next`` ends

@@ -113,6 +113,12 @@ int imd_dpi_image_count(int handle, int what)
   return image ? (int)imd_image_count(image, what) : -1;
 }
 
+int imd_dpi_image_nodes(int handle)
+{
+  imd_image_t *image = image_of(handle);
+  return image ? (int)imd_image_nodes(image) : 0;
+}
+
 int imd_dpi_image_lines(int handle)
 {
   imd_image_t *image = image_of(handle);

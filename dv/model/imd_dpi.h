@@ -23,6 +23,7 @@ int  imd_dpi_image_set_paths(int handle, int on);
 // Lines of the built image: 0 bitmap nodes, 1 path nodes, 2 match lists
 int  imd_dpi_image_set_layout(int handle, int leaves, int implicit);
 int  imd_dpi_image_count(int handle, int what);
+int  imd_dpi_image_nodes(int handle);
 int  imd_dpi_image_lines(int handle);
 int  imd_dpi_image_line(int handle, int line, svBitVecVal *data);
 int  imd_dpi_image_state(int handle, int start_line, int start_pos, int *line, int *pos,

@@ -33,6 +33,7 @@ package imd_dpi_pkg;
   import "DPI-C" function int  imd_dpi_image_set_layout(input int handle, input int leaves,
                                                         input int implicit);
   import "DPI-C" function int  imd_dpi_image_count(input int handle, input int what);
+  import "DPI-C" function int  imd_dpi_image_nodes(input int handle);
   import "DPI-C" function int  imd_dpi_image_lines(input int handle);
   import "DPI-C" function int  imd_dpi_image_line(input int handle, input int line,
                                                   output bit [511:0] data);

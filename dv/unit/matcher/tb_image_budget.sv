@@ -96,6 +96,9 @@ module tb_image_budget;
     $display("%0d bitmap node lines, %0d path node lines, %0d match-list lines, %0d leaves in path nodes",
              imd_dpi_image_count(image, 0), imd_dpi_image_count(image, 1),
              imd_dpi_image_count(image, 2), imd_dpi_image_count(image, 3));
+    $display("%0d states, %0d failure slots, %0d runs of IDs, %0d implicit outputs, %0d path lines with fdepth1",
+             imd_dpi_image_nodes(image), imd_dpi_image_count(image, 5), imd_dpi_image_count(image, 6),
+             imd_dpi_image_count(image, 7), imd_dpi_image_count(image, 8));
     $display("other layouts: %0d lines without implicit outputs, %0d without leaves or implicit outputs, at least %0d with two chains per line",
              layout_lines(set, 1, 0), layout_lines(set, 0, 0), imd_dpi_image_count(image, 4));
     if (result != 0) begin
