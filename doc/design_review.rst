@@ -114,3 +114,81 @@ Second reading
      - isolation breach, stale state
      - A background sweep invalidates contexts of retired numbers, and no number is reused before a full sweep
      - ``flowctx_gen2``, ``flowctx_gen2_directed`` with a 2-bit generation set through the configuration struct, ``make model`` gen and nowindow runs. Epochs: ``flowctx_epoch1``, ``flowctx_epoch1_directed`` and ``flowctx_epoch1_migrate`` with a 1-bit epoch, and the epoch checks of ``image_small`` and ``image_full``. An epoch is compared only while the flow holds its pin, and a new image skips the number of the tenant's other live slot. At the top level ``top_epoch_wrap`` runs a reduced build with a 2-bit generation and a 2-bit epoch.
+
+Review of the image format with tagged slots
+--------------------------------------------
+
+Before the lane was changed for path nodes that hold leaves, tagged slots and
+implicit depth-1 links, one reviewer who got only the requirements, the
+architecture and the format section worked cases through the format. Its
+findings F1 to F12 follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - F1
+     - A 43-byte pattern on one path node of 42 states. The scan loop selected the compared byte out of 36 positions, so bytes 36 to 41 of the chain could not be compared.
+     - missed match
+     - lane
+     - lane
+   * - F2
+     - A leaf s_3 with a run of two IDs and a list pointer to a list line of depth 4, on a node whose ``depth`` field is 1. "A first list line deeper than the node" stops the tenant if read as the line's depth.
+     - false stop, missed matches
+     - The first list line is compared with the depth of the state whose output it starts (``depth + i``, and 1 for an implicit output).
+     - ``image_walk`` (60 random sets with leaves and list pointers on states past s_0), the top-level tests on images with path nodes
+   * - F3
+     - A failure slot pointing at the header, a ``next`` pointing at a list line, a list pointer at a bitmap node, and a failure to a second node of depth 0. Kinds 3 and 4 were not invalid, so none of these was a malformed image.
+     - malformed image not found
+     - Each use names the kind it expects (a node for gotos, ``next``, failures and start states, a bitmap node for the root and an implicit output, a list line for list pointers), and a node of depth 0 other than the root is malformed.
+     - The model's walk checks all of them. No corruption of the image builder makes these cases yet.
+   * - F4
+     - 600 IDs on one byte string need 74 list lines, past the 6-bit ``cont``. Patterns a^k with 33 IDs each make the output of a^52 read 259 list lines, past the cap of 256.
+     - unencodable rule set, false stop
+     - Both are limits of the format: at most 64 list lines per byte string and 256 per output. The image builder refuses a rule set that needs more, and the bound of 321 reads per byte holds under them.
+     - The builder's check (``IMD_ERR_LIST``). No test builds such a set yet.
+   * - F5
+     - One rule ID on "ab" and "b" is reported twice at the end of "ab", against one report per rule and end offset.
+     - duplicate report
+     - A rule ID belongs to exactly one byte string. The image builder refuses an ID given twice.
+     - The builder's check in ``imd_image_add``. No test gives an ID twice yet.
+   * - F6
+     - A piece that ends on a leaf whose output continues in a list line could end before reading it, and the next piece reports nothing for its start state.
+     - missed matches
+     - A context ends only after the output of its last state is complete.
+     - The model's walk. ``top_span_image`` ends segments inside and on leaves.
+   * - F7
+     - A child base of 8,190 and a rank of 5 give line 8,195. Formed in 13 bits it wraps to line 3 inside the region.
+     - malformed image not found
+     - ``child + rank(b)`` is formed in 14 bits and the region check is made on the sum.
+     - The model's walk. ``matcher_badrange`` and ``top_malformed`` cover a child base past the region.
+   * - F8
+     - A 64-byte pattern ends on a state of depth 64, while the requirements say no state is deeper than 63. A 6-bit depth in the saved state would break the next segment of the flow.
+     - false stop
+     - States run from depth 0 to 64 and ``depth`` is 7 bits in the state and the flow context. The 63-byte overlap still covers every owned match.
+     - ``top_deep``, ``top_deep_image``, ``top_path``
+   * - F9
+     - A load reads the region's length from the host, past the end of an image in a buffer of exactly ``n_lines`` lines.
+     - valid image refused
+     - The host buffer must hold the region's length in lines. Lines past ``n_lines`` are loaded and lie inside the region. The load check is unchanged, because a one-line image fails the root check of its first piece.
+     - ``image_small``
+   * - F10
+     - High bits of a line slot, an out bit past the states of the line, a bitmap node with ``out`` clear and inline IDs, a list line with ``n_ids`` 0 or with ``cont`` above 0 and ``next_vld`` clear had no stated outcome.
+     - model and design may differ
+     - Reserved fields and unused positions are ignored. A bitmap node with ``out`` clear reports nothing. A list line may hold 0 to 8 IDs, and ``next_vld`` clear ends the output.
+     - The model's walk
+   * - F11
+     - Eleven reading contexts fill every cycle with a granted offer, so a twelfth context walking a chain without reads finds no free RANK1 slot.
+     - starvation, latency
+     - lane
+     - lane
+   * - F12
+     - The requirements ask for at most as many contexts per lane as loop stages (eight), and the lane holds twelve.
+     - deviation from the requirements
+     - Outside the format. Recorded for the integrator.
+     -
