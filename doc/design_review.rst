@@ -190,5 +190,5 @@ findings F1 to F12 follow.
    * - F12
      - The requirements ask for at most as many contexts per lane as loop stages (eight), and the lane holds twelve.
      - deviation from the requirements
-     - Outside the format. Recorded for the integrator.
+     - Outside the image format, open
      -
