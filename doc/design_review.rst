@@ -146,7 +146,7 @@ findings F1 to F12 follow.
      - A failure slot pointing at the header, a ``next`` pointing at a list line, a list pointer at a bitmap node, and a failure to a second node of depth 0. Kinds 3 and 4 were not invalid, so none of these was a malformed image.
      - malformed image not found
      - Each use names the kind it expects (a node for gotos, ``next``, failures and start states, a bitmap node for the root and an implicit output, a list line for list pointers), and a node of depth 0 other than the root is malformed.
-     - The model's walk checks all of them. No corruption of the image builder makes these cases yet.
+     - ``image_walk`` and ``top_bad_slot_kind`` (a failure slot to the header line). The model's walk checks the other cases, for which the image builder has no corruption yet.
    * - F4
      - 600 IDs on one byte string need 74 list lines, past the 6-bit ``cont``. Patterns a^k with 33 IDs each make the output of a^52 read 259 list lines, past the cap of 256.
      - unencodable rule set, false stop

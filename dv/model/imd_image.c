@@ -1034,13 +1034,16 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     break;
   }
 
-  // s_0 fails through a slot to its own line, or to a line past any region
+  // s_0 fails through a slot to its own line, to a line past any region, or
+  // to the header
   case IMD_BAD_SLOT_DEEPER:
   case IMD_BAD_SLOT_RANGE:
+  case IMD_BAD_SLOT_KIND:
     a = pick_node(image, 2, &seed, keep_path_room);
     if (a < 0)
       return IMD_ERR_NO_SITE;
-    fail_first_to(line_of_node(image, a), kind == IMD_BAD_SLOT_DEEPER ? image->nodes[a].line : IMD_MAX_LINES - 1);
+    fail_first_to(line_of_node(image, a), kind == IMD_BAD_SLOT_DEEPER ? image->nodes[a].line
+                                          : kind == IMD_BAD_SLOT_RANGE ? IMD_MAX_LINES - 1 : 0);
     extra = first_miss(image, a, &seed);
     break;
 

@@ -1718,6 +1718,7 @@ package imd_tb_tests_pkg;
       "bad_run": begin test_bad_slot t = new(env, BadPathRun); test = t; end
       "bad_slot_deeper": begin test_bad_slot t = new(env, BadSlotDeeper); test = t; end
       "bad_slot_range": begin test_bad_slot t = new(env, BadSlotRange); test = t; end
+      "bad_slot_kind": begin test_bad_slot t = new(env, BadSlotKind); test = t; end
       "two_images": begin test_two_images t = new(env); test = t; end
       "byte_reads": begin test_byte_reads t = new(env); test = t; end
       "overlap_image": begin test_overlap_image t = new(env); test = t; end

@@ -4,6 +4,7 @@
   localparam int BadPathRun = 10;
   localparam int BadSlotDeeper = 12;
   localparam int BadSlotRange = 13;
+  localparam int BadSlotKind = 14;
 
   localparam int CountLeaves = 3;
   localparam int CountFailSlots = 5;
