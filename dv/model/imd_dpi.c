@@ -101,10 +101,22 @@ int imd_dpi_image_set_paths(int handle, int on)
   return image ? imd_image_set_paths(image, on) : IMD_ERR_ARG;
 }
 
+int imd_dpi_image_set_layout(int handle, int leaves, int implicit)
+{
+  imd_image_t *image = image_of(handle);
+  return image ? imd_image_set_layout(image, leaves, implicit) : IMD_ERR_ARG;
+}
+
 int imd_dpi_image_count(int handle, int what)
 {
   imd_image_t *image = image_of(handle);
   return image ? (int)imd_image_count(image, what) : -1;
+}
+
+int imd_dpi_image_nodes(int handle)
+{
+  imd_image_t *image = image_of(handle);
+  return image ? (int)imd_image_nodes(image) : 0;
 }
 
 int imd_dpi_image_lines(int handle)
@@ -200,6 +212,7 @@ int imd_dpi_walk_stat(int which)
   case 1:  return (int)last_walk.deep_misses;
   case 2:  return (int)last_walk.failure_reads;
   case 3:  return (int)last_walk.path_bytes;
+  case 4:  return (int)last_walk.byte_reads_max;
   default: return -1;
   }
 }
