@@ -360,6 +360,7 @@ module imd_lane import imd_pkg::*; #(
     logic              stopped;
     logic              bad;
     logic              output_hit;
+    logic              implicit;    // output of a depth-1 node, read first
     lane_step_e        step;        // next step
     line_t             line;
     logic [PosW-1:0]   cpos;
@@ -435,6 +436,7 @@ module imd_lane import imd_pkg::*; #(
       .start_list_vld_i(out_node.list_vld),
       .start_list_i    (out_node.list),
       .start_depth_i   (out_node.depth),
+      .start_node_i    (next_q.implicit),
       .start_offset_i  (next_q.offset),
       .line_valid_i    (ow_line),
       .line_ctx_i      (next_q.ctx),

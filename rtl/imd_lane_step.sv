@@ -75,7 +75,7 @@ module imd_lane_step
   logic                               p_pos_bad;
   logic       [           DepthW-1:0] p_depth;
   logic                               p_here_out;
-  line_t                              p_here_list;
+  path_out_t                          p_here;
   logic                               p_miss;
   logic                               p_next;
   logic                               p_out;
@@ -85,7 +85,7 @@ module imd_lane_step
   fail_code_e                         p_miss_code;
   line_t                              p_miss_ptr;
   logic       [           DepthW-1:0] p_miss_depth;
-  line_t                              p_out_list;
+  path_out_t                          p_out_list;
   logic       [           DepthW-1:0] p_out_depth;
   line_t                              p_next_line;
   logic       [           DepthW-1:0] p_next_depth;
@@ -105,7 +105,7 @@ module imd_lane_step
       .pos_bad_o   (p_pos_bad),
       .depth_o     (p_depth),
       .here_out_o  (p_here_out),
-      .here_list_o (p_here_list),
+      .here_o      (p_here),
       .miss_o      (p_miss),
       .next_o      (p_next),
       .out_o       (p_out),
@@ -187,8 +187,10 @@ module imd_lane_step
   next_t        next_d;
   next_t        next_q;
 
-  // Output of a path state, in the fields of a bitmap node without inline IDs.
-  function automatic logic [FieldW-1:0] path_output(line_t list, logic [DepthW-1:0] depth);
+  // Output of a path state, in the fields of a bitmap node. An implicit
+  // output names the depth-1 node of its last byte as its first line.
+  function automatic logic [FieldW-1:0] path_output(path_out_t found, line_t implicit_line,
+                                                    logic [DepthW-1:0] depth);
     // verilator lint_off UNUSEDSIGNAL
     bitmap_node_t out_fields;
     // verilator lint_on UNUSEDSIGNAL
@@ -196,8 +198,12 @@ module imd_lane_step
     out_fields.kind     = LineBitmap;
     out_fields.depth    = depth;
     out_fields.out      = 1'b1;
-    out_fields.list_vld = 1'b1;
-    out_fields.list     = list;
+    out_fields.n_inline = 4'(found.n_ids);
+    for (int unsigned i = 0; i < PathSlots; i++) begin
+      out_fields.ids[i] = found.ids[i];
+    end
+    out_fields.list_vld = found.list_vld || found.implicit;
+    out_fields.list     = found.implicit ? implicit_line : found.list;
     return out_fields[FieldW-1:0];
   endfunction
 
@@ -206,9 +212,21 @@ module imd_lane_step
     logic [UsedW-1:0] fail_unit;
     logic [RankW-1:0] fail_rank;
     logic             fail_hit;
+    logic [UsedW-1:0] out_unit;
+    logic [  LineW:0] out_sum;
+    logic [  LineW:0] child_sum;
+    logic [  LineW:0] root_sum;
+    logic [  LineW:0] fail_sum;
+    logic [  LineW:0] stop_sum;
+    logic [  LineW:0] here_sum;
     fields_node = bitmap_node_t'({(LineBits - FieldW)'(0), r2_q.fields});
-    node_child  = fields_node.child + line_t'(node_rank);
-    root_child  = r2_q.root_child + line_t'(root_rank[0]);
+
+    // Lines formed from a child base and a rank carry a 14th bit, which
+    // puts them past every region.
+    child_sum   = (LineW + 1)'(fields_node.child) + (LineW + 1)'(node_rank);
+    root_sum    = (LineW + 1)'(r2_q.root_child) + (LineW + 1)'(root_rank[0]);
+    node_child  = child_sum[LineW-1:0];
+    root_child  = root_sum[LineW-1:0];
     is_root     = (r2_q.line == line_t'(RootLine));
     is_path     = (fields_node.kind == LinePath);
     read_pass   = (r2_q.step != StepRoot) && (r2_q.step != StepPath);
@@ -219,6 +237,14 @@ module imd_lane_step
     fail_unit   = (p_stop_at == '0) ? UsedW'(PathBytes) : UsedW'(p_stop_at - 1'b1);
     fail_rank   = root_rank[fail_unit];
     fail_hit    = root_hit[fail_unit];
+    fail_sum    = (LineW + 1)'(r2_q.root_child) + (LineW + 1)'(fail_rank);
+    stop_sum    = (LineW + 1)'(r2_q.root_child) + (LineW + 1)'(root_rank[UsedW'(p_stop_at)]);
+
+    // The last byte of an implicit output's state is the byte consumed last,
+    // or the byte that led to s_0 for an output on arrival.
+    out_unit    = UsedW'(p_used - 1'b1);
+    out_sum     = (LineW + 1)'(r2_q.root_child) + (LineW + 1)'(root_rank[out_unit]);
+    here_sum    = (LineW + 1)'(r2_q.root_child) + (LineW + 1)'(root_rank[PathBytes]);
 
     // image checks
     bad         = r2_q.err;
@@ -231,8 +257,10 @@ module imd_lane_step
     end
     unique case (r2_q.step)
       StepRootLoad: bad = bad || (fields_node.depth != '0);
+      StepStart:    bad = bad || (fields_node.depth == '0);
       StepGoto:     bad = bad || (fields_node.depth != r2_q.exp);
-      StepFail:     bad = bad || (fields_node.depth >= r2_q.exp);
+      StepFail:     bad = bad || (fields_node.depth >= r2_q.exp) ||
+          ((fields_node.depth == '0) && !is_root);
       default:      ;
     endcase
     output_hit = (r2_q.step == StepGoto) && r2_q.owned && (is_path ? p_here_out : fields_node.out);
@@ -270,8 +298,14 @@ module imd_lane_step
       next_d.cpos     = r2_q.cpos;
       if (output_hit) begin
         next_d.output_hit = 1'b1;
-        next_d.fields     = path_output(p_here_list, p_depth);
+        next_d.implicit   = p_here.implicit;
+        next_d.fields     = path_output(p_here, here_sum[LineW-1:0], p_depth);
         next_d.step       = r2_q.at_last ? StepEnd : StepPath;
+        if (p_here.implicit && (!root_hit[PathBytes] || here_sum[LineW])) begin
+          next_d.output_hit = 1'b0;
+          next_d.bad        = 1'b1;
+          next_d.step       = StepEnd;
+        end
       end else if (r2_q.at_last) begin
         next_d.step = StepEnd;
       end else if (p_miss) begin
@@ -281,8 +315,9 @@ module imd_lane_step
             next_d.pos_add = UsedW'(p_stop_at) + 1'b1;
             next_d.cpos    = '0;
             if (root_hit[UsedW'(p_stop_at)]) begin
-              next_d.step = StepGoto;
-              next_d.line = r2_q.root_child + line_t'(root_rank[UsedW'(p_stop_at)]);
+              next_d.step = stop_sum[LineW] ? StepEnd : StepGoto;
+              next_d.bad  = stop_sum[LineW];
+              next_d.line = stop_sum[LineW-1:0];
               next_d.exp  = DepthW'(1);
             end else begin
               next_d.step     = (r2_q.ends && (32'(p_stop_at) + 1 == 32'(r2_q.avail))) ?
@@ -294,9 +329,9 @@ module imd_lane_step
             end
           end
           FailDepth1: begin
-            next_d.bad  = !fail_hit;
-            next_d.step = fail_hit ? StepFail : StepEnd;
-            next_d.line = r2_q.root_child + line_t'(fail_rank);
+            next_d.bad  = !fail_hit || fail_sum[LineW];
+            next_d.step = next_d.bad ? StepEnd : StepFail;
+            next_d.line = fail_sum[LineW-1:0];
             next_d.exp  = p_miss_depth;
             next_d.cpos = '0;
           end
@@ -325,8 +360,14 @@ module imd_lane_step
         next_d.st_depth   = p_out_depth;
         next_d.step       = ran_out ? StepEnd : StepPath;
         next_d.output_hit = p_out;
-        next_d.fields     = path_output(p_out_list, p_out_depth);
+        next_d.implicit   = p_out_list.implicit;
+        next_d.fields     = path_output(p_out_list, out_sum[LineW-1:0], p_out_depth);
         next_d.offset     = r2_q.offset + off_t'(p_used);
+        if (p_out && p_out_list.implicit && (!root_hit[out_unit] || out_sum[LineW])) begin
+          next_d.output_hit = 1'b0;
+          next_d.bad        = 1'b1;
+          next_d.step       = StepEnd;
+        end
       end
     end else begin
       next_d.output_hit = output_hit;
@@ -334,7 +375,8 @@ module imd_lane_step
       if (r2_q.at_last) begin
         next_d.step = StepEnd;
       end else if (node_hit) begin
-        next_d.step    = StepGoto;
+        next_d.step    = child_sum[LineW] ? StepEnd : StepGoto;
+        next_d.bad     = child_sum[LineW];
         next_d.line    = node_child;
         next_d.exp     = fields_node.depth + 1'b1;
         next_d.pos_add = UsedW'(1);
@@ -342,7 +384,8 @@ module imd_lane_step
         // failure to the root, resolved with the cached root rank
         next_d.pos_add = UsedW'(1);
         if (!is_root && root_hit[0]) begin
-          next_d.step = StepGoto;
+          next_d.step = root_sum[LineW] ? StepEnd : StepGoto;
+          next_d.bad  = root_sum[LineW];
           next_d.line = root_child;
           next_d.exp  = DepthW'(1);
         end else begin

@@ -24,6 +24,7 @@ module imd_outwalk
     input logic start_list_vld_i,
     input line_t start_list_i,
     input logic [DepthW-1:0] start_depth_i,
+    input logic start_node_i,  // first line is the depth-1 node of an implicit output
     input off_t start_offset_i,
     // returned match-list line
     input logic line_valid_i,
@@ -64,7 +65,8 @@ module imd_outwalk
   typedef enum logic [1:0] {
     ExpFirst,
     ExpCont,
-    ExpSuffix
+    ExpSuffix,
+    ExpNode     // depth-1 bitmap node of an implicit output
   } ow_expect_e;
 
   // CONTEXT STATE
@@ -87,13 +89,24 @@ module imd_outwalk
   // LINE CHECKS
   logic [3:0] line_n_ids;
   logic line_more;
+  line_t line_next;
+  logic [DepthW-1:0] line_depth;
+  // verilator lint_off UNUSEDSIGNAL
+  bitmap_node_t line_node;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     logic [5:0] cont_expected;
+    line_node = bitmap_node_t'(line_i);
     cont_expected = prev_cont_q[line_ctx_i] - 6'd1;
-    line_bad_o = line_err_i || (line_i.kind != LineList) || (line_i.n_ids == '0) ||
+    line_bad_o = line_err_i || (line_i.kind != LineList) ||
         (line_i.n_ids > 4'(IdsPerLine)) || (32'(lines_q[line_ctx_i]) >= MaxListLines);
     unique case (expect_q[line_ctx_i])
+      ExpNode: begin
+        line_bad_o = line_err_i || (line_node.kind != LineBitmap) ||
+            (line_node.depth != DepthW'(1)) || !line_node.out ||
+            (line_node.n_inline > 4'(InlineIds));
+      end
       ExpFirst: begin
         line_bad_o = line_bad_o || (line_i.depth > prev_depth_q[line_ctx_i]);
       end
@@ -106,8 +119,17 @@ module imd_outwalk
       end
     endcase
     line_bad_o = line_valid_i && !line_stop_i && line_bad_o;
-    line_n_ids = line_i.n_ids;
-    line_more  = line_i.next_vld;
+    if (expect_q[line_ctx_i] == ExpNode) begin
+      line_n_ids = line_node.n_inline;
+      line_more  = line_node.list_vld;
+      line_next  = line_node.list;
+      line_depth = line_node.depth;
+    end else begin
+      line_n_ids = line_i.n_ids;
+      line_more  = line_i.next_vld;
+      line_next  = line_i.next;
+      line_depth = line_i.depth;
+    end
   end
 
   // REPORT SELECTION
@@ -219,7 +241,7 @@ module imd_outwalk
                 offset_q[c] <= start_offset_i;
                 more_q[c] <= start_list_vld_i;
                 line_q[c] <= start_list_i;
-                expect_q[c] <= ExpFirst;
+                expect_q[c] <= start_node_i ? ExpNode : ExpFirst;
                 prev_depth_q[c] <= start_depth_i;
                 lines_q[c] <= '0;
               end
@@ -268,11 +290,12 @@ module imd_outwalk
                   ids_q[c]        <= line_i.ids;
                   idx_q[c]        <= '0;
                   more_q[c]       <= line_more;
-                  line_q[c]       <= line_i.next;
-                  expect_q[c]     <= (line_i.cont != '0) ? ExpCont : ExpSuffix;
-                  prev_depth_q[c] <= line_i.depth;
+                  line_q[c]       <= line_next;
+                  expect_q[c]     <= (expect_q[c] == ExpNode) ? ExpFirst :
+                      (line_i.cont != '0) ? ExpCont : ExpSuffix;
+                  prev_depth_q[c] <= line_depth;
                   prev_cont_q[c]  <= line_i.cont;
-                  lines_q[c]      <= lines_q[c] + 1'b1;
+                  lines_q[c]      <= lines_q[c] + LinesW'(expect_q[c] != ExpNode);
                   if (drop_q[c]) begin
                     n_drops_q[c] <= n_drops_q[c] + count_t'(line_n_ids);
                     n_q[c]       <= '0;

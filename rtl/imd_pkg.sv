@@ -167,29 +167,54 @@ package imd_pkg;
   } bitmap_node_t;
 
   // Path-compressed node, one 512-bit line
-  localparam int unsigned PathStates = 36;
-  localparam int unsigned PathPtrs   = 4;
+  localparam int unsigned PathStates = 42;  // states with a goto
+  localparam int unsigned PathSlots  = 3;
 
   typedef enum logic [1:0] {
     FailRoot   = 2'd0,
     FailDepth1 = 2'd1,   // depth-1 node of the consumed byte
-    FailPtr    = 2'd2,   // next explicit pointer
+    FailPtr    = 2'd2,   // failure slot
     FailBad    = 2'd3
   } fail_code_e;
 
+  typedef enum logic [2:0] {
+    SlotEmpty = 3'd0,    // or a later slot of a run of IDs
+    SlotFail  = 3'd1,
+    SlotList  = 3'd2,
+    SlotIds1  = 3'd3,    // runs of one to three inline rule IDs
+    SlotIds2  = 3'd4,
+    SlotIds3  = 3'd5
+  } slot_tag_e;
+
   typedef struct packed {
-    logic [PathStates-1:0][7:0]       bytes;   // byte_i, goto of s_i
-    logic [PathPtrs-1:0][LineW-1:0]   ptr;     // explicit pointers in chain order
-    fail_code_e [PathStates-1:0]      fcode;
-    logic [PathStates-1:0]            out;
-    logic [23:0]                      rsvd1;
-    logic [7:0]                       lead;    // byte of the goto into s_0
-    line_t                            next;    // line reached from s_(n-1)
-    logic [1:0]                       rsvd0;
-    logic [5:0]                       n;       // states in the chain, 1 to PathStates
-    logic [DepthW-1:0]                depth;   // depth of s_0
-    line_type_e                       kind;
+    logic [RuleW-1:0] value;  // line in the low LineW bits, or a rule ID
+    logic [5:0]       state;
+    slot_tag_e        tag;
+  } path_slot_t;
+
+  typedef struct packed {
+    logic [PathStates-1:0][7:0]      bytes;   // byte_i, goto of s_i
+    logic [4:0]                      rsvd1;
+    path_slot_t [PathSlots-1:0]      slot;
+    logic                            rsvd0;
+    logic [PathStates:0]             out;     // s_0 to s_n
+    logic [7:0]                      lead;    // byte of the goto into s_0
+    line_t                           next;    // line reached from s_(n-1)
+    logic                            fdepth1; // a state without a failure slot fails to depth 1
+    logic                            leaf;    // the line holds the leaf s_n
+    logic [5:0]                      n;       // states with a goto, 1 to PathStates
+    logic [DepthW-1:0]               depth;   // depth of s_0
+    line_type_e                      kind;
   } path_node_t;
+
+  // Output of a path state as its slots give it
+  typedef struct packed {
+    logic                            implicit;  // the output of the depth-1 node of its last byte
+    logic                            list_vld;
+    line_t                           list;
+    logic [1:0]                      n_ids;
+    logic [PathSlots-1:0][RuleW-1:0] ids;
+  } path_out_t;
 
   // Next step of a lane context
   typedef enum logic [2:0] {

@@ -18,6 +18,9 @@ $(eval $(call vtest,matcher_pathcode,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),
 $(eval $(call vtest,matcher_pathcount,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),30,+mode=pathcount +segments=120))
 $(eval $(call vtest,matcher_pathptrs,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),31,+mode=pathptrs +segments=120))
 $(eval $(call vtest,matcher_pathnext,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),32,+mode=pathnext +segments=120))
+$(eval $(call vtest,matcher_slotdeeper,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),35,+mode=slotdeeper +segments=120))
+$(eval $(call vtest,matcher_slotrange,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),36,+mode=slotrange +segments=120))
+$(eval $(call vtest,matcher_slotkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),37,+mode=slotkind +segments=120))
 $(eval $(call vtest,matcher_throughput,tb_matcher,$(MATCHER_SRC),,19,+mode=throughput +window=20000))
 $(eval $(call vtest,matcher_throughput_min2,tb_matcher,$(MATCHER_SRC),,34,+mode=throughput +window=20000 +min_len=2))
 
