@@ -149,15 +149,50 @@ in RSP2. Its passes along the chain make no read and take the RANK1 slot of
 a cycle whose offers won no grant, as root steps do.
 
 We compare four chain bytes per pass. RANK1 selects the chain byte at each
-compared position out of 36, compares it and starts one root-bitmap rank per
+compared position out of 42, compares it and starts one root-bitmap rank per
 compared byte beside the node-bitmap rank, because a mismatch at any of them
 may fail to the root or to a depth-1 node in the same pass. RANK2 then finds
 the first stop and selects among those ranks. Every further byte adds a
 256-bit rank unit to RANK1 and a level to the stop priority and the rank
 selection in RANK2, while random text leaves most chains at their first
 byte. Four bytes keep both stages within the 2.222 ns period (see Budgets)
-and walk a 36-state chain in nine passes. The window RAM returns one 32-byte
-chunk per read, so a pass never compares across a chunk boundary.
+and walk a 42-state chain in eleven passes. The window RAM returns one
+32-byte chunk per read, so a pass never compares across a chunk boundary.
+
+RANK1 also decodes the three slots of the path line. Each slot's state field
+is compared against the five states the pass can stop on (s_pos to
+s_pos+4), which gives for each of them its failure slot, its list slot and
+its run of IDs, and RANK2 picks the one of the stop. A state without a
+failure slot fails by ``fdepth1`` to the depth-1 node of its last byte or to
+the root, both found on the cached root rank the pass already starts, and a
+failure slot holding the root line fails to the root without a read. The
+whole-line checks of the slots (undefined tag, a run past the last slot, a
+slot past the chain, two slots of one kind for a state, a list or run on a
+state without output) are three small compares per slot and run on every
+read of the line, whatever state the context is on.
+
+A leaf is compared like any chain state, except that no byte matches it. An
+output of a path state goes to the output walker as a bitmap node's does,
+with the run's IDs inline and the list slot as its list. An implicit output
+hands the walker the depth-1 line as its first line to read. The walker
+reads it through the context's list-read path, checks that it is a bitmap
+node of depth 1 with ``out`` set, and then unrolls its inline IDs and list.
+It is charged as one node read and does not count towards the 256 list
+lines. A child base plus a rank is formed in 14 bits, and a carry into the
+14th bit is a pointer out of region, so it stops the tenant without a read.
+
+The reads per cycle of the 16-lane matcher bench (``make
+test-matcher_throughput_min2``) follow how many contexts its feed keeps
+busy. We profiled the window on the previous format. On random text with
+2,000 patterns of 2 to 64 bytes nearly every byte is one read of a depth-1
+bitmap node (97% of the reads), path lines take 3.8%, and no list line is
+read. The bank halves are evenly loaded (0.454 to 0.494 reads per cycle
+each), and the output walker holds 0.02 contexts on average. What moves the
+figure is the bench. It starts all 192 pieces together, they are of one
+length and end together, and it refills one piece per cycle, so the free
+contexts average between 6.1 and 19.3 with only the seed changed, and the
+reads per cycle between 14.98 and 14.30 with them. A fed lane issues about
+0.95 reads per cycle in every run.
 
 The lane is split by function into these modules.
 
@@ -179,11 +214,11 @@ The lane is split by function into these modules.
    * - ``imd_lane_rank``
      - node and root bitmap ranks
    * - ``imd_lane_path``
-     - chained compare, pointer allocation and path-line checks
+     - chained compare, slot decode and path-line checks
    * - ``imd_lane_end``
      - final states, read charges, context release
    * - ``imd_outwalk``
-     - output unrolling and report slots
+     - output unrolling and report slots, the depth-1 line of an implicit output
 
 Image layout
 ------------

@@ -23,7 +23,9 @@ package lanesmoke_pkg;
   // Every pattern node keeps all its IDs in list lines as well, so a suffix
   // link can enter any pattern's list at its first line. With paths set, runs
   // of single-child states become path-compressed nodes, cut where a state is
-  // a failure target, at PathStates states or at PathPtrs pointers.
+  // a failure target, at PathStates states or at PathSlots slots. A chain
+  // fails to depth 1 without a slot when its first state does, and to the
+  // root otherwise. Every output of a chain state is a list slot.
   class image_builder;
     int          kids      [$][int];  // node -> byte -> child node
     int          in_byte   [$];  // byte of the goto into the node
@@ -88,6 +90,12 @@ package lanesmoke_pkg;
       return 2;
     endfunction
 
+    // slots a chain state needs on a line with the given fdepth1
+    function int slot_cost(int n, bit fdepth1);
+      int code = fail_code(n);
+      return int'((code == 2) || (code == (fdepth1 ? 0 : 1))) + int'(has_out(n));
+    endfunction
+
     function bit has_out(int n);
       return (ids[n].size() > 0) || (dict[n] >= 0);
     endfunction
@@ -142,14 +150,15 @@ package lanesmoke_pkg;
         if (paths && n != 0 && kids[n].size() == 1) begin
           int chain[$];
           int cur = n;
-          int ptrs = int'(fail_code(n) == 2) + int'(has_out(n));
+          bit fdepth1 = (fail_code(n) == 1);
+          int ptrs = slot_cost(n, fdepth1);
           chain.push_back(n);
           forever begin
             int u = only_child(cur);
-            int cost = int'(fail_code(u) == 2) + int'(has_out(u));
+            int cost = slot_cost(u, fdepth1);
             if (kids[u].size() != 1 || target.exists(
                     u
-                ) || chain.size() == max_chain || ptrs + cost > PathPtrs)
+                ) || chain.size() == max_chain || ptrs + cost > PathSlots)
               break;
             chain.push_back(u);
             ptrs += cost;
@@ -189,21 +198,31 @@ package lanesmoke_pkg;
         int n = heads[k];
         if (chain_of.exists(n)) begin
           path_node_t path;
-          int n_ptr = 0;
+          int n_slot = 0;
           int chain[$] = chain_of[n];
           path = '0;
           path.kind = LinePath;
           path.depth = DepthW'(depth[n]);
           path.n = 6'(chain.size());
+          path.fdepth1 = (fail_code(n) == 1);
           path.next = line_t'(node_line[only_child(chain[chain.size()-1])]);
           path.lead = 8'(in_byte[n]);
           foreach (chain[i]) begin
             path.bytes[i] = 8'(in_byte[only_child(chain[i])]);
-            path.fcode[i] = fail_code_e'(fail_code(chain[i]));
             path.out[i]   = has_out(chain[i]);
-            if (fail_code(chain[i]) == 2) path.ptr[n_ptr++] = line_t'(node_line[fail[chain[i]]]);
+            if (slot_cost(chain[i], path.fdepth1) > int'(has_out(chain[i]))) begin
+              path.slot[n_slot].tag   = SlotFail;
+              path.slot[n_slot].state = 6'(i);
+              path.slot[n_slot].value = RuleW'((fail[chain[i]] == 0) ? RootLine : node_line[fail[chain[i]]]);
+              n_slot++;
+            end
+            if (has_out(chain[i])) begin
+              path.slot[n_slot].tag   = SlotList;
+              path.slot[n_slot].state = 6'(i);
+              path.slot[n_slot].value = RuleW'(out_list(chain[i]));
+              n_slot++;
+            end
           end
-          foreach (chain[i]) if (has_out(chain[i])) path.ptr[n_ptr++] = line_t'(out_list(chain[i]));
           mem.line[base+node_line[n]] = path;
         end else begin
           bitmap_node_t node;
@@ -389,14 +408,49 @@ package lanesmoke_pkg;
     function bit node_ok(logic [LineBits-1:0] data);
       bitmap_node_t node = bitmap_node_t'(data);
       path_node_t path = path_node_t'(data);
-      int ptrs = 0;
-      if (node.kind == LineBitmap) return node.n_inline <= InlineIds;
+      int covered = 0;
+      bit seen[3][int];
+      if (node.kind == LineBitmap) return node.n_inline <= InlineIds && node.depth <= MaxDepth;
       if (path.kind != LinePath || path.n == 0 || path.n > PathStates) return 0;
-      for (int i = 0; i < path.n; i++) begin
-        if (path.fcode[i] == FailBad) return 0;
-        ptrs += int'(path.fcode[i] == FailPtr) + int'(path.out[i]);
+      if (int'(path.depth) + int'(path.n) > MaxDepth) return 0;
+      for (int k = 0; k < PathSlots; k++) begin
+        int tag = int'(path.slot[k].tag);
+        int state = int'(path.slot[k].state);
+        int group;
+        if (covered > 0) begin
+          covered--;
+          if (tag != 0) return 0;
+          continue;
+        end
+        if (tag == 0) continue;
+        if (tag > 5) return 0;
+        if (state > path.n || (state == path.n && !path.leaf)) return 0;
+        group = (tag < 3) ? tag - 1 : 2;
+        if (seen[group].exists(state)) return 0;
+        seen[group][state] = 1;
+        if (tag != 1 && !path.out[state]) return 0;
+        if (tag >= 3) begin
+          covered = tag - 3;
+          if (k + covered >= PathSlots) return 0;
+        end
       end
-      return ptrs <= PathPtrs;
+      return 1;
+    endfunction
+
+    // Slot of the given tag that names state i, -1 for none
+    static function int slot_of(path_node_t path, int i, int tag);
+      int covered = 0;
+      for (int k = 0; k < PathSlots; k++) begin
+        int t = int'(path.slot[k].tag);
+        if (covered > 0) begin
+          covered--;
+          continue;
+        end
+        if (t >= 3) covered = t - 3;
+        if (int'(path.slot[k].state) != i) continue;
+        if (t == tag || (tag == 3 && t >= 3 && t <= 5)) return k;
+      end
+      return -1;
     endfunction
 
     // Reads a node line and checks it, false when the image is malformed.
@@ -413,17 +467,38 @@ package lanesmoke_pkg;
       return int'(data[10:4]);
     endfunction
 
-    // Output of path state i: no inline IDs, its list from the pointer after
-    // the failure pointers and the outputs of s_0 to s_(i-1).
-    function void path_output(path_node_t path, int i, int e);
+    // Output of path state i: a run of IDs and a list slot, or else the
+    // whole output of the depth-1 node of its last byte.
+    function void path_output(path_node_t path, int i, int e, bitmap_node_t root);
       bitmap_node_t as_node;
-      int at = 0;
-      for (int k = 0; k < path.n; k++) at += int'(path.fcode[k] == FailPtr);
-      for (int k = 0; k < i; k++) at += int'(path.out[k]);
+      int run = slot_of(path, i, 3);
+      int list = slot_of(path, i, 2);
       as_node = '0;
       as_node.depth = DepthW'(path.depth + i);
-      as_node.list_vld = 1'b1;
-      as_node.list = path.ptr[at];
+      if (run >= 0 || list >= 0) begin
+        if (run >= 0) begin
+          as_node.n_inline = 4'(int'(path.slot[run].tag) - 2);
+          for (int k = 0; k < int'(as_node.n_inline); k++) as_node.ids[k] = path.slot[run+k].value;
+        end
+        if (list >= 0) begin
+          as_node.list_vld = 1'b1;
+          as_node.list = path.slot[list].value[LineW-1:0];
+        end
+      end else begin
+        int last = (i == 0) ? path.lead : path.bytes[i-1];
+        logic [LineBits-1:0] data;
+        if (!root.bitmap[last]) begin
+          malformed = 1;
+          return;
+        end
+        if (!read(root.child + rank(root.bitmap, last), data)) return;
+        as_node = bitmap_node_t'(data);
+        if (as_node.kind != LineBitmap || as_node.depth != 1 || !as_node.out ||
+            as_node.n_inline > InlineIds) begin
+          malformed = 1;
+          return;
+        end
+      end
       output_of(as_node, e);
     endfunction
 
@@ -450,7 +525,8 @@ package lanesmoke_pkg;
         if (!read_checked(start.line, cur)) return;
         line = start.line;
         pos  = start.pos;
-        if (pos >= ((cur[3:0] == LinePath) ? int'(cur[16:11]) : 1)) begin
+        if (pos >= ((cur[3:0] == LinePath) ? int'(cur[16:11]) + int'(cur[17]) : 1) ||
+            depth_of(cur) == 0) begin
           malformed = 1;
           return;
         end
@@ -480,39 +556,36 @@ package lanesmoke_pkg;
             end
           end else begin
             path_node_t path = path_node_t'(cur);
-            if (path.bytes[pos] == b) begin
-              if (pos + 1 == path.n) begin
+            if (pos < path.n && path.bytes[pos] == b) begin
+              if (pos + 1 == path.n && !path.leaf) begin
                 to = path.next;
                 expected = path.depth + path.n;
                 is_goto = 1;
               end else begin
                 pos++;
                 if (path.out[pos] && j >= own) begin
-                  path_output(path, pos, j);
+                  path_output(path, pos, j, root);
                   if (malformed) return;
                 end
                 break;
               end
             end else begin
               int consumed = (pos == 0) ? path.lead : path.bytes[pos-1];
-              int n_fail = 0;
-              for (int k = 0; k < pos; k++) n_fail += int'(path.fcode[k] == FailPtr);
-              unique case (path.fcode[pos])
-                FailRoot: begin
-                  cur  = root;
-                  line = RootLine;
-                  pos  = 0;
-                  continue;
+              int fail_slot = slot_of(path, pos, 1);
+              if (fail_slot >= 0 && path.slot[fail_slot].value[LineW-1:0] != line_t'(RootLine)) begin
+                to = path.slot[fail_slot].value[LineW-1:0];
+              end else if (fail_slot < 0 && path.fdepth1) begin
+                if (!root.bitmap[consumed]) begin
+                  malformed = 1;
+                  return;
                 end
-                FailDepth1: begin
-                  if (!root.bitmap[consumed]) begin
-                    malformed = 1;
-                    return;
-                  end
-                  to = root.child + rank(root.bitmap, consumed);
-                end
-                default: to = path.ptr[n_fail];
-              endcase
+                to = root.child + rank(root.bitmap, consumed);
+              end else begin
+                cur  = root;
+                line = RootLine;
+                pos  = 0;
+                continue;
+              end
               expected = path.depth + pos;
               is_goto  = 0;
             end
@@ -520,7 +593,8 @@ package lanesmoke_pkg;
 
           // arrive at a line by goto or failure
           if (!read_checked(to, data)) return;
-          if (is_goto ? (depth_of(data) != expected) : (depth_of(data) >= expected)) begin
+          if (is_goto ? (depth_of(data) != expected) :
+              ((depth_of(data) >= expected) || (depth_of(data) == 0 && to != RootLine))) begin
             malformed = 1;
             return;
           end
@@ -532,7 +606,7 @@ package lanesmoke_pkg;
             bitmap_node_t node = bitmap_node_t'(cur);
             path_node_t   path = path_node_t'(cur);
             if (node.kind == LineBitmap && node.out) output_of(node, j);
-            if (path.kind == LinePath && path.out[0]) path_output(path, 0, j);
+            if (path.kind == LinePath && path.out[0]) path_output(path, 0, j, root);
             if (malformed) return;
           end
           break;

@@ -975,7 +975,7 @@ module tb_lanesmoke;
     int first_job = jobs.size();
     int reads_start = reads_before(8);
     int passes_start = path_passes;
-    int lengths[5] = '{2, 3, 36, 37, 38};
+    int lengths[5] = '{2, 3, PathStates, PathStates + 1, PathStates + 2};
     bytes_t patterns[5];
     foreach (lengths[k]) begin
       patterns[k] = run_bytes(1 + 8'h30 * k, lengths[k]);
@@ -992,9 +992,10 @@ module tb_lanesmoke;
              ));
     end
     begin
-      int tail = image.node_of_bytes(patterns[4], 37);
+      int tail = image.node_of_bytes(patterns[4], PathStates + 1);
       if (image.node_pos[tail] != 0 || path_at(base, image.node_line[tail]).n != 1)
-        fail("chains: a chain of 37 states is not split after 36");
+        fail($sformatf("chains: a chain of %0d states is not split after %0d", PathStates + 1,
+                       PathStates));
     end
     foreach (patterns[k]) begin
       bytes_t text = cat(str_bytes("zz"), patterns[k]);
@@ -1039,7 +1040,8 @@ module tb_lanesmoke;
     code2.add_str("abcdefghijk", 2);
     code2.build(mem, 4600, 1);
     probe = path_at(4500, code1.line_of("kp"));
-    if (probe.fcode[0] != FailDepth1) fail("fail codes: s_0 of kp does not fail by code 1");
+    if (!probe.fdepth1 || ref_walk::slot_of(probe, 0, 1) >= 0)
+      fail("fail codes: s_0 of kp does not fail to depth 1");
     for (int k = 1; k <= chain0.len(); k++) begin
       add_whole(code0, 9, str_bytes({chain0.substr(0, k - 1), "Z"}), 4400, 1);
       add_whole(code0, 9, str_bytes({chain0.substr(0, k - 1), "y"}), 4400, 1);
@@ -1198,14 +1200,14 @@ module tb_lanesmoke;
     path_node_t probe;
     string names[10] = '{
         "n 0",
-        "n 37",
-        "code 3",
-        "too few pointers",
+        "n 43",
+        "undefined tag",
+        "run past the last slot",
         "next out of region",
-        "pointer out of region",
+        "failure slot out of region",
         "next not one deeper",
         "failure not shallower",
-        "code 1 without a root child",
+        "depth-1 failure without a root child",
         "start past the chain"
     };
     clean.add_str("klmnopq", 1);
@@ -1226,26 +1228,30 @@ module tb_lanesmoke;
       path = path_at(base[k], at);
       unique case (k)
         0: path.n = 0;
-        1: path.n = 37;
-        2: path.fcode[3] = FailBad;
-        3: path.out = '1;
+        1: path.n = 6'(PathStates + 1);
+        2: path.slot[2].tag = slot_tag_e'(3'd6);
+        3: begin
+          path.slot[2].tag   = SlotIds2;
+          path.slot[2].state = '0;
+          path.out[0]        = 1'b1;
+        end
         4: path.next = line_t'(bad[k].n_lines + 3);
         5: begin
           at = bad[k].line_of("xmnu");
           path = path_at(base[k], at);
-          path.ptr[0] = line_t'(bad[k].n_lines);
+          path.slot[ref_walk::slot_of(path, 2, 1)].value = RuleW'(bad[k].n_lines);
         end
         6: path.next = line_t'(bad[k].line_of("m"));
         7: begin
-          // the code-2 pointer of xmn leads to a line as deep as xmn
+          // the failure slot of xmn leads to a line as deep as xmn
           at = bad[k].line_of("xmnu");
           path = path_at(base[k], at);
-          path.ptr[0] = line_t'(bad[k].line_of("mnz"));
+          path.slot[ref_walk::slot_of(path, 2, 1)].value = RuleW'(bad[k].line_of("mnz"));
         end
         8: begin
           at = bad[k].line_of("xmnu");
           path = path_at(base[k], at);
-          path.fcode[3] = FailDepth1;
+          path.fdepth1 = 1'b1;
         end
         default: begin
           starts[k].line  = line_t'(at);
@@ -1256,7 +1262,7 @@ module tb_lanesmoke;
       mem.line[base[k]+at] = path;
     end
     probe = path_at(base[5], bad[5].line_of("xmnu"));
-    if (probe.fcode[2] != FailPtr)
+    if (ref_walk::slot_of(probe, 2, 1) < 0)
       fail("path malformed: xmnu does not fail by an explicit pointer");
     for (int k = 0; k < 10; k++) begin
       int blocks[$];
