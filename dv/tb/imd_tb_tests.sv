@@ -1674,6 +1674,7 @@ package imd_tb_tests_pkg;
 
 `include "imd_tb_tests_cover.sv"
 `include "dv/tb/imd_tb_tests_report.sv"
+`include "imd_tb_tests_image.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1726,6 +1727,18 @@ package imd_tb_tests_pkg;
       "ring_fail_mid": begin test_ring_fail_mid t = new(env); test = t; end
       "bridge_pieces": begin test_bridge_pieces t = new(env); test = t; end
       "latency_ring_fail": begin test_latency_ring_fail t = new(env); test = t; end
+      "bad_tag": begin test_bad_slot t = new(env, BadPathTag); test = t; end
+      "bad_run": begin test_bad_slot t = new(env, BadPathRun); test = t; end
+      "bad_slot_deeper": begin test_bad_slot t = new(env, BadSlotDeeper); test = t; end
+      "bad_slot_range": begin test_bad_slot t = new(env, BadSlotRange); test = t; end
+      "bad_slot_kind": begin test_bad_slot t = new(env, BadSlotKind); test = t; end
+      "two_images": begin test_two_images t = new(env); test = t; end
+      "byte_reads": begin test_byte_reads t = new(env); test = t; end
+      "overlap_image": begin test_overlap_image t = new(env); test = t; end
+      "span_image": begin test_span_image t = new(env); test = t; end
+      "deep_image": begin test_deep_image t = new(env); test = t; end
+      "swap_image": begin test_swap_image t = new(env); test = t; end
+      "path_loops_image": begin test_path_loops_image t = new(env); test = t; end
       default: begin
         $display("unknown test %s", name);
         $display("TEST FAILED");

@@ -80,6 +80,20 @@ $(eval $(call toptest,top_tenant_reset,top_build_small,52,+TEST=tenant_reset))
 $(eval $(call toptest,top_head_wrap,top_build_small,53,+TEST=head_wrap,1200))
 $(eval $(call toptest,top_two_live,top_build_small,54,+TEST=two_live))
 $(eval $(call toptest,top_refusals,top_build_small,55,+TEST=refusals))
+# Image format: malformed slots, two full images in one tenant, the reads
+# of one byte, and the corner cases on images with leaves in path nodes
+$(eval $(call toptest,top_bad_tag,top_build_small,51,+TEST=bad_tag))
+$(eval $(call toptest,top_bad_run,top_build_small,52,+TEST=bad_run))
+$(eval $(call toptest,top_bad_slot_deeper,top_build_small,53,+TEST=bad_slot_deeper))
+$(eval $(call toptest,top_bad_slot_range,top_build_small,54,+TEST=bad_slot_range))
+$(eval $(call toptest,top_bad_slot_kind,top_build_small,57,+TEST=bad_slot_kind))
+$(eval $(call toptest,top_two_images,top_build_full,55,+TEST=two_images,1200))
+$(eval $(call toptest,top_byte_reads,top_build_small,56,+TEST=byte_reads))
+$(eval $(call toptest,top_overlap_image,top_build_small,13,+TEST=overlap_image))
+$(eval $(call toptest,top_span_image,top_build_small,3,+TEST=span_image))
+$(eval $(call toptest,top_deep_image,top_build_small,4,+TEST=deep_image))
+$(eval $(call toptest,top_swap_image,top_build_small,21,+TEST=swap_image))
+$(eval $(call toptest,top_path_loops_image,top_build_small,37,+TEST=path_loops_image))
 
 # Performance at full size, each judged against its target
 $(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughput))
