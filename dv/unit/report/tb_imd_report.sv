@@ -687,6 +687,8 @@ module tb_imd_report;
       idle = (burst_q.size() == 0) && (done_q.size() == 0) && (exp_pend_q.size() == 0)
              && (drop_q.size() == 0);
       for (int unsigned l = 0; l < NumL; l++) idle &= lanes[l].idle();
+      // a short burst may still wait out its age limit after the lanes empty
+      for (int unsigned t = 0; t < NumT; t++) idle &= (32'(acked[t]) == host.taken[t]);
       if (idle && i > 100) break;
     end
     repeat (50) step();
