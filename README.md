@@ -132,8 +132,8 @@ not finish it in 45 minutes.
 | truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails (see `dv/known_failures.txt`) |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
-| bulk drop counts | lane drops for a failed or disabled ring and the per-record drop table pass `report_unit`, `cpl_unit` and `top_axi_err`; `top_ring_fail` and `top_ring_fail_mid` failed on a ring burst raised after the error response, which the burst stage now stops, and have not been run again; `top_latency_ring_fail` has not been run |
-| bridge piece | the bridge piece made only for a migrating segment passes `flowctx_random`, `flowctx_migrate`, `flowctx_directed`, `flowctx_rate`, `top_swap`, `top_bridge_block` and `top_bridge_slot`; `top_bridge_pieces`, `top_epoch_random` and the full-size performance runs have not been run on it |
+| bulk drop counts | lane drops for a failed or disabled ring and the per-record drop table pass `report_unit`, `cpl_unit` and `top_axi_err`; `top_ring_fail` and `top_ring_fail_mid` pass since the burst stage stops a burst not yet fired when the error response arrives; `top_latency_ring_fail` has not been run |
+| bridge piece | the bridge piece made only for a migrating segment passes `flowctx_random`, `flowctx_migrate`, `flowctx_directed`, `flowctx_rate`, `top_swap`, `top_bridge_block` and `top_bridge_slot`; `top_epoch_random` passes too; `top_bridge_pieces` fails (see `dv/known_failures.txt`), and the full-size performance runs have not been run on it |
 | file size | `imd_lane.sv` holds slightly over 600 lines of logic |
 | planted faults | 51 rows in `dv/mutants/table.tsv`: 40 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`), and three are not run yet (M60, M61, M62, drawn to replace rows whose lines are gone); the whole table takes about 27 minutes on a loaded 8-core machine |
 
