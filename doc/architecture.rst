@@ -183,16 +183,25 @@ lines. A child base plus a rank is formed in 14 bits, and a carry into the
 
 The reads per cycle of the 16-lane matcher bench (``make
 test-matcher_throughput_min2``) follow how many contexts its feed keeps
-busy. We profiled the window on the previous format. On random text with
-2,000 patterns of 2 to 64 bytes nearly every byte is one read of a depth-1
-bitmap node (97% of the reads), path lines take 3.8%, and no list line is
-read. The bank halves are evenly loaded (0.454 to 0.494 reads per cycle
-each), and the output walker holds 0.02 contexts on average. What moves the
-figure is the bench. It starts all 192 pieces together, they are of one
-length and end together, and it refills one piece per cycle, so the free
-contexts average between 6.1 and 19.3 with only the seed changed, and the
-reads per cycle between 14.98 and 14.30 with them. A fed lane issues about
-0.95 reads per cycle in every run.
+busy, and the loss seen there was the bench's. We profiled the window with
+read-only probes of every lane. On random text with 2,000 patterns of 2 to
+64 bytes nearly every byte is one read of a depth-1 bitmap node (97% of the
+reads), path lines take 3% to 4%, and no list line is read, on the previous
+format and on this one alike. The bank halves are evenly loaded (0.35 to
+0.49 reads per cycle each), the output walker holds 0.02 contexts on
+average, and a fed lane issues 0.91 to 0.96 reads per cycle in every run.
+
+The bench samples ``disp_ready`` before the clock edge, so right after a
+lane took its last free context it still looked ready, and the bench could
+offer the next piece to that full lane. The piece then waited until the
+lane freed a context, up to a whole piece of about 7,000 cycles, while the
+other lanes ran empty. How often that happened depended on when the
+generations of equal pieces ended, so it moved with the seed and the image.
+On the tagged-slot image the same binary gave 11.59 reads per cycle with
+seed 34 (50 contexts free on average, down to 12 of 192 held) and 15.12 and
+15.11 with seeds 35 and 36 (4.8 and 2.2 free). On the previous format seed
+35 gave 14.30 against 14.98. The bench now skips a lane whose pieces fill
+its twelve contexts by its own count.
 
 The lane is split by function into these modules.
 

@@ -490,8 +490,11 @@ module tb_matcher;
 
     if (disp_lane < 0 && stim.pending.size() > 0 && (one_take_per_cycle || $urandom % 4 != 0)) begin
       int best = -1;
+      // The bench samples disp_ready before the edge that may have filled the
+      // lane's last context, so a lane it has filled is skipped by its count.
       for (int l = 0; l < Lanes; l++)
-        if (disp_ready[l] && (best < 0 || busy_count[l] < busy_count[best] ||
+        if (disp_ready[l] && accepted[l] - frees_seen[l] < Cfg.NumCtx &&
+            (best < 0 || busy_count[l] < busy_count[best] ||
                               (busy_count[l] == busy_count[best] && $urandom % 2 == 0)))
           best = l;
       if (best >= 0) begin
