@@ -54,15 +54,15 @@ module imd_lane_path
 
   // RANK1
   // verilator lint_off UNUSEDSIGNAL
-  path_node_t                                    node;
+  path_node_t                      node;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [             PathStates:0][7:0] ext_bytes;  // byte leading to each state from cpos on
-  state_mask_t                                   sh_out;
-  logic                                          line_bad;
-  logic        [                 NumBytes-1:0] eq;
-  logic        [                 NumBytes-1:0] last;
-  logic        [                 NumBytes-1:0] out_next;
-  pos_slots_t  [                   NumPos-1:0] pos_slots;
+  logic        [PathStates:0][7:0] ext_bytes;  // byte leading to each state from cpos on
+  state_mask_t                     sh_out;
+  logic                            line_bad;
+  logic        [NumBytes-1:0]      eq;
+  logic        [NumBytes-1:0]      last;
+  logic        [NumBytes-1:0]      out_next;
+  pos_slots_t  [  NumPos-1:0]      pos_slots;
 
   assign node = path_node_t'(line_i);
 
@@ -147,21 +147,21 @@ module imd_lane_path
 
   // RANK2
   typedef struct packed {
-    logic                                line_bad;
-    logic                                pos_bad;
-    logic [PosW-1:0]                     cpos;
-    logic [DepthW-1:0]                   depth;
-    logic [5:0]                          n;
-    logic                                fdepth1;
-    line_t                               next;
-    logic [PathSlots-1:0][RuleW-1:0]     values;
-    logic                                here_out;
-    logic [UsedW-1:0]                    avail;
-    logic [NumBytes-1:0]                 owned;
-    logic [NumBytes-1:0]                 eq;
-    logic [NumBytes-1:0]                 last;
-    logic [NumBytes-1:0]                 out_next;
-    pos_slots_t [NumPos-1:0]             slots;
+    logic                            line_bad;
+    logic                            pos_bad;
+    logic [PosW-1:0]                 cpos;
+    logic [DepthW-1:0]               depth;
+    logic [5:0]                      n;
+    logic                            fdepth1;
+    line_t                           next;
+    logic [PathSlots-1:0][RuleW-1:0] values;
+    logic                            here_out;
+    logic [UsedW-1:0]                avail;
+    logic [NumBytes-1:0]             owned;
+    logic [NumBytes-1:0]             eq;
+    logic [NumBytes-1:0]             last;
+    logic [NumBytes-1:0]             out_next;
+    pos_slots_t [NumPos-1:0]         slots;
   } cmp_t;
 
   cmp_t cmp_q;
@@ -173,11 +173,11 @@ module imd_lane_path
       cmp_q.line_bad <= line_bad;
       cmp_q.pos_bad  <= (StateIdxW'(cpos_i) > StateIdxW'(node.n)) ||
           ((StateIdxW'(cpos_i) == StateIdxW'(node.n)) && !node.leaf);
-      cmp_q.cpos     <= cpos_i;
-      cmp_q.depth    <= node.depth;
-      cmp_q.n        <= node.n;
-      cmp_q.fdepth1  <= node.fdepth1;
-      cmp_q.next     <= node.next;
+      cmp_q.cpos <= cpos_i;
+      cmp_q.depth <= node.depth;
+      cmp_q.n <= node.n;
+      cmp_q.fdepth1 <= node.fdepth1;
+      cmp_q.next <= node.next;
       for (int unsigned k = 0; k < PathSlots; k++) begin
         cmp_q.values[k] <= node.slot[k].value;
       end
@@ -225,7 +225,7 @@ module imd_lane_path
   // verilator lint_off UNUSEDSIGNAL
   function automatic path_out_t output_of(pos_slots_t found,
                                           logic [PathSlots-1:0][RuleW-1:0] values);
-  // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_on UNUSEDSIGNAL
     path_out_t result;
     result          = '0;
     result.implicit = !found.run && !found.list;
@@ -244,13 +244,13 @@ module imd_lane_path
     // verilator lint_off UNUSEDSIGNAL
     pos_slots_t missed;
     // verilator lint_on UNUSEDSIGNAL
-    missed       = cmp_q.slots[stop_at_o];
-    line_bad_o   = cmp_q.line_bad;
-    pos_bad_o    = cmp_q.pos_bad;
-    depth_o      = cmp_q.depth + DepthW'(cmp_q.cpos);
-    here_out_o   = cmp_q.here_out;
-    here_o       = output_of(cmp_q.slots[0], cmp_q.values);
-    cpos_o       = cmp_q.cpos + PosW'(used_o);
+    missed     = cmp_q.slots[stop_at_o];
+    line_bad_o = cmp_q.line_bad;
+    pos_bad_o  = cmp_q.pos_bad;
+    depth_o    = cmp_q.depth + DepthW'(cmp_q.cpos);
+    here_out_o = cmp_q.here_out;
+    here_o     = output_of(cmp_q.slots[0], cmp_q.values);
+    cpos_o     = cmp_q.cpos + PosW'(used_o);
     // A failure slot that holds the root line fails to the root without a read.
     if (missed.fail) begin
       miss_code_o = (missed.fail_line == line_t'(RootLine)) ? FailRoot : FailPtr;

@@ -257,11 +257,11 @@ module imd_lane_step
     end
     unique case (r2_q.step)
       StepRootLoad: bad = bad || (fields_node.depth != '0);
-      StepStart:    bad = bad || (fields_node.depth == '0);
-      StepGoto:     bad = bad || (fields_node.depth != r2_q.exp);
-      StepFail:     bad = bad || (fields_node.depth >= r2_q.exp) ||
-          ((fields_node.depth == '0) && !is_root);
-      default:      ;
+      StepStart: bad = bad || (fields_node.depth == '0);
+      StepGoto: bad = bad || (fields_node.depth != r2_q.exp);
+      StepFail:
+      bad = bad || (fields_node.depth >= r2_q.exp) || ((fields_node.depth == '0) && !is_root);
+      default: ;
     endcase
     output_hit = (r2_q.step == StepGoto) && r2_q.owned && (is_path ? p_here_out : fields_node.out);
 
