@@ -201,7 +201,8 @@ On the tagged-slot image the same binary gave 11.59 reads per cycle with
 seed 34 (50 contexts free on average, down to 12 of 192 held) and 15.12 and
 15.11 with seeds 35 and 36 (4.8 and 2.2 free). On the previous format seed
 35 gave 14.30 against 14.98. The bench now skips a lane whose pieces fill
-its twelve contexts by its own count.
+its twelve contexts by its own count, and the tagged-slot image then gives
+15.27 reads per cycle with seed 34, with 0.06 contexts free on average.
 
 The lane is split by function into these modules.
 
