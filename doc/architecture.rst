@@ -152,7 +152,10 @@ read.
 A context on a path-compressed node keeps the path line in a per-lane cache
 of one line per context, written in RANK1 of the pass that read it and read
 in RSP2. Its passes along the chain make no read and take the RANK1 slot of
-a cycle whose offers won no grant, as root steps do.
+a cycle whose offers won no grant, as root steps do. A context that has
+waited three cycles for such a slot holds back the lane's offers for one
+cycle, and waiting contexts take the slot oldest first, so a chain walk
+cannot be starved by the contexts that read.
 
 We compare four chain bytes per pass. RANK1 selects the chain byte at each
 compared position out of 42, compares it and starts one root-bitmap rank per

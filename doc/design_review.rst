@@ -188,8 +188,8 @@ findings F1 to F12 follow.
    * - F1
      - A 43-byte pattern on one path node of 42 states. The scan loop selected the compared byte out of 36 positions, so bytes 36 to 41 of the chain could not be compared.
      - missed match
-     - lane
-     - lane
+     - The lane selects the compared chain bytes out of 42 positions and walks a 42-state chain in eleven passes.
+     - ``matcher_path_random``, ``top_path``, ``top_long_path``, ``top_random_path`` on images built with 42-state chains
    * - F2
      - A leaf s_3 with a run of two IDs and a list pointer to a list line of depth 4, on a node whose ``depth`` field is 1. "A first list line deeper than the node" stops the tenant if read as the line's depth.
      - false stop, missed matches
@@ -238,10 +238,10 @@ findings F1 to F12 follow.
    * - F11
      - Eleven reading contexts fill every cycle with a granted offer, so a twelfth context walking a chain without reads finds no free RANK1 slot.
      - starvation, latency
-     - lane
-     - lane
+     - None needed in the RTL. A context waiting for a pass without a read holds back the lane's offers for one cycle after three cycles of waiting, and such contexts are served oldest first, so the wait is bounded. The architecture's scan loop section now states this.
+     - ``matcher_throughput_min2`` and ``top_throughput`` (every piece ends), ``top_long_path``
    * - F12
      - The requirements ask for at most as many contexts per lane as loop stages (eight), and the lane holds twelve.
      - deviation from the requirements
-     - Outside the image format, open
-     -
+     - No change. Twelve contexts per lane are kept on purpose, because the loop model gives 13.4 reads per cycle with eight contexts in eight stages (R1). The requirements' eight is listed as a known deviation in the README.
+     - ``make test-rulemem_full``, ``make test-matcher_throughput_min2``

@@ -32,31 +32,36 @@ order.
 
 - Ingress with per-tenant admission of blocks, records and pieces (floor,
   shared pool, cap), refusal midway, refusal without a record, and cutting of
-  segments up to 9,216 bytes into scan pieces with the 63-byte overlap, a
-  state piece above 1,024 bytes and a bridge piece for every segment of 64
-  bytes and more.
+  segments up to 9,216 bytes into scan pieces with the 63-byte overlap and
+  a state piece above 1,024 bytes.
 - Flow context store with the per-flow chain (state hand-off, gaps, close and
   re-open, ownership, flow quota, offsets modulo 2^32), tenant generations
   and image epochs in every context, retired by a background sweep.
 - Hitless image update: load with the overlap check, activate, attach of
   another tenant's ready or active image, drain, and migration of a flow at
-  its next segment of 64 bytes or more through the bridge piece on the old
-  image. A slot counts its pinned flows and unretired segments and is freed
+  its next segment of 64 bytes or more through a bridge piece on the old
+  image, which the flow store makes only for a migrating segment. A slot
+  counts its pinned flows and unretired segments and is freed
   at zero.
 - Scheduler with per-tenant queues, parked dependent pieces, deficit-weighted
   round robin charged in node reads, context minimum and maximum with
   reservations of unmet minimums, and least-loaded lane dispatch.
 - 16 lanes of twelve contexts: bitmap nodes with the cached root,
-  path-compressed nodes with a chained compare of four bytes per pass, match
-  lists with dictionary-suffix links and inline IDs, image checks, stall and
-  truncate modes.
+  path-compressed nodes of up to 42 states with a chained compare of four
+  bytes per pass, tagged slots that hold failure pointers, list pointers or
+  inline rule IDs, chains that end on a leaf with its IDs inline, implicit
+  failure and output links through the depth-1 node of a state's last byte,
+  match lists with dictionary-suffix links, image checks of every field,
+  stall mode and truncation per report.
 - Rule memory of 16 banks in 32 halves with the two-iteration crossbar and
   the region check on every read.
 - Report path with collection from the lanes weighted by tenant (a deficit
   in reports), per-tenant queues and ring bursts of up to 16 entries,
   issued once a tenant has a full quantum queued or its oldest entry has
-  waited 32 cycles. Reports lost to a ring error, a disabled ring or a
-  tenant reset are counted as dropped in their own records.
+  waited 32 cycles. Reports of a tenant whose ring has failed or is
+  disabled are dropped and counted in the lanes, and reports already queued
+  or in a failed burst are counted per record in bulk, so no drop costs a
+  message on the piece-end channel.
 - AXI4 DMA, completion unit, and the APB register block with 21 per-tenant
   64-bit counters in RAM and the interrupt causes.
 
@@ -97,8 +102,20 @@ keeps at least 94%.
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
 technology mapping within 27 minutes and 9 GB. The arrays over 4,096 bits are
-built from the platform's fakeram and fakeregfile macros. The paths between
-units in `imd_top` have not been timed.
+built from the platform's fakeram and fakeregfile macros. The rows below
+were measured before the lanes, the report path, the completion unit,
+ingress and the flow store gained the image format with tagged slots,
+truncation per report, bulk drop counts and the bridge piece made by the
+flow store, and have not been measured again.
+
+`make synth` then times `imd_top` as one design. A netlist of `imd_top`
+holds its glue logic and one cell for each unit instance, and OpenSTA links
+the unit netlists under it without flattening, with the lane netlist serving
+all 16 lanes. Every unit's port list is checked bit by bit against its
+netlist before the link. Paths between units are taken as every path through
+a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
+summarizes `build/synth/imd_top/timing.rpt`. The whole-block run has not been
+completed (see Known issues).
 
 | Unit | Cells | Area (um2, with macros) | Worst slack |
 | --- | --- | --- | --- |
@@ -123,19 +140,21 @@ not finish it in 45 minutes.
 
 | Item | Reason |
 | --- | --- |
-| timing | every unit meets 2.222 ns alone before placement, `imd_ingress` by only 48.4 ps on a path between two of its ports; the paths between units, including the cutter's header path into the flow store, are not timed, and address nets of up to 48 macro pins are unbuffered before placement; no layout |
-| image size | a 2,000-pattern image of 1 to 64 bytes is 1.7 times the budget, because every pattern end without children is a bitmap line of its own (a path node holds no rule IDs) and a path node holds at most 36 states and four pointers. A path node that ends on a leaf holding its one rule ID inline was built and gave 3,521 lines, but it lowered `matcher_throughput_min2` to 12.71 reads per cycle for a cause not found, so it was not kept. By a count of the same pattern set, only layouts with tagged pointer slots (2,957 lines) or two chains per line (about 2,550) meet the budget with a margin; neither is built |
+| timing | every unit met 2.222 ns alone before placement when last synthesized, `imd_ingress` by only 48.4 ps; the lanes, the report path, the completion unit, ingress and the flow store have changed since and were not synthesized again. `make synth` now also links the unit netlists under a netlist of `imd_top` and times the whole block, but that run has not been completed: it was tried only on six of the eleven unit netlists (worst slack +221.1 ps, worst path between units +302.3 ps, from the report path through the completion unit's `pend_ready_o` back into the report path). The whole-block run needs about 11 GB by a measurement of 4 KB per cell on the partial link. Address nets of up to 48 macro pins are unbuffered before placement; no layout |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
-| RAM macro models | only the segment buffer's RAMs are simulated on models of the macros (`segbuf_small_macros`, `segbuf_full_macros`); the other units' macro tilings, including `fakeregfile_32x46` and `fakeram7_2048x39`, are built only by synthesis |
-| matcher bench feed | the 16-lane matcher bench's reads per cycle depend on how many contexts it keeps fed, which shifts with the image's size and load time |
-| truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails (see `dv/known_failures.txt`) |
+| RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
+| gate-level simulation | `make gls` is built but has not produced a netlist: its synthesis of the reduced `imd_top` was stopped for lack of memory on a loaded machine, so `gls_single` and `gls_reset` have not run |
+| truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails: with the truncating tenant's ring out of credit its node reads stop short of the model's, so one of its contexts still waits (cause not found) |
+| bridge piece | the bridge piece made only for a migrating segment passes the flow-store benches, `top_swap`, `top_bridge_block`, `top_bridge_slot` and `top_epoch_random`, but `top_bridge_pieces` fails: the tenant's read counter ends about 39 reads per migrating segment short of the model (cause not found) |
+| ring failure latency | `top_latency_ring_fail`, the completion latency of tenants within their shares beside a tenant with a failed ring, fails (see `dv/known_failures.txt`) |
+| tenant reset | `top_tenant_reset` fails on the `flight_bound` assertion of `imd_report_drop` when a B response arrives in the first cycle after the tenant reset ends; whether the design or the testbench's early response is at fault is not settled |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
-| bulk drop counts | lane drops for a failed or disabled ring and the per-record drop table pass `report_unit`, `cpl_unit` and `top_axi_err`; `top_ring_fail` and `top_ring_fail_mid` pass since the burst stage stops a burst not yet fired when the error response arrives; `top_latency_ring_fail` has not been run |
-| bridge piece | the bridge piece made only for a migrating segment passes `flowctx_random`, `flowctx_migrate`, `flowctx_directed`, `flowctx_rate`, `top_swap`, `top_bridge_block` and `top_bridge_slot`; `top_epoch_random` passes too; `top_bridge_pieces` fails (see `dv/known_failures.txt`), and the full-size performance runs have not been run on it |
-| file size | `imd_lane.sv` holds slightly over 600 lines of logic |
-| planted faults | 51 rows in `dv/mutants/table.tsv`: 40 killed (M40 by an assertion added for it), two proved equivalent with eqy, two waived with their reasons, four survive without a killing test or a finished proof (M33, M34, M35, M53, each argued equivalent or unspecified in `dv/known_failures.txt`), and three are not run yet (M60, M61, M62, drawn to replace rows whose lines are gone); the whole table takes about 27 minutes on a loaded 8-core machine |
+| drop cost | reports dropped for a hold or a failed ring still cost the reads of their list lines |
+| formal | the scheduler (dispatch progress, the order of a dependent piece after its state hand-off, single hand-out of piece entries and lane contexts) and the report queues of `imd_report` have no proof; the crossbar grant-wait bound is proved at two lanes only, because a bounded check finds longer waits at three lanes |
+| planted faults | @@MUTANTS@@ |
+| twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve, because the loop model gives 13.4 reads per cycle at eight (design review R1 and F12) |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
@@ -148,10 +167,13 @@ Those tests run in `make test` and are reported, but do not fail it.
 | `dv/model/` | C reference: image builder, naive matcher, transaction-level model; Murphi model of the flow chain |
 | `dv/tb/`, `dv/top/` | top-level testbench classes and tests |
 | `dv/unit/` | unit testbenches |
+| `dv/macros/` | simulation models of the RAM macros |
+| `dv/coverage/` | coverage judge and its exclusion file |
+| `dv/formal/` | SymbiYosys proofs, their harnesses and notes |
 | `dv/mutants/` | planted one-line RTL faults and their runner |
 | `doc/` | `interface.rst` (ports, formats, registers, ordering), `architecture.rst`, `design_review.rst` |
 | `include/imd_regs.h` | register header for software |
-| `syn/` | elaboration check, per-unit synthesis (`make synth`) and core timing scripts |
+| `syn/` | elaboration check, per-unit and whole-block synthesis timing (`make synth`), core timing and gate-level simulation (`make gls`) scripts |
 
 ## Running
 
@@ -161,10 +183,16 @@ The test command is
 make lint elab test
 ```
 
-which is what `.ci/run` calls, followed by `make mutants`, which plants 29
-one-line faults in copies of the tree and runs each against the unit test
-named in `dv/mutants/table.tsv`. `make model` runs the Murphi model of the
-flow chain and of the flow store's frame (needs the `rumur` package),
-`make synth` synthesizes and times every unit, and `make synth-core` times
-the rule memory with its crossbar and one lane at the slow corner (both need
-OpenROAD-flow-scripts in `$FLOW_HOME`). None of these is part of CI.
+which is what `.ci/run` calls first. It then runs `make coverage`, which
+merges the line, branch and cover-point data that every run of `make test`
+writes and fails below 90% of the lines or branches of `rtl/` or on a cover
+point of the test plan not hit, `make formal`, which runs the SymbiYosys
+proofs of `dv/formal/`, and `make mutants`, which plants the one-line faults
+of `dv/mutants/table.tsv` in copies of the tree and runs each against its
+test. `make model` runs the Murphi model of the flow chain and of the flow
+store's frame (needs the `rumur` package). `make synth` synthesizes and
+times every unit and then the whole block, `make synth-core` times the rule
+memory with its crossbar and one lane at the slow corner, and `make gls`
+synthesizes the reduced `imd_top` to ASAP7 cells and runs `top_single` on
+the netlist in Verilator and a reset check from X in Icarus (all three need
+OpenROAD-flow-scripts in `$FLOW_HOME`). None of these four is part of CI.
