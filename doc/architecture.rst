@@ -256,11 +256,17 @@ comparing the state field, never by counting. Two kinds of link need no
 slot, because the lane can form them from the cached root bitmap.
 
 - A failure to the depth-1 node of the last byte, or to the root, as the
-  line's ``fdepth1`` bit chooses.
+  line's ``fdepth1`` bit chooses. With ``fdepth1`` set, a state whose last
+  byte has no child at the root fails to the root. Without that rule a
+  sparse set, where about a third of the bytes have no depth-1 node, mixes
+  both kinds on every chain and splits its chains at the slot limit. A
+  300-pattern image then took 1,238 lines against 817 in the previous
+  format, and eight such images no longer fitted the rule memory of the
+  own-image isolation and latency tests. With the rule it takes 492 lines.
 - An output that is exactly the output of the depth-1 node of the last
   byte, which one-byte patterns give to many states.
 
-In the image of ``make test-image_budget`` (63,272 states) only 1,791
+In the image of ``make test-image_budget`` (63,272 states) only 1,912
 failures need a slot, while 5,883 states have an implicit output and would
 otherwise take a slot each. We counted both candidate layouts in the image
 builder on that set.
@@ -273,13 +279,13 @@ builder on that set.
    * - bitmap nodes and path nodes without leaves, four pointers (previous format)
      - 5,397
    * - tagged slots, leaves, implicit failures, no implicit outputs
-     - 4,405
+     - 4,414
    * - tagged slots, leaves, implicit failures and outputs (chosen)
-     - 3,032
+     - 3,041
    * - two chains of 17 states per line, leaves held, no slot limit
-     - at least 2,675
+     - at least 2,684
 
-The chosen layout is 3,032 lines (194,048 bytes) against the 3,200 of the
+The chosen layout is 3,041 lines (194,624 bytes) against the 3,200 of the
 budget. The 2,000 patterns of 2 to 64 bytes of ``make
 test-matcher_throughput_min2`` take 2,814 lines. Two chains per line could
 be smaller, but a chain that does not start its line can only be reached by
@@ -287,7 +293,7 @@ a pointer that also names the half, so ``next`` and every failure target
 would grow a position, and every pass would select one of two chain headers
 before its compare. We kept one chain per line and the compare of four
 positions out of 42. The implicit outputs carry much of the saving, and
-without them the layout misses the budget by 1,205 lines.
+without them the layout misses the budget by 1,214 lines.
 
 The worst case of a byte does not grow. A failure read always goes to a
 strictly shallower node, a goto into a leaf reads nothing and ``next`` ends
@@ -602,7 +608,7 @@ Budgets
      - ``make test-flowctx_rate``
    * - image size
      - 2,000 random patterns of 1 to 64 bytes within 200 KiB
-     - 3,032 lines, 189.5 KiB
+     - 3,041 lines, 190.1 KiB
      - ``make test-image_budget``
    * - segment latency
      - 8,000 cycles from the last beat at the 99th percentile, 70% load

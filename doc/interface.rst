@@ -671,7 +671,8 @@ a pattern that ends on a leaf costs no line of its own.
    * - 18
      - fdepth1
      - a state without a failure slot fails to the depth-1 node of the last
-       byte of its string when set, and to the root when clear
+       byte of its string when set and that node exists, and to the root
+       otherwise
    * - 31:19
      - next
      - line reached from s_(n-1), reserved when ``leaf`` is set
@@ -745,8 +746,8 @@ most one run of IDs. Slots are found by the state they name, never by their
 order, and empty slots can sit anywhere.
 
 The failure of s_i is its tag-1 slot if it has one. Otherwise it is the
-depth-1 node of the last byte of its string when ``fdepth1`` is set, and the
-root when ``fdepth1`` is clear. A failure slot that holds the root line is a
+depth-1 node of the last byte of its string when ``fdepth1`` is set and the
+root has a child on that byte, and the root otherwise. A failure slot that holds the root line is a
 failure to the root.
 
 The output of s_i, when its out bit is set, is taken from its slots if it
@@ -882,7 +883,7 @@ charges exactly these reads, and a pass without a read charges nothing.
      - 0
    * - compare along a chain, stop on a state with an owned output
      - 0
-   * - failure to the root, by any pointer, slot or ``fdepth1`` clear
+   * - failure to the root, by any pointer, slot, ``fdepth1`` clear, or ``fdepth1`` set where the root has no child on the last byte
      - 0, then 1 when the root has a child on the byte
    * - failure to the depth-1 node of the last byte
      - 1 for the depth-1 node, where the byte is looked up again
@@ -927,8 +928,8 @@ finds any of these.
 - A goto that does not lead to a node exactly one deeper, ``next`` included.
 - A failure that does not lead to a strictly shallower node, by a bitmap
   failure pointer, a tag-1 slot or a depth-1 failure.
-- A depth-1 failure or an implicit output whose byte has no child at the
-  root, or an implicit output whose depth-1 line is not a bitmap node of
+- An implicit output whose byte has no child at the root, or an implicit
+  output whose depth-1 line is not a bitmap node of
   depth 1 with ``out`` set.
 - A first list line deeper than the state whose output it starts (``depth +
   i`` for s_i of a path node, the leaf included, and 1 for an implicit

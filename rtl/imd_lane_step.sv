@@ -310,7 +310,9 @@ module imd_lane_step
         next_d.step = StepEnd;
       end else if (p_miss) begin
         next_d.pos_add = UsedW'(p_stop_at);
-        unique case (p_miss_code)
+        // A depth-1 failure whose byte has no child at the root fails to
+        // the root, so a line can hold states of both kinds without slots.
+        unique case ((p_miss_code == FailDepth1 && !fail_hit) ? FailRoot : p_miss_code)
           FailRoot: begin
             next_d.pos_add = UsedW'(p_stop_at) + 1'b1;
             next_d.cpos    = '0;
@@ -329,7 +331,7 @@ module imd_lane_step
             end
           end
           FailDepth1: begin
-            next_d.bad  = !fail_hit || fail_sum[LineW];
+            next_d.bad  = fail_sum[LineW];
             next_d.step = next_d.bad ? StepEnd : StepFail;
             next_d.line = fail_sum[LineW-1:0];
             next_d.exp  = p_miss_depth;

@@ -215,7 +215,8 @@ static int32_t implicit_fail(const imd_image_t *image, const node_t *n)
 {
   if (!image->fdepth1)
     return 0;
-  return child_of(image, 0, n->byte);
+  int32_t depth1 = child_of(image, 0, n->byte);
+  return depth1 >= 0 ? depth1 : 0;
 }
 
 static int needs_fail_slot(const imd_image_t *image, const node_t *n)
@@ -466,7 +467,7 @@ static uint32_t gather_chain(imd_image_t *image, int32_t head, const uint8_t *fa
   }
 }
 
-// The line's fdepth1 is the one that holds more of the chain
+// The line's fdepth1 is the one that holds more of the chain, clear on a tie
 static int32_t place_chain(imd_image_t *image, int32_t head, const uint8_t *fail_target)
 {
   int32_t next = -1;
@@ -474,7 +475,7 @@ static int32_t place_chain(imd_image_t *image, int32_t head, const uint8_t *fail
   uint32_t to_root = gather_chain(image, head, fail_target, 0, &next);
   image->fdepth1 = 1;
   uint32_t to_depth1 = gather_chain(image, head, fail_target, 0, &next);
-  image->fdepth1 = to_depth1 >= to_root;
+  image->fdepth1 = to_depth1 > to_root;
   image->nodes[head].fdepth1 = image->fdepth1;
   gather_chain(image, head, fail_target, 1, &next);
   return next;

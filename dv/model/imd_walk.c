@@ -386,11 +386,13 @@ static int step(walker_t *w, cursor_t *c, unsigned byte, int index)
         return 0;
     } else if (imd_get_field(node, IMD_P_FDEPTH1)) {
       unsigned last = path_last(node, i);
-      if (!has_bit(w->root, IMD_N_BITMAP_LSB + last))
-        return bad(w);
-      uint32_t target = (uint32_t)imd_get_field(w->root, IMD_N_CHILD) + rank_below(w->root, last);
-      if (!go_fail(w, c, target, 0))
-        return 0;
+      if (has_bit(w->root, IMD_N_BITMAP_LSB + last)) {
+        uint32_t target = (uint32_t)imd_get_field(w->root, IMD_N_CHILD) + rank_below(w->root, last);
+        if (!go_fail(w, c, target, 0))
+          return 0;
+      } else {
+        go_root(w, c);
+      }
     } else {
       go_root(w, c);
     }

@@ -574,11 +574,7 @@ package lanesmoke_pkg;
               int fail_slot = slot_of(path, pos, 1);
               if (fail_slot >= 0 && path.slot[fail_slot].value[LineW-1:0] != line_t'(RootLine)) begin
                 to = path.slot[fail_slot].value[LineW-1:0];
-              end else if (fail_slot < 0 && path.fdepth1) begin
-                if (!root.bitmap[consumed]) begin
-                  malformed = 1;
-                  return;
-                end
+              end else if (fail_slot < 0 && path.fdepth1 && root.bitmap[consumed]) begin
                 to = root.child + rank(root.bitmap, consumed);
               end else begin
                 cur  = root;

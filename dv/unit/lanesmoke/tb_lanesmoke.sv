@@ -1208,7 +1208,7 @@ module tb_lanesmoke;
         "failure slot out of region",
         "next not one deeper",
         "failure not shallower",
-        "depth-1 failure without a root child",
+        "implicit output without a root child",
         "start past the chain"
     };
     clean.add_str("klmnopq", 1);
@@ -1250,9 +1250,10 @@ module tb_lanesmoke;
           path.slot[ref_walk::slot_of(path, 2, 1)].value = RuleW'(bad[k].line_of("mnz"));
         end
         8: begin
+          // xmnu (s_3) gets an output from the depth-1 node of u, which is absent
           at = bad[k].line_of("xmnu");
           path = path_at(base[k], at);
-          path.fdepth1 = 1'b1;
+          path.out[3] = 1'b1;
         end
         default: begin
           starts[k].line  = line_t'(at);

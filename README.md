@@ -73,7 +73,7 @@ corner, 2.222 ns, data pins only, before placement.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.30 | `make test-rulemem_full` |
-| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 14.98 (0.009 reports per cycle) | `make test-matcher_throughput_min2` |
+| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | @@MIN2@@ | `make test-matcher_throughput_min2` |
 | the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.34, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
 | node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.07 (13.26 bytes per cycle) | `make test-top_throughput` |
 | the same with segments of 64 to 256 bytes | 14 | 14.94 | `make test-top_throughput_short` |
@@ -88,7 +88,9 @@ corner, 2.222 ns, data pins only, before placement.
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
 | reports collected per tenant beside a tenant that offers a report every cycle on most lanes, three phases of weights and rates | 90% of the weighted share | at least 99.8% (reduced) and 99.6% (full size) | `make test-report_unit`, `make test-report_unit_full` |
 | ring bursts of one tenant on every lane, full load | up to 16 entries | 148 of 152 bursts carry 16 entries; 146 of 152 at full size | `make test-report_unit`, `make test-report_unit_full` |
-| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 345,408 bytes (5,397 lines) | `make test-image_budget` |
+| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
+| node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` |
+| lowest share of weighted node reads beside a reads adversary, full size on the RAM macro models | 90% | @@MACROS@@ | `make test-top_isolation_reads_macros` |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
