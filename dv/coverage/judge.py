@@ -177,9 +177,19 @@ def main():
                 missing_points.append(label)
             else:
                 print(f"coverage: {label} hit {sum(matches)}")
+    # A point missed because its only test is a known failure is reported
+    # by its own line in the known failures, like a failing test.
+    unexplained = []
     for label in missing_points:
-        print(f"coverage: cover point {label} never hit")
-    ok &= not missing_points
+        if label in known:
+            print(f"coverage: cover point {label} never hit, known")
+        else:
+            print(f"coverage: cover point {label} never hit")
+            unexplained.append(label)
+    for label in known:
+        if label.startswith("cp_") and label not in missing_points:
+            fail(f"cover point {label} is listed as a known miss but was hit")
+    ok &= not unexplained
     if not ok:
         fail("below the bar or a cover point missed")
     print("coverage: pass")
