@@ -590,14 +590,14 @@ Budgets
      - at least 14 per cycle
      - 15.30 per cycle
      - ``make test-rulemem_full``
-   * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 4 bytes
+   * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
-     - 15.18 per cycle
-     - ``make test-matcher_throughput``
+     - 15.27 per cycle
+     - ``make test-matcher_throughput_min2``
    * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
      - at least 14 per cycle
-     - not measured, such an image does not fit without path-compressed nodes
-     -
+     - 15.06 per cycle (one image attached by 16 tenants)
+     - ``make test-top_throughput``
    * - ingress
      - 16 bytes per cycle for segments of 64 bytes and more
      - 16.0 bytes per cycle
@@ -612,9 +612,9 @@ Budgets
      - ``make test-image_budget``
    * - segment latency
      - 8,000 cycles from the last beat at the 99th percentile, 70% load
-     - not measured
-     -
+     - 4,909 cycles, 5,631 beside the reads adversary
+     - ``make test-top_latency``, ``make test-top_latency_adversary``
    * - isolation
      - every other tenant at least 90% of its weighted read share
-     - 101% to 103% of the all-random rate beside a hot-line tenant, at the rule memory only
-     - ``make test-rulemem_full``
+     - at least 97.4% beside the reads adversary
+     - ``make test-top_isolation_reads``

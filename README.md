@@ -72,34 +72,41 @@ corner, 2.222 ns, data pins only, before placement.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.30 | `make test-rulemem_full` |
-| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | @@MIN2@@ | `make test-matcher_throughput_min2` |
-| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.34, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.07 (13.26 bytes per cycle) | `make test-top_throughput` |
-| the same with segments of 64 to 256 bytes | 14 | 14.94 | `make test-top_throughput_short` |
-| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 99.0% and 98.0% (98.8% and 98.2% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
-| the same over 100,000 cycles | 90% | 99.2% and 99.4% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` |
-| the same with every tenant on its own 300-pattern image | 90% | 94.4% (94.6% by the granted reads), at 11.3 reads per cycle | `make test-top_isolation_reads_own` |
-| the same beside a matches adversary, equal and unequal weights | 90% | 111.4% and 106.8% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,867, and 5,593 with the reads adversary, both at 70.0% load with 11 samples above the percentile | `make test-top_latency`, `test-top_latency_adversary` |
+| node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.29 | `make test-rulemem_full` |
+| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 15.27 (0.008 reports per cycle) | `make test-matcher_throughput_min2` |
+| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.06 (13.32 bytes per cycle) | `make test-top_throughput` |
+| the same with segments of 64 to 256 bytes | 14 | 15.17 (15.01 bytes per cycle) | `make test-top_throughput_short` |
+| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 97.4% and 97.7% (97.5% and 98.0% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
+| the same over 100,000 cycles | 90% | 99.0% and 99.8% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` |
+| the same with every tenant on its own 300-pattern image | 90% | 93.6% (94.0% by the granted reads), at 11.0 reads per cycle | `make test-top_isolation_reads_own` |
+| the same beside a matches adversary, equal and unequal weights | 90% | 111.6% and 107.2% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,909, and 5,631 with the reads adversary, at 70.0% and 70.1% load with 11 samples above the percentile | `make test-top_latency`, `test-top_latency_adversary` |
+| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,541, with 2.21 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` |
+| reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.72 drops per cycle, every record's count exact | `make test-top_ring_fail` |
 | read shares of the scheduler alone, four phases of weights | 90% | at least 94% | `make test-sched_share` |
 | hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
 | ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
-| reports collected per tenant beside a tenant that offers a report every cycle on most lanes, three phases of weights and rates | 90% of the weighted share | at least 99.8% (reduced) and 99.6% (full size) | `make test-report_unit`, `make test-report_unit_full` |
-| ring bursts of one tenant on every lane, full load | up to 16 entries | 148 of 152 bursts carry 16 entries; 146 of 152 at full size | `make test-report_unit`, `make test-report_unit_full` |
+| reports collected per tenant beside a tenant that offers a report every cycle on most lanes, three phases of weights and rates | 90% of the weighted share | at least 99.9% (reduced) and 99.1% (full size) | `make test-report_unit`, `make test-report_unit_full` |
+| ring bursts of one tenant on every lane, full load | up to 16 entries | 150 of 155 bursts carry 16 entries; 147 of 154 at full size | `make test-report_unit`, `make test-report_unit_full` |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
 | node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` |
-| lowest share of weighted node reads beside a reads adversary, full size on the RAM macro models | 90% | @@MACROS@@ | `make test-top_isolation_reads_macros` |
+| lowest share of weighted node reads beside a reads adversary, full size on the RAM macro models | 90% | 97.4% (97.5% by the granted reads), at 15.03 reads per cycle | `make test-top_isolation_reads_macros` |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
 about 15 node reads per cycle. With every tenant on its own 300-pattern image
 about a third of the bytes are root steps without a read, so the 16-byte
-segment stream limits the other tenants at about 11.3 reads per cycle, and
-the reads adversary takes about 128% of an equal split of the reads made from
+segment stream limits the other tenants at about 11 reads per cycle, and the
+reads adversary takes about 136% of an equal split of the reads from
 rule-memory capacity that no other tenant asks for, while every other tenant
-keeps at least 94%.
+keeps at least 93.6%. The image builder changed once more after the run of
+the whole suite (a line's state whose last byte has no depth-1 node now
+fails to the root under ``fdepth1``), so the rows of `top_throughput`,
+`top_throughput_short`, `top_isolation_reads_own`, the three latency runs,
+`matcher_throughput_min2` and the image size were run again on the final
+tree, and the other rows come from the run before that change.
 
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
@@ -149,13 +156,13 @@ not finish it in 45 minutes.
 | gate-level simulation | `make gls` is built but has not produced a netlist: its synthesis of the reduced `imd_top` was stopped for lack of memory on a loaded machine, so `gls_single` and `gls_reset` have not run |
 | truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails: with the truncating tenant's ring out of credit its node reads stop short of the model's, so one of its contexts still waits (cause not found) |
 | bridge piece | the bridge piece made only for a migrating segment passes the flow-store benches, `top_swap`, `top_bridge_block`, `top_bridge_slot` and `top_epoch_random`, but `top_bridge_pieces` fails: the tenant's read counter ends about 39 reads per migrating segment short of the model (cause not found) |
-| ring failure latency | `top_latency_ring_fail`, the completion latency of tenants within their shares beside a tenant with a failed ring, fails (see `dv/known_failures.txt`) |
 | tenant reset | `top_tenant_reset` fails on the `flight_bound` assertion of `imd_report_drop` when a B response arrives in the first cycle after the tenant reset ends; whether the design or the testbench's early response is at fault is not settled |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
 | drop cost | reports dropped for a hold or a failed ring still cost the reads of their list lines |
 | formal | the scheduler (dispatch progress, the order of a dependent piece after its state hand-off, single hand-out of piece entries and lane contexts) and the report queues of `imd_report` have no proof; the crossbar grant-wait bound is proved at two lanes only, because a bounded check finds longer waits at three lanes |
 | planted faults | @@MUTANTS@@ |
+| CI time | a run of `.ci/run` on a clean clone with an empty HOME on this 8-core machine took 192 s for lint and elaboration and 44 minutes for `make test`, whose four top-level builds with coverage take about 20 minutes, so the whole of `.ci/run` is well over the half hour it aims at |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve, because the loop model gives 13.4 reads per cycle at eight (design review R1 and F12) |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
