@@ -616,5 +616,5 @@ Budgets
      - ``make test-top_latency``, ``make test-top_latency_adversary``
    * - isolation
      - every other tenant at least 90% of its weighted read share
-     - at least 97.4% beside the reads adversary
+     - at least 96.7% beside the reads adversary
      - ``make test-top_isolation_reads``

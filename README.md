@@ -77,7 +77,7 @@ corner, 2.222 ns, data pins only, before placement.
 | the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
 | node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.06 (13.32 bytes per cycle) | `make test-top_throughput` |
 | the same with segments of 64 to 256 bytes | 14 | 15.17 (15.01 bytes per cycle) | `make test-top_throughput_short` |
-| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 97.4% and 97.7% (97.5% and 98.0% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
+| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 96.7% and 97.4% (96.8% and 97.3% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
 | the same over 100,000 cycles | 90% | 99.0% and 99.8% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` |
 | the same with every tenant on its own 300-pattern image | 90% | 93.6% (94.0% by the granted reads), at 11.0 reads per cycle | `make test-top_isolation_reads_own` |
 | the same beside a matches adversary, equal and unequal weights | 90% | 111.6% and 107.2% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
@@ -104,7 +104,7 @@ rule-memory capacity that no other tenant asks for, while every other tenant
 keeps at least 93.6%. The image builder changed once more after the run of
 the whole suite (a line's state whose last byte has no depth-1 node now
 fails to the root under ``fdepth1``), so the rows of `top_throughput`,
-`top_throughput_short`, `top_isolation_reads_own`, the three latency runs,
+`top_throughput_short`, `top_isolation_reads`, `top_isolation_reads_unequal`, `top_isolation_reads_own`, the three latency runs,
 `matcher_throughput_min2` and the image size were run again on the final
 tree, and the other rows come from the run before that change.
 
