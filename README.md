@@ -161,7 +161,7 @@ not finish it in 45 minutes.
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
 | drop cost | reports dropped for a hold or a failed ring still cost the reads of their list lines |
 | formal | the scheduler (dispatch progress, the order of a dependent piece after its state hand-off, single hand-out of piece entries and lane contexts) and the report queues of `imd_report` have no proof; the crossbar grant-wait bound is proved at two lanes only, because a bounded check finds longer waits at three lanes |
-| planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 43 killed, two proved equivalent with eqy, two waived with their reasons (M01, M15), and five survive without a killing test or a finished proof (M33, M34, M35, M60, M61, each argued in `dv/known_failures.txt`). M53 is killed by the segment-buffer bench's check of the bank turns. After this session's changes to the lanes, the report path, ingress and the flow store only the rows drawn for rewritten lines were run again; the whole table has not been run on the final tree |
+| planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 43 killed, two proved equivalent with eqy, two waived with their reasons (M01, M15), and five survive without a killing test or a finished proof (M33, M34, M35, M60, M61, each argued in `dv/known_failures.txt`). M53 is killed by the segment-buffer bench's check of the bank turns. `make mutants` on the final tree took 22 minutes on 8 cores beside other runs |
 | CI time | a run of `.ci/run` on a clean clone with an empty HOME on this 8-core machine took 192 s for lint and elaboration and 44 minutes for `make test`, whose four top-level builds with coverage take about 20 minutes, so the whole of `.ci/run` is well over the half hour it aims at |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve, because the loop model gives 13.4 reads per cycle at eight (design review R1 and F12) |
 
