@@ -25,7 +25,7 @@ First review
      - With eight contexts per lane and the two arbitration iterations in their own stages, a denied context waits two cycles. A loop model gave 14.6 reads per cycle at six stages and 13.4 at eight, under the 14-read target. Two iterations in one stage need about 2.1 ns before crossbar wires.
      - target miss, timing
      - Twelve contexts per lane, one iteration per stage, at most eight stages, 32 bank halves
-     - ``make test-rulemem_full`` (15.30 reads per cycle on uniform random lines) and ``make test-matcher_throughput`` (15.18 on random text). At the top level ``top_throughput`` gives 15.07 reads per cycle on segments of 256 to 1,500 bytes and ``top_throughput_short`` 14.94 on segments of 64 to 256 bytes.
+     - ``rulemem_full`` (uniform random lines), ``matcher_throughput_min2`` (random text), and at the top level ``top_throughput`` (segments of 256 to 1,500 bytes) and ``top_throughput_short`` (64 to 256 bytes). The README gives the measured figures.
    * - R2
      - Flow F has S1 (1,500 B) scanning when S2 arrives refused or zero-length. If S2 joins the chain it never yields a final state and S3 hangs. If S2 skips the chain, S1's late state crosses the gap and a match split across S2 is reported.
      - hang, spurious match
@@ -40,12 +40,12 @@ First review
      - One tenant sends zero-length, refused or match-free segments behind a segment held by a full ring. Its records queue behind the stuck one, the shared records run out and ingress stalls every tenant.
      - isolation breach, hang
      - Records are charged per tenant with a floor and a cap. Over the cap, segments are refused without a record and counted on the next record.
-     - ``ingress_small``, ``top_rec_cap``. On the report path, ``report_unit`` holds one tenant with a stuck ring and checks that the others keep writing, and ``top_stall`` runs a full ring at the top level. ``top_stall_many`` runs a full ring beside running tenants and ``top_overload`` one tenant over its caps. The top-level test with a stalled ring and a flood of small and zero-length segments does not exist yet.
+     - ``ingress_small``, ``top_rec_cap``. On the report path, ``report_unit`` holds one tenant with a stuck ring and checks that the others keep writing, and ``top_stall`` runs a full ring at the top level. ``top_stall_many`` runs a full ring beside running tenants and ``top_overload`` one tenant over its caps. ``top_stall_flood`` holds one tenant on a full ring in stall mode, floods it with zero-length and match-free segments past its record cap among the other tenants' traffic, and checks that the others complete and the held tenant's refusals without a record are counted on its next records.
    * - R5
      - Tenants 1 and 2 share region R. Tenant 2 drains its slot on R and loads a new image into it while tenant 1 walks it.
      - isolation breach, data corruption
      - A load is refused when its region overlaps any slot that is not free. Sharing goes through an attach command that writes nothing.
-     - ``image_small``, ``top_overlap``. Attach is not built yet.
+     - ``image_small``, ``top_overlap`` (load overlaps refused), ``top_attach`` (a region shared by attach, and a load over it refused while it is live)
    * - R6
      - A corrupt image has a match-list line whose suffix link points to itself. The walker emits the same IDs for ever.
      - duplicate reports, hang
@@ -60,7 +60,7 @@ First review
      - Two 1,500 B segments of one flow arrive back to back. S2's piece 0 waits for S1's last piece, so two full pieces run in series.
      - latency target miss
      - A state piece over the last 64 bytes, started from the root and dispatched first
-     - The state piece is cut by ingress and checked in ``ingress_small`` and ``top_long``. ``top_latency`` measures 1,500-byte segments at the 99th percentile, 4,867 cycles at 70.0% load.
+     - The state piece is cut by ingress and checked in ``ingress_small`` and ``top_long``. ``top_latency`` measures 1,500-byte segments at the 99th percentile at 70% load (figure in the README).
    * - R9
      - A 1,500 B segment costs about 1.12 reads per payload byte, so 14 reads per cycle is about 45 Gb/s. Patterns of 1 to 64 bytes match about 11% of random bytes, more reports than one per cycle.
      - overstated capacity, report-bound test
@@ -70,12 +70,12 @@ First review
      - One line per node with a 17-bit failure pointer per chain byte puts a 2,000-pattern image at 447 to 472 KiB.
      - capacity shortfall
      - Two-bit failure codes, explicit pointers only for the rest, leaf IDs inline, budget 200 KiB
-     - ``image_budget``, which fails today because path-compressed nodes are not built
+     - ``image_budget`` (a 2,000-pattern image of 1 to 64 bytes within 3,200 lines; figure in the README)
    * - R11
      - A tenant at 70% load keeps about six contexts busy. With its maximum at the fair share, the wait for a context puts the 99th percentile near 16,000 cycles.
      - latency target miss
      - Minimum at part of the fair share, maximum about twice it, least-loaded placement
-     - ``sched_reserve`` (idle tenants get their minimum behind held maximums), ``sched_random`` and ``sched_limits`` (every dispatch and lane choice compared with a cycle model of the scheduler). ``top_latency`` and ``top_latency_adversary`` set each tenant's minimum at half its share and its maximum at twice its share, and give 4,867 and 5,593 cycles at the 99th percentile, both at 70.0% load.
+     - ``sched_reserve`` (idle tenants get their minimum behind held maximums), ``sched_random`` and ``sched_limits`` (every dispatch and lane choice compared with a cycle model of the scheduler). ``top_latency`` and ``top_latency_adversary`` set each tenant's minimum at half its share and its maximum at twice its share (figures in the README).
 
 Second reading
 --------------
@@ -103,7 +103,7 @@ Second reading
      - Context minimums at the full fair share add up to all 192 contexts, so no tenant can exceed its share and the latency target is out of reach. Lending reserved contexts instead breaks the guarantee.
      - latency target miss, isolation breach
      - Minimums are set at part of the share, only unreserved contexts are lent, up to the maximum. Tenants are then served by deficit-weighted round robin in node reads, those below their minimum first.
-     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). At the top level, with a context charging every 32 reads, the other tenants get at least 99.0% (equal weights) and 98.0% (unequal) of their share by the design's read counters beside a reads adversary over 20,000 cycles at about 15 reads per cycle (``top_isolation_reads``, ``top_isolation_reads_unequal``), 99.2% and 99.4% over 100,000 cycles (``top_isolation_reads_long``, ``top_isolation_reads_unequal_long``), and 94.4% with every tenant on its own image (``top_isolation_reads_own``), where the adversary takes about 128% of an equal split of the reads made, because the segment stream and not the rule memory limits the other tenants there (see the architecture's Scheduler section).
+     - ``sched_reserve``, ``sched_limits`` (minimums above the pool and above the maximum, maximum 0, quanta 0 and 65,535, the debt limit), ``sched_share`` (read shares by weight with long pieces on one tenant, tenants leaving and coming back). At the top level the other tenants' shares beside a reads adversary are measured over 20,000 cycles (``top_isolation_reads``, ``top_isolation_reads_unequal``), over 100,000 cycles (``top_isolation_reads_long``, ``top_isolation_reads_unequal_long``) and with every tenant on its own image (``top_isolation_reads_own``); the README gives the figures and the architecture's Scheduler section the reason for the adversary's larger share on own images.
    * - S4
      - After migration the old slot's count drops to zero while the bridge piece still has to read it. The slot is freed and a load overwrites it under the bridge piece.
      - data corruption
@@ -204,12 +204,12 @@ findings F1 to F12 follow.
      - 600 IDs on one byte string need 74 list lines, past the 6-bit ``cont``. Patterns a^k with 33 IDs each make the output of a^52 read 259 list lines, past the cap of 256.
      - unencodable rule set, false stop
      - Both are limits of the format: at most 64 list lines per byte string and 256 per output. The image builder refuses a rule set that needs more, and the bound of 321 reads per byte holds under them.
-     - The builder's check (``IMD_ERR_LIST``). No test builds such a set yet.
+     - The builder's check (``IMD_ERR_LIST``). ``image_limits`` builds a byte string with 512 and 513 listed IDs and the suffix chains a^1 to a^50 and a^1 to a^53 with 33 IDs each, with and without path nodes, and expects the refusals.
    * - F5
      - One rule ID on "ab" and "b" is reported twice at the end of "ab", against one report per rule and end offset.
      - duplicate report
      - A rule ID belongs to exactly one byte string. The image builder refuses an ID given twice.
-     - The builder's check in ``imd_image_add``. No test gives an ID twice yet.
+     - The builder's check in ``imd_image_add``. ``image_limits`` gives one ID to two byte strings and twice to one.
    * - F6
      - A piece that ends on a leaf whose output continues in a list line could end before reading it, and the next piece reports nothing for its start state.
      - missed matches

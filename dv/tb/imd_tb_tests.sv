@@ -1722,6 +1722,7 @@ package imd_tb_tests_pkg;
       "head_wrap": begin test_head_wrap t = new(env); test = t; end
       "two_live": begin test_two_live t = new(env); test = t; end
       "refusals": begin test_refusals t = new(env); test = t; end
+      "stall_flood": begin test_stall_flood t = new(env); test = t; end
       "trunc_lists": begin test_trunc_lists t = new(env); test = t; end
       "ring_fail": begin test_ring_fail t = new(env); test = t; end
       "ring_fail_mid": begin test_ring_fail_mid t = new(env); test = t; end

@@ -318,3 +318,51 @@
       env.send(env.make(0, 1, 0, 1, 40));
     endtask
   endclass
+
+  // STALLED RING AND A FLOOD OF SHORT SEGMENTS OF THE SAME TENANT
+  class test_stall_flood extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c = new();
+      int others = Tenants < 8 ? Tenants - 1 : 7;
+      bring_up();
+      set = fixed_set('{"a"}, 241);
+      c.ring_log2 = 4;
+      c.rec_floor = 2;
+      c.rec_cap = 6;
+      tenant(0, set, c);
+      for (int t = 1; t <= others; t++) tenant(t, random_set(15, 240 + t));
+
+      // Tenant 0 stalls on a full ring with its records held, so its
+      // refusals are not predicted and the model gets no record limit.
+      env.sb.loose[0] = 1;
+      imd_model_tenant(0, 1, 0, c.flow_max, 1 << 20, 1 << 20);
+      env.sb.ring[0].drain = 0;
+      for (int i = 0; i < 2; i++) env.send(env.make(0, 1 + i, 1, 0, 300, 1));
+
+      // zero-length and match-free segments of tenant 0 among the others
+      for (int i = 0; i < 240; i++) begin
+        int t = 1 + i % others;
+        if (i % 2 == 0) env.send(env.make(0, 3 + i % 5, i < 10, 0, 0));
+        else env.send(env.text(0, 3 + i % 5, i < 10, 0, i % 4 == 1 ? "b" : "bcdbcdbcdbcdbcdbcd"));
+        env.send(env.make(t, 20 + t, i < others, 0, rand_range(1, 400)));
+      end
+      for (int t = 1; t <= others; t++) env.wait_tenant(t);
+      if (env.sb.expected[0].size() == 0) tb_error("stall_flood: tenant 0 completed with a full ring");
+
+      // The next records of tenant 0 carry the count of segments refused
+      // without one, so short segments follow until all are accounted for.
+      env.sb.ring[0].drain = 1;
+      for (int tries = 0; tries < 20 && env.sb.expected[0].size() > 0; tries++) begin
+        env.send(env.make(0, 60, 1, 1, 10, 2));
+        for (int i = 0; i < 20000 && env.sb.expected[0].size() > 0; i++) @(posedge env.vif.clk);
+      end
+      env.wait_done();
+      if (env.sb.loose_refused[0] == 0) tb_error("stall_flood: tenant 0 was never refused, its record cap was not reached");
+      $display("stall_flood: tenant 0 refused %0d times while held", env.sb.loose_refused[0]);
+      for (int t = 1; t <= others; t++) env.check_counters(t);
+    endtask
+  endclass

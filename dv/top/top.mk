@@ -80,6 +80,7 @@ $(eval $(call toptest,top_tenant_reset,top_build_small,52,+TEST=tenant_reset))
 $(eval $(call toptest,top_head_wrap,top_build_small,53,+TEST=head_wrap,1200))
 $(eval $(call toptest,top_two_live,top_build_small,54,+TEST=two_live))
 $(eval $(call toptest,top_refusals,top_build_small,55,+TEST=refusals))
+$(eval $(call toptest,top_stall_flood,top_build_small,58,+TEST=stall_flood))
 # Image format: malformed slots, two full images in one tenant, the reads
 # of one byte, and the corner cases on images with leaves in path nodes
 $(eval $(call toptest,top_bad_tag,top_build_small,51,+TEST=bad_tag))

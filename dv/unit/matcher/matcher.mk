@@ -37,3 +37,4 @@ $(eval $(call vtest,matcher_throughput_short,tb_matcher,$(MATCHER_SRC),,28,+mode
 
 $(eval $(call vtest,image_budget,tb_image_budget,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_budget.sv $(MATCHER_C),,20,))
 $(eval $(call vtest,image_walk,tb_image_walk,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_walk.sv $(MATCHER_C),,33,))
+$(eval $(call vtest,image_limits,tb_image_limits,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_limits.sv $(MATCHER_C),,34,))
