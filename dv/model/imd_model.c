@@ -336,6 +336,10 @@ static int walk(const slot_t *slot, uint32_t seg_off, const uint8_t *data, int f
            &origin, &result);
   *state = result.final_state;
   m.out.reads += result.reads;
+  if (m.piece == IMD_PIECE_BRIDGE)
+    m.out.bridge_reads += result.reads;
+  else if (m.piece >= 0 && m.piece < IMD_PIECES_MAX)
+    m.out.piece_reads[m.piece] += result.reads;
   return !result.malformed;
 }
 
@@ -401,23 +405,16 @@ static imd_state_t root_state(void) {
 }
 
 // Bridge piece of a migrating segment: bytes [0, 63) on the old image from
-// the saved state, owning the same end offsets. Scan piece 0 then owns only
-// end offsets from 63, so the reports it made below are taken back.
+// the saved state, owning the same end offsets
 static int bridge(tenant_t *t, imd_state_t saved, const uint8_t *data) {
-  int kept = 0;
-  for (int i = 0; i < m.out.n_reports; i++)
-    if (m.reports[i].offset - m.out.seg_off >= OVERLAP_BYTES) {
-      m.reports[kept] = m.reports[i];
-      m.reports[kept].rank = kept;
-      kept++;
-    }
-  m.out.n_reports = kept;
   m.piece = IMD_PIECE_BRIDGE;
   return walk(&t->slot[m.out.old_slot], m.out.seg_off, data, 0, OVERLAP_BYTES, 0, &saved);
 }
 
 // Scan an accepted segment piece by piece. Returns 0 on a malformed image.
-static int scan(tenant_t *t, flow_t *f, const uint8_t *data, int len) {
+// Scan piece 0 of a migrating segment owns end offsets from 63 only, so it
+// neither reports nor reads the output of bytes 0 to 62.
+static int scan(tenant_t *t, flow_t *f, const uint8_t *data, int len, int migrate) {
   const slot_t *slot = &t->slot[f->slot];
   imd_state_t root = {ROOT_LINE, 0, 0};
   imd_state_t final_state = root;
@@ -429,7 +426,8 @@ static int scan(tenant_t *t, flow_t *f, const uint8_t *data, int len) {
     int last = PIECE_BYTES * (k + 1) < len ? PIECE_BYTES * (k + 1) : len;
     imd_state_t state = k == 0 ? f->state : root;
     m.piece = k;
-    ok = walk(slot, m.out.seg_off, data, first, last, PIECE_BYTES * k, &state);
+    int own = k == 0 && migrate ? OVERLAP_BYTES : PIECE_BYTES * k;
+    ok = walk(slot, m.out.seg_off, data, first, last, own, &state);
     if (k == pieces - 1) final_state = state;
   }
 
@@ -573,7 +571,7 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
     if (f->gap) o->flags |= IMD_FLAG_GAP;
     f->gap = 0;
     if (migrate) f->state = root_state();
-    ok = scan(t, f, data, len);
+    ok = scan(t, f, data, len, migrate);
     if (ok && migrate) ok = bridge(t, saved, data);
     if (!ok) {
       t->stopped = 1;

@@ -62,6 +62,7 @@ typedef struct {
 } imd_report_t;
 
 #define IMD_PIECE_BRIDGE (-1)
+#define IMD_PIECES_MAX 32
 
 // Expected outcome of one segment
 typedef struct {
@@ -84,6 +85,10 @@ typedef struct {
   int n_reports;
   imd_report_t *reports;
   uint32_t reads;   // node and list lines the segment's pieces read
+  // Reads of each piece: scan piece k at k, the state piece after the scan
+  // pieces, the bridge piece in bridge_reads
+  uint32_t piece_reads[IMD_PIECES_MAX];
+  uint32_t bridge_reads;
   int pieces;       // piece records: scan, state and bridge pieces
 } imd_outcome_t;
 

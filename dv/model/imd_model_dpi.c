@@ -274,6 +274,14 @@ void imd_ref_outcome(int *seq, int *status, int *flags, int *unrec, int *exact, 
 
 int imd_ref_reads(void) { return (int)outcome->reads; }
 
+// Reads of scan piece k, of the state piece at the index after the last
+// scan piece, or of the bridge piece at -1
+int imd_ref_piece_reads(int index) {
+  if (index == IMD_PIECE_BRIDGE) return (int)outcome->bridge_reads;
+  if (index < 0 || index >= IMD_PIECES_MAX) return 0;
+  return (int)outcome->piece_reads[index];
+}
+
 void imd_ref_report(int index, int *rule, int *offset) {
   *rule = (int)outcome->reports[index].rule;
   *offset = (int)outcome->reports[index].offset;
