@@ -37,6 +37,7 @@ package imd_tb_pkg;
                                                 output int mismatch);
   import "DPI-C" function void imd_ref_report(int index, output int rule, output int offset);
   import "DPI-C" function int imd_ref_reads();
+  import "DPI-C" function int imd_ref_piece_reads(int index);
   import "DPI-C" function void imd_ref_report_order(int index, output int piece, output int rank);
   import "DPI-C" function int imd_ref_pieces();
   import "DPI-C" function void imd_model_bridge_grant(int tenant, int grant);
@@ -94,6 +95,7 @@ package imd_tb_pkg;
   int errors;
   int rm_grants;
   longint rm_reads[64];  // granted reads inside the region, per tenant
+  int rm_ctx_reads[64][256];  // the same per lane and context (16 * lane + context)
   longint blk_returned[64];  // blocks back in the free list, per tenant
   longint piece_returned[64];  // piece records back from the scheduler, per tenant
   int ctx_held[64];  // contexts dispatched and not yet released, per tenant
@@ -165,9 +167,14 @@ package imd_tb_pkg;
     int opens;
     int n_reports;
     int reads;
+    string piece_reads;  // the model's reads of each piece, for messages
     int blocks;       // admission charged to the tenant while the record is open
     int pieces;
     int resets;       // tenant resets before the segment
+    bit skip_head;    // head counted from before a tenant reset
+    int seen_written = -1;  // the record's fields once it has left
+    int seen_dropped = -1;
+    int seen_flags = -1;
     longint last_beat;  // time of the segment's last beat and of its record
     longint done;
   endclass
@@ -311,6 +318,7 @@ package imd_tb_pkg;
     bit err;
     bit [127:0] data[$];
     longint aw_cycle;
+    longint w_cycle;   // cycle the AW and every W beat had been taken
   endclass
 
   typedef class imd_scoreboard;
@@ -420,6 +428,7 @@ package imd_tb_pkg;
         b.addr = aw.addr;
         b.beats = int'(aw.len) + 1;
         b.aw_cycle = aw_cycle_q.pop_front();
+        b.w_cycle = cycle;
         b.err = take_error(wr_err_lo, wr_err_hi, wr_err_count, aw.addr);
         for (int i = 0; i < b.beats; i++) begin
           axi_w_t w = w_q.pop_front();
@@ -863,6 +872,9 @@ package imd_tb_pkg;
       end
       r = expected[t].pop_front();
       r.done = $time;
+      r.seen_written = int'(b1.n_reports);
+      r.seen_dropped = int'(b1.n_drops);
+      r.seen_flags = int'(b0.flags);
       if (loose[t]) begin
         r.unrec = int'(b0.unrec);
         if (int'(b0.status) == StNoBuffer && r.status == StOk) begin
@@ -929,7 +941,7 @@ package imd_tb_pkg;
       if (r.exact && !ring[t].err && r.resets == resets[t]) list_check(sk, id);
 
       // head covers the segment's entries and no more than were written
-      if (!ring[t].err && !ring[t].disabled) begin
+      if (!ring[t].err && !ring[t].disabled && !r.skip_head) begin
         head_gap = int'(signed'(16'(b1.head - 16'(seq_last_pos[sk] + 1))));
         acked_gap = int'(signed'(16'(16'(ring[t].head) - b1.head)));
         if (written > 0 && head_gap < 0)
@@ -1376,6 +1388,7 @@ package imd_tb_pkg;
           r.alt_status = StNoBuffer;
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
         r.reads = imd_ref_reads();
+        if (r.status == StOk && len > 0) r.piece_reads = piece_reads(len, r.flags[FlagMigrate]);
         // only a migrating segment takes a record for its bridge piece
         r.pieces = r.status == StOk ? imd_ref_pieces() : r.pieces - (len >= 64);
         sb.expect_segment(r);
@@ -1389,6 +1402,19 @@ package imd_tb_pkg;
       if (s.tenant < Tenants) piece_sent[s.tenant] += r.pieces;
       seg.queue.put(s);
     endtask
+
+    // The model's reads of the segment just sent, piece by piece
+    function string piece_reads(int len, bit migrate);
+      int scans = (len + PieceBytes - 1) / PieceBytes;
+      string text = "";
+      for (int k = 0; k < scans; k++) begin
+        if (k > 0) text = {text, ", "};
+        text = {text, $sformatf("scan %0d: %0d", k, imd_ref_piece_reads(k))};
+      end
+      if (len > StateThreshold) text = {text, $sformatf(", state: %0d", imd_ref_piece_reads(scans))};
+      if (migrate) text = {text, $sformatf(", bridge: %0d", imd_ref_piece_reads(-1))};
+      return text;
+    endfunction
 
     // Held blocks and pieces, either until the record leaves or, when the
     // test relies on it, until the design returns them. Only tests that

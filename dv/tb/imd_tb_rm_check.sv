@@ -52,6 +52,7 @@ module imd_tb_rm_check
             grant_err = !reads;
             imd_tb_pkg::rm_grants++;
             if (reads) imd_tb_pkg::rm_reads[r.tenant]++;
+            if (reads) imd_tb_pkg::rm_ctx_reads[r.tenant][16*l+int'(r.ctx)]++;
             if (reads && !imd_tb_pkg::region_holds(int'(r.tenant), abs_line))
               imd_tb_pkg::tb_error($sformatf(
                   "rule memory: tenant %0d reads line %0d (base %0d, line %0d, limit %0d) outside its loaded regions",

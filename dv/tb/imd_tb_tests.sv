@@ -1719,6 +1719,7 @@ package imd_tb_tests_pkg;
       "irq": begin test_irq t = new(env); test = t; end
       "block_reset": begin test_block_reset t = new(env); test = t; end
       "tenant_reset": begin test_tenant_reset t = new(env); test = t; end
+      "tenant_reset_drops": begin test_tenant_reset_drops t = new(env); test = t; end
       "head_wrap": begin test_head_wrap t = new(env); test = t; end
       "two_live": begin test_two_live t = new(env); test = t; end
       "refusals": begin test_refusals t = new(env); test = t; end

@@ -75,9 +75,13 @@
     endtask
 
     // Present the oldest waiting B response now, ahead of its due cycle,
-    // because the slave would only present it at its next edge
+    // because the slave would only present it at its next edge. The B
+    // fields are changed at the falling edge, once the slave's outputs for
+    // the cycle have landed, so the other channels keep them.
     task present_b();
-      axi_rsp_t rsp = env.vif.axi_rsp;
+      axi_rsp_t rsp;
+      @(negedge env.vif.clk);
+      rsp = env.vif.axi_rsp;
       if (env.axi.b_q.size() == 0) begin
         tb_error("tenant reset: no write burst waits for its B response");
         return;
@@ -85,7 +89,10 @@
       rsp.b_valid = 1'b1;
       rsp.b.id = AxiIdRing;
       rsp.b.resp = env.axi.b_q[0].err ? 2'b10 : 2'b00;
-      env.vif.axi_rsp <= rsp;
+      env.vif.axi_rsp = rsp;
+      $display("[%0t] tenant reset: B response presented early for the burst at 0x%0x of %0d beats, AW raised in cycle %0d, all W beats taken %0d cycles ago, drawn B cycle %0d",
+               $time, env.axi.b_q[0].addr, env.axi.b_q[0].beats, env.axi.b_q[0].aw_cycle,
+               env.axi.cycle - env.axi.b_q[0].w_cycle, env.axi.b_due[0]);
     endtask
 
     task reset_at_end(int t);
@@ -94,11 +101,12 @@
 
       // Reports still queued at the reset are dropped, so the records in
       // flight keep only the sum of written and dropped reports, checked at
-      // the end. Their heads count from before the reset, so the ring is
-      // marked in error, which skips the head check, until they have left.
-      foreach (env.sb.expected[t][i]) env.sb.expected[t][i].exact = 0;
-      env.sb.ring[t].err = 1;
-      env.sb.ring[t].err_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+      // the end. Their heads count from before the reset, so their head
+      // check is skipped.
+      foreach (env.sb.expected[t][i]) begin
+        env.sb.expected[t][i].exact = 0;
+        env.sb.expected[t][i].skip_head = 1;
+      end
       env.seg.gap_pct = 0;
       env.seg.seg_gap_max = 0;
       env.cpl.ready_pct = 100;
@@ -106,15 +114,21 @@
       env.apb.write(RegIrqEnable, 32'h1);
       imd_model_reset_tenant(t);
       env.apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
+      // The inner fork keeps disable fork away from the environment's own
+      // threads, which are children of this process as well.
       fork
-        @(posedge env.vif.irq);
         begin
-          env.idle(20000);
-          tb_error("tenant reset: irq_o never rose on the command-done cause");
-          env.finish();
+          fork
+            @(posedge env.vif.irq);
+            begin
+              env.idle(20000);
+              tb_error("tenant reset: irq_o never rose on the command-done cause");
+              env.finish();
+            end
+          join_any
+          disable fork;
         end
-      join_any
-      disable fork;
+      join
       env.sb.ring[t].head = 0;
       env.sb.ring[t].tail = 0;
 
@@ -147,6 +161,12 @@
       c.ring_log2 = 4;
       tenant(0, set, c);
       tenant(1, other);
+
+      // Pieces in flight at the reset still write their later reports, with
+      // the sequence numbers of before the reset. Sixteen segments ahead keep
+      // those numbers apart from the eleven that follow the reset.
+      for (int i = 0; i < 16; i++) send0(env.make(0, 2, i == 0, 0, 8, 2));
+      env.wait_done();
       env.sb.ring[0].drain = 0;
 
       // tenant 0 fills its ring and holds the rest of its reports
@@ -154,6 +174,8 @@
       while (env.sb.ring[0].head < 16 && waited++ < 20000) @(posedge env.vif.clk);
       env.idle(300);
       if (env.sb.expected[0].size() == 0) tb_error("tenant reset: tenant 0 has no segment in flight");
+      else if (env.sb.expected[0][0].seq < 11)
+        tb_error($sformatf("tenant reset: seq %0d in flight at the reset would meet the numbers after it", env.sb.expected[0][0].seq));
 
       // tenant 1 writes reports whose B responses wait
       env.axi.b_lat_min = 300;
@@ -171,8 +193,6 @@
       waited = 0;
       while (env.sb.expected[0].size() > 0 && env.sb.expected[0][0] != sent[$].rec && waited++ < 50000)
         @(posedge env.vif.clk);
-      env.sb.ring[0].err = 0;
-      env.sb.ring[0].err_cycle = 0;
       for (int i = 0; i < 20; i++) begin
         imd_segment s = env.make(i % 2, 9 + 16 * (i % 2), i == 1, 0, rand_range(1, 300));
         if (i % 2 == 0) send0(s);

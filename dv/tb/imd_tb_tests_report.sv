@@ -14,30 +14,91 @@
 
     // The truncating tenant's contexts run while its ring has no credit,
     // so its read counter reaches the model's walk of every segment sent.
+    // The fifth segment follows the first on flow 1, so the last read
+    // comes after about two segments' time, near 60,000 cycles.
+    // The reads granted at the rule memory are kept per lane and context
+    // as well, so a context that stops shows beside the model's pieces.
     task no_credit(int segments);
-      longint base, value;
+      longint base, value, granted;
       longint want = 0;
       int polls = 0;
+      int ctx_base[256];
       imd_segment sent[$];
       env.sb.ring[0].drain = 0;
       env.apb.read_counter(0, CntReads, base);
+      granted = rm_reads[0];
+      ctx_base = rm_ctx_reads[0];
       for (int i = 0; i < segments; i++) begin
         imd_segment s = runs(0, 1 + i % 4, 0, 200);
         env.send(s);
         sent.push_back(s);
       end
-      while (env.seg.pending() > 0) @(posedge env.vif.clk);
+      while (env.seg.pending() > 0 && polls++ < 20000) @(posedge env.vif.clk);
+      if (env.seg.pending() > 0) begin
+        tb_error($sformatf("trunc: %0d of %0d segments of tenant 0 not taken in 20,000 cycles with the ring out of credit; contexts held %0d",
+                           env.seg.pending(), segments, ctx_held[0]));
+        env.finish();
+      end
+      polls = 0;
       foreach (sent[i]) if (sent[i].rec != null) want += sent[i].rec.reads;
       do begin
         env.idle(500);
         env.apb.read_counter(0, CntReads, value);
-      end while (value - base < want && ++polls < 80);
-      if (value - base != want)
+      end while (value - base < want && ++polls < 400);
+      $display("trunc: %0d reads counted and %0d granted of %0d with %0d segments sent and no credit", value - base,
+               rm_reads[0] - granted, want, segments);
+      if (value - base != want) begin
+        foreach (sent[i])
+          if (sent[i].rec != null)
+            $display("trunc: segment %0d flow %0d seq %0d, the model reads %0d (%s)", i, sent[i].flow, sent[i].rec.seq,
+                     sent[i].rec.reads, sent[i].rec.piece_reads);
+        $display("trunc: tenant 0 holds %0d contexts and %0d pieces", ctx_held[0], env.piece_sent[0] - piece_returned[0]);
+        for (int k = 0; k < 256; k++)
+          if (rm_ctx_reads[0][k] != ctx_base[k])
+            $display("trunc: lane %0d context %0d granted %0d reads", k / 16, k % 16, rm_ctx_reads[0][k] - ctx_base[k]);
         tb_error($sformatf("trunc: %0d node reads with the ring out of credit, the model's walk of the %0d segments sent reads %0d",
                            value - base, segments, want));
+      end
       if (env.sb.ring[0].head - env.sb.ring[0].tail != env.sb.ring[0].size())
         tb_error("trunc: the ring never ran out of credit");
-      $display("trunc: %0d reads of %0d with %0d segments sent and no credit", value - base, want, segments);
+      env.sb.ring[0].drain = 1;
+    endtask
+
+    // The same one segment at a time, each from the end of the one before,
+    // which gives the first segment whose reads fall short
+    task no_credit_each(int segments);
+      env.sb.ring[0].drain = 0;
+      for (int i = 0; i < segments; i++) begin
+        imd_segment s = runs(0, 1 + i % 4, 0, 200);
+        longint granted = rm_reads[0];
+        longint seen = 0;
+        int still = 0;
+        int waited = 0;
+        env.send(s);
+        while (env.seg.pending() > 0 && waited++ < 20000) @(posedge env.vif.clk);
+        if (env.seg.pending() > 0) begin
+          tb_error($sformatf("trunc: segment %0d of tenant 0 (flow %0d, seq %0d) not taken in 20,000 cycles with the ring out of credit; TREADY %0d, contexts held %0d, pieces held %0d, blocks held %0d",
+                             i, s.flow, s.rec == null ? -1 : s.rec.seq, env.vif.seg_rsp.tready, ctx_held[0],
+                             env.piece_sent[0] - piece_returned[0], env.blk_sent[0] - blk_returned[0]));
+          env.finish();
+        end
+        while (s.rec != null && seen < s.rec.reads && still < 40) begin
+          longint previous = seen;
+          env.idle(50);
+          seen = rm_reads[0] - granted;
+          still = seen == previous ? still + 1 : 0;
+        end
+        if (s.rec == null) continue;
+        $display("trunc: one at a time, segment %0d flow %0d seq %0d reads %0d, the model %0d (%s); contexts held %0d, pieces held %0d",
+                 i, s.flow, s.rec.seq, seen, s.rec.reads, s.rec.piece_reads, ctx_held[0], env.piece_sent[0] - piece_returned[0]);
+        if (seen != s.rec.reads) begin
+          tb_error($sformatf("trunc: segment %0d of tenant 0 read %0d lines with the ring out of credit, the model's walk %0d",
+                             s.rec.seq, seen, s.rec.reads));
+          break;
+        end
+      end
+      if (env.sb.ring[0].head - env.sb.ring[0].tail != env.sb.ring[0].size())
+        tb_error("trunc: the ring never ran out of credit one segment at a time");
       env.sb.ring[0].drain = 1;
     endtask
 
@@ -68,9 +129,17 @@
       for (int i = 0; i < 40; i++) env.send(runs(0, 1 + i % 4, i < 4, rand_range(1, 200)));
       env.wait_done();
       env.idle(100);
+      // A lone context of the tenant takes about 28,000 cycles for a
+      // segment, and no record leaves without credit, so the watchdog
+      // waits longer here.
+      env.watchdog_cycles = 400000;
+      no_credit_each(2);
+      env.wait_done();
+      env.idle(100);
       no_credit(5);
       env.wait_done();
       env.idle(100);
+      env.watchdog_cycles = 100000;
 
       $display("trunc: tenant 0 %0d of %0d reports dropped, %0d lists cut inside; tenant 1 %0d reports written",
                env.sb.drops[0], env.sb.model_reports[0], env.sb.partial_lists[0], env.sb.reports_written[1]);
@@ -230,6 +299,106 @@
       env.wait_done();
       env.check_counters(0);
       small_caps();
+      straddle();
+      migrate_each(5, 8);
+    endtask
+
+    // Send one segment, wait for its record and compare the reads granted
+    // to the tenant at the rule memory with the model's walk
+    task one_read_check(imd_segment s, string what);
+      longint granted = rm_reads[s.tenant];
+      env.send(s);
+      env.wait_tenant(s.tenant);
+      env.idle(20);
+      if (s.rec == null) return;
+      $display("bridge: %s tenant %0d flow %0d seq %0d flags 0x%02x, %0d reads, the model %0d (%s)", what, s.tenant,
+               s.flow, s.rec.seq, s.rec.flags, rm_reads[s.tenant] - granted, s.rec.reads, s.rec.piece_reads);
+      if (rm_reads[s.tenant] - granted != s.rec.reads)
+        tb_error($sformatf("bridge: %s tenant %0d seq %0d read %0d lines, the model's walk %0d (%s)", what, s.tenant,
+                           s.rec.seq, rm_reads[s.tenant] - granted, s.rec.reads, s.rec.piece_reads));
+    endtask
+
+    function imd_segment filler(int t, int flow, bit open, int len);
+      imd_segment s = new(t, flow, open, 0);
+      for (int i = 0; i < len; i++) s.data.push_back(".");
+      return s;
+    endfunction
+
+    function void place(imd_segment s, int at, string bytes);
+      for (int i = 0; i < bytes.len(); i++) s.data[at + i] = bytes[i];
+    endfunction
+
+    // The model's reports of the segment just sent, against a list worked
+    // out by hand from the migration rule
+    function void expect_reports(imd_segment s, int rules[], int ends[]);
+      int rule, offset;
+      bit found[] = new[rules.size()];
+      if (s.rec == null || s.rec.n_reports != rules.size())
+        tb_error($sformatf("bridge: the model has %0d reports for tenant %0d flow %0d, %0d expected",
+                           s.rec == null ? -1 : s.rec.n_reports, s.tenant, s.flow, rules.size()));
+      if (s.rec == null) return;
+      for (int i = 0; i < s.rec.n_reports; i++) begin
+        bit hit = 0;
+        imd_ref_report(i, rule, offset);
+        foreach (rules[j])
+          if (!found[j] && rules[j] == rule && s.rec.seg_off + ends[j] == offset) begin
+            found[j] = 1;
+            hit = 1;
+            break;
+          end
+        if (!hit) tb_error($sformatf("bridge: the model reports rule %0d at segment byte %0d, not expected", rule, offset - s.rec.seg_off));
+      end
+      foreach (found[j])
+        if (!found[j]) tb_error($sformatf("bridge: rule %0d at segment byte %0d missing from the model", rules[j], ends[j]));
+    endfunction
+
+    // Matches around byte 63 of a migrating segment. Bytes 0 to 62 report
+    // from the old image with the flow's history, the later end offsets
+    // from the new image scanned from byte 0.
+    task straddle();
+      int set_old = fixed_set('{"KLMNOP", "PQRS", "STUV"}, 431);
+      int set_mig = fixed_set('{"LMNOPQ", "WXYZ", "STUVWXYZAB"}, 441);
+      imd_segment s;
+      tenant(4, set_old);
+      s = filler(4, 50, 1, 30);
+      place(s, 27, "KLM");
+      env.send(s);
+      env.send(filler(4, 51, 1, 10));
+      env.wait_done();
+      env.load(4, 1, set_mig, alloc(env.set_lines[set_mig]));
+      env.activate(4, 1);
+
+      // KLMNOP from the previous segment ends on byte 2 and is reported,
+      // LMNOPQ of the new image ends on byte 3 and is not, as WXYZ on
+      // byte 23. STUVWXYZAB starts on byte 59 and ends past 63.
+      s = filler(4, 50, 0, 100);
+      place(s, 0, "NOPQ");
+      place(s, 10, "PQRS");
+      place(s, 20, "WXYZ");
+      place(s, 55, "PQRSSTUVWXYZAB");
+      one_read_check(s, "straddle");
+      expect_reports(s, '{431, 432, 432, 433, 442, 443}, '{2, 13, 58, 62, 66, 68});
+      if (!s.rec.flags[FlagMigrate]) tb_error("bridge: the straddling segment did not migrate");
+
+      // An old match ending on byte 64 is not reported, a new one from
+      // byte 60 to 65 is
+      s = filler(4, 51, 0, 100);
+      place(s, 59, "KLMNOPQ");
+      one_read_check(s, "straddle");
+      expect_reports(s, '{441}, '{65});
+      env.check_counters(4);
+    endtask
+
+    // Migrating segments of the random images, one at a time, each with
+    // its reads against the model
+    task migrate_each(int t, int count);
+      tenant(t, set);
+      for (int f = 0; f < count; f++) env.send(env.make(t, 60 + f, 1, 0, 20));
+      env.wait_done();
+      env.load(t, 1, set_new, alloc(env.set_lines[set_new]));
+      env.activate(t, 1);
+      for (int f = 0; f < count; f++) one_read_check(env.make(t, 60 + f, 0, 0, rand_range(64, 700)), "migrating");
+      env.check_counters(t);
     endtask
 
     // Tenants with piece caps of 2 and 1 and a draining image send segments
@@ -336,5 +505,157 @@
       longint total = 0;
       for (int m = 0; m < adversary_tenant; m++) total += env.sb.reports_written[m];
       return total;
+    endfunction
+  endclass
+
+  // REPORTS DROPPED IN BULK BY A TENANT RESET
+  // Tenant 0 in stall mode fills its 16-entry ring with segments A and B,
+  // then queues the reports of C and D without credit. The queue holds
+  // them below the hold level, so every piece has ended when the reset
+  // comes, and the records of C and D must carry all their reports as
+  // dropped. Tenant 1 runs beside it throughout.
+  class test_tenant_reset_drops extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    // len bytes of b with count bytes of a spread among them
+    function imd_segment hits(int flow, bit open, int count, int len);
+      imd_segment s = new(0, flow, open, 0);
+      for (int i = 0; i < len; i++) s.data.push_back("b");
+      for (int i = 0; i < count; i++) s.data[i * len / count] = "a";
+      return s;
+    endfunction
+
+    task send_checked(imd_segment s, int count);
+      env.send(s);
+      if (s.rec == null || s.rec.n_reports != count)
+        tb_error($sformatf("tenant reset drops: the model has %0d reports on flow %0d, %0d bytes a were sent",
+                           s.rec == null ? -1 : s.rec.n_reports, s.flow, count));
+    endtask
+
+    // Tenant 0's records out, apart from the segments that tenant 1 keeps
+    // queued at the stream
+    task wait0();
+      int waited = 0;
+      while (env.sb.expected[0].size() > 0 && waited++ < 50000) @(posedge env.vif.clk);
+      if (env.sb.expected[0].size() > 0) tb_error("tenant reset drops: a record of tenant 0 never left");
+    endtask
+
+    task counters(output longint written, output longint dropped);
+      env.idle(20);
+      env.apb.read_counter(0, CntWritten, written);
+      env.apb.read_counter(0, CntDropped, dropped);
+    endtask
+
+    task body();
+      imd_tenant_cfg c = new();
+      imd_segment a, b, cs, d, e;
+      longint written0, dropped0, written1, dropped1;
+      longint sb_written, sb_dropped;
+      int waited = 0;
+      int result;
+      longint reads;
+      bit other_done = 0;
+      bit other_stop = 0;
+      bring_up();
+      set = fixed_set('{"a"}, 501);
+      c.ring_log2 = 4;
+      tenant(0, set, c);
+      tenant(1, random_set(20, 502));
+      env.sb.ring[0].drain = 0;
+
+      // tenant 1 keeps sending until tenant 0 writes again after the reset
+      fork
+        begin
+          for (int i = 0; i < 40 || !other_stop; i++) env.send(env.make(1, 10 + i % 3, i < 3, 0, rand_range(1, 300)));
+          other_done = 1;
+        end
+      join_none
+
+      // A and B write 16 entries and leave
+      a = hits(1, 1, 10, 40);
+      send_checked(a, 10);
+      wait0();
+      b = hits(1, 0, 6, 30);
+      send_checked(b, 6);
+      wait0();
+      if (env.sb.ring[0].head != 16) tb_error($sformatf("tenant reset drops: %0d entries written, 16 expected", env.sb.ring[0].head));
+
+      // C and D queue 20 reports without credit
+      cs = hits(1, 0, 12, 48);
+      send_checked(cs, 12);
+      d = hits(2, 1, 8, 32);
+      send_checked(d, 8);
+      reads = a.rec.reads + b.rec.reads + cs.rec.reads + d.rec.reads;
+      while ((rm_reads[0] < reads || ctx_held[0] != 0) && waited++ < 20000) @(posedge env.vif.clk);
+      if (rm_reads[0] != reads || ctx_held[0] != 0)
+        tb_error($sformatf("tenant reset drops: tenant 0 read %0d lines of the model's %0d and holds %0d contexts without credit",
+                           rm_reads[0], reads, ctx_held[0]));
+      env.idle(200);
+      waited = 0;
+      if (env.sb.expected[0].size() != 2) tb_error($sformatf("tenant reset drops: %0d records of tenant 0 out, C and D expected",
+                                                             env.sb.expected[0].size()));
+      counters(written0, dropped0);
+      sb_written = env.sb.reports_written[0];
+      sb_dropped = env.sb.drops[0];
+
+      // The scoreboard checks only the sums of C and D, and not their
+      // heads, which count from before the reset. Their exact split is
+      // checked below.
+      cs.rec.exact = 0;
+      d.rec.exact = 0;
+      cs.rec.skip_head = 1;
+      d.rec.skip_head = 1;
+      if (env.sb.expected[1].size() == 0) tb_error("tenant reset drops: tenant 1 has no segment in flight at the reset");
+      imd_model_reset_tenant(0);
+      env.command({15'h0, 1'b0, 2'h0, 6'(0), 5'h0, CmdReset}, result);
+      if (result != CmdOk) tb_error($sformatf("tenant reset drops: tenant reset result %0d", result));
+      env.sb.ring[0].head = 0;
+      env.sb.ring[0].tail = 0;
+      env.sb.resets[0]++;
+      env.apb.write(env.apb.treg(0, RegTRingTail), 0);
+      while (env.sb.expected[0].size() > 0 && waited++ < 20000) @(posedge env.vif.clk);
+      if (env.sb.expected[0].size() > 0) tb_error("tenant reset drops: the records of C and D never left");
+      env.sb.ring[0].drain = 1;
+
+      check_dropped(cs, "C");
+      check_dropped(d, "D");
+      counters(written1, dropped1);
+      $display("tenant reset drops: C %0d written %0d dropped, D %0d written %0d dropped; counters %0d written %0d dropped",
+               cs.rec.seen_written, cs.rec.seen_dropped, d.rec.seen_written, d.rec.seen_dropped, written1 - written0,
+               dropped1 - dropped0);
+      if (written1 != written0 || dropped1 - dropped0 != 20)
+        tb_error($sformatf("tenant reset drops: the counters moved by %0d written and %0d dropped, 0 and 20 expected",
+                           written1 - written0, dropped1 - dropped0));
+      if (env.sb.reports_written[0] != sb_written || env.sb.drops[0] - sb_dropped != 20)
+        tb_error($sformatf("tenant reset drops: the records carry %0d written and %0d dropped, 0 and 20 expected",
+                           env.sb.reports_written[0] - sb_written, env.sb.drops[0] - sb_dropped));
+
+      // After the reset the tenant writes from head 0
+      e = hits(5, 1, 5, 20);
+      send_checked(e, 5);
+      wait0();
+      if (env.sb.ring[0].head != 5) tb_error($sformatf("tenant reset drops: %0d entries after the reset, 5 expected", env.sb.ring[0].head));
+      other_stop = 1;
+      while (!other_done) @(posedge env.vif.clk);
+      env.wait_done();
+      env.check_counters(1);
+
+      // 41 reports entered the queue, 21 were written and 20 dropped
+      counters(written1, dropped1);
+      env.apb.read_counter(0, CntReports, sb_written);
+      if (sb_written != 41 || written1 != 21 || dropped1 != 20)
+        tb_error($sformatf("tenant reset drops: tenant 0 counted %0d reports entered, %0d written and %0d dropped, 41, 21 and 20 expected",
+                           sb_written, written1, dropped1));
+    endtask
+
+    function void check_dropped(imd_segment s, string name);
+      if (s.rec.seen_written != 0 || s.rec.seen_dropped != s.rec.n_reports)
+        tb_error($sformatf("tenant reset drops: record of %s with %0d written and %0d dropped, 0 and %0d expected", name,
+                           s.rec.seen_written, s.rec.seen_dropped, s.rec.n_reports));
+      if (s.rec.seen_flags[FlagRingErr] || s.rec.seen_flags[FlagTrunc])
+        tb_error($sformatf("tenant reset drops: record of %s with flags 0x%02x, no ring error or truncation", name,
+                           s.rec.seen_flags));
     endfunction
   endclass

@@ -123,3 +123,5 @@ $(eval $(call toptest,top_ring_fail,top_build_small,39,+TEST=ring_fail))
 $(eval $(call toptest,top_ring_fail_mid,top_build_small,40,+TEST=ring_fail_mid))
 $(eval $(call toptest,top_bridge_pieces,top_build_small,29,+TEST=bridge_pieces))
 $(eval $(call toptest,top_latency_ring_fail,top_build_full,48,+TEST=latency_ring_fail,1200))
+# Reports dropped in bulk by a tenant reset, with exact counts
+$(eval $(call toptest,top_tenant_reset_drops,top_build_small,58,+TEST=tenant_reset_drops))

@@ -154,8 +154,6 @@ not finish it in 45 minutes.
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
 | gate-level simulation | `make gls` is built but has not produced a netlist: its synthesis of the reduced `imd_top` was stopped for lack of memory on a loaded machine, so `gls_single` and `gls_reset` have not run |
-| truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails: with the truncating tenant's ring out of credit its node reads stop short of the model's, so one of its contexts still waits (cause not found) |
-| bridge piece | the bridge piece made only for a migrating segment passes the flow-store benches, `top_swap`, `top_bridge_block`, `top_bridge_slot` and `top_epoch_random`, but `top_bridge_pieces` fails: the tenant's read counter ends about 39 reads per migrating segment short of the model (cause not found) |
 | tenant reset | `top_tenant_reset` fails on the `flight_bound` assertion of `imd_report_drop` when a B response arrives in the first cycle after the tenant reset ends; whether the design or the testbench's early response is at fault is not settled |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
