@@ -515,6 +515,10 @@
   // comes, and the records of C and D must carry all their reports as
   // dropped. Tenant 1 runs beside it throughout.
   class test_tenant_reset_drops extends imd_top_test;
+    // Members, not locals, because the thread of tenant 1 reads them
+    bit other_done;
+    bit other_stop;
+
     function new(imd_env env);
       super.new(env);
     endfunction
@@ -556,8 +560,6 @@
       int waited = 0;
       int result;
       longint reads;
-      bit other_done = 0;
-      bit other_stop = 0;
       bring_up();
       set = fixed_set('{"a"}, 501);
       c.ring_log2 = 4;

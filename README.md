@@ -154,7 +154,6 @@ not finish it in 45 minutes.
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
 | gate-level simulation | `make gls` is built but has not produced a netlist: its synthesis of the reduced `imd_top` was stopped for lack of memory on a loaded machine, so `gls_single` and `gls_reset` have not run |
-| tenant reset | `top_tenant_reset` fails on the `flight_bound` assertion of `imd_report_drop` when a B response arrives in the first cycle after the tenant reset ends; whether the design or the testbench's early response is at fault is not settled |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
 | drop cost | reports dropped for a hold or a failed ring still cost the reads of their list lines |
