@@ -327,6 +327,22 @@ module imd_dma
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_bus_q) <= AxiMaxWrOut);
   rd_out_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_out_q) <= AxiMaxRdOut);
+
+  // ring bursts with the last W beat taken and no B yet
+  logic [WrBusW-1:0] w_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_done_q <= '0;
+    end else begin
+      w_done_q <= w_done_q + WrBusW'(w_valid_q && m_axi_rsp_i.w_ready && w_q.last)
+                  - WrBusW'(btrack_pop);
+    end
+  end
+
+  b_after_wlast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) btrack_pop |-> w_done_q != '0)
+  else $error("imd_dma: B response for a ring burst whose last W beat has not been taken");
 `endif
 
 endmodule

@@ -243,9 +243,19 @@ module imd_report_drop
   assert property (@(posedge clk_i) disable iff (!rst_ni) disc_drop_valid_i |-> disc_ready);
   fail_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fail_push |-> fail_ready);
+  // The records of a burst are written as its entries are read, before its
+  // first W beat leaves, and imd_dma checks that every B follows the last W
+  // beat of its burst. Whatever reset a tenant went through, a response then
+  // finds the records of its own burst at the read pointer.
   flight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resp_valid |-> 32'(fptr_t'(flight_wr_q - flight_rd_q)) >= 32'(resp.beats));
+    resp_valid |-> 32'(fptr_t'(flight_wr_q - flight_rd_q)) >= 32'(resp.beats))
+  else
+    $error(
+        "imd_report_drop: response of %0d beats with %0d records in flight",
+        resp.beats,
+        fptr_t'(flight_wr_q - flight_rd_q)
+    );
   flight_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flight_push_i |-> 32'(fptr_t'(flight_wr_q - flight_rd_q)) < FlightDepth);
