@@ -412,8 +412,11 @@ offset of a match is the segment index of its last byte.
 In a migrating segment scan piece 0 starts from the root on the active image
 and owns end offsets from 63, so the bridge piece reports matches that end
 on bytes 0 to 62 from the old image and every later match comes from the
-active image. The segment's final state comes from the active image, from its
-state piece or last scan piece as usual.
+active image. Scan piece 0 still scans from byte 0, so a match of the active
+image that starts before byte 63 and ends at or after it is reported. A match
+that ends below 63 is not owned by scan piece 0, which neither reports it nor
+reads its output. The segment's final state comes from the active image, from
+its state piece or last scan piece as usual.
 
 Only a migrating segment has a bridge piece. The flow store makes it when it
 finds that the segment migrates, takes one piece record for it and hands it

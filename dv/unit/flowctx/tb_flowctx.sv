@@ -90,6 +90,7 @@ package tb_flowctx_pkg;
     bit          migrate;
     bit          old_slot;
     block_t      block0;
+    int unsigned scan0_last;
     int unsigned n_pieces;
     int unsigned ended;
     bit          need_state;
@@ -366,6 +367,7 @@ package tb_flowctx_pkg;
         recs[r].accepted = accept;
         recs[r].n_pieces = s.pieces.size() + e.flags[FlagMigrate];
         recs[r].block0 = s.hdr.block0;
+        recs[r].scan0_last = (s.hdr.len < PieceBytes) ? s.hdr.len : PieceBytes;
         recs[r].need_state = accept && s.pieces.size() > 0;
         recs[r].slot = flows[f].slot;
       end
@@ -717,8 +719,11 @@ module tb_flowctx
             e.check(sp.piece.slot == e.recs[r].slot, $sformatf("rec %0d slot", r));
           end
           if (e.recs[r].migrate && sp.piece.kind == PieceScan && sp.piece.index == 0) begin
-            e.check(!sp.piece.dep && sp.piece.own == OverlapBytes, $sformatf(
-                    "scan piece 0 of migrating rec %0d does not run from the root from byte 63", r));
+            // bytes from 0 on the new image, so a match across byte 63 is found
+            e.check(!sp.piece.dep && sp.piece.own == OverlapBytes && sp.piece.first == 0
+                    && sp.piece.last == len_t'(e.recs[r].scan0_last), $sformatf(
+                    "scan piece 0 of migrating rec %0d does not scan bytes 0 to %0d from the root owning from 63",
+                    r, e.recs[r].scan0_last));
           end
           if (e.recs[r].migrate && sp.piece.kind != PieceBridge) begin
             e.check(e.bridge_seen.exists(r), $sformatf(
