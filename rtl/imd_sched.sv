@@ -737,30 +737,138 @@ module imd_sched
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Entry shadows: handed out, parked for a hand-off, linked into a queue.
+  // Each start state is kept as it was written, by the piece or its hand-off.
+  logic   [NumPieces-1:0] shadow_out_q;
+  logic   [NumPieces-1:0] shadow_parked_q;
+  logic   [NumPieces-1:0] shadow_queued_q;
+  start_t                 shadow_start_q [NumPieces];
+  entry_t                 out_entry_q;
+  start_t                 shadow_out_start;
+
+  assign shadow_out_start = shadow_start_q[out_entry_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_out_q    <= '0;
+      shadow_parked_q <= '0;
+      shadow_queued_q <= '0;
+      out_entry_q     <= '0;
+    end else begin
+      if (fl_push) begin
+        shadow_out_q[fl_push_entry] <= 1'b0;
+      end
+      if (alloc_take) begin
+        shadow_out_q[alloc_entry] <= 1'b1;
+      end
+      if (sgo_stage_q) begin
+        shadow_parked_q[park_rdata] <= 1'b0;
+      end
+      if (park_we) begin
+        shadow_parked_q[alloc_entry] <= 1'b1;
+      end
+      if (deq_valid) begin
+        shadow_queued_q[piece_raddr] <= 1'b0;
+      end
+      if (enq_valid) begin
+        shadow_queued_q[enq_entry] <= 1'b1;
+      end
+      if (stage_b_q) begin
+        out_entry_q <= stage_b_entry_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_we) begin
+      shadow_start_q[start_waddr] <= start_wdata;
+    end
+  end
+
+  // Progress. Cycles a tenant has stayed eligible without a dispatch. A
+  // tenant below its minimum or stopped goes first by design, so the count
+  // starts again while such another tenant is eligible and this one is not.
+  localparam int unsigned WaitBound = 2 * NumTenants + 1;
+  localparam int unsigned WaitW = $clog2(WaitBound + 2);
+
+  logic [WaitW-1:0] wait_q[NumTenants];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        wait_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic overtaken;
+        overtaken = !first[t] && ((eligible & first & ~(NumTenants'(1) << t)) != '0);
+        if (!eligible[t] || overtaken || (deq_valid && (deq_tenant == TenIdxW'(t)))) begin
+          wait_q[t] <= '0;
+        end else if (wait_q[t] != '1) begin
+          wait_q[t] <= wait_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_wait
+    dispatch_wait_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[t]) <= WaitBound)
+    else $error("imd_sched: tenant %0d eligible for %0d cycles without a dispatch", t, wait_q[t]);
+  end
+
+  // Exclusive ownership
+  entry_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !alloc_take || !shadow_out_q[alloc_entry])
+  else $error("imd_sched: piece entry %0d handed out twice", alloc_entry);
+  entry_returned_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fl_push || shadow_out_q[fl_push_entry])
+  else $error("imd_sched: piece entry %0d returned while free", fl_push_entry);
+  enqueue_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enq_valid || !shadow_queued_q[enq_entry])
+  else $error("imd_sched: piece entry %0d queued twice", enq_entry);
   lane_chosen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_q |-> lane_pick_valid_q && disp_ready_i[lane_pick_q])
+    !out_valid_q || (lane_pick_valid_q && disp_ready_i[lane_pick_q]))
   else $error("imd_sched: no lane with a free context for a dispatch");
+  held_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(charge_any && charge_sel.ctx_free) || (held_q[TenIdxW'(charge_sel.tenant)] != '0))
+  else $error("imd_sched: context released by a tenant that holds none");
+  held_within_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total_held_q <= HeldW'(TotalCtx));
+
+  // Per-flow order: a parked piece is queued only by its own hand-off, and
+  // only a queued piece is dispatched, with the start state last written.
+  dispatch_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !deq_valid || (shadow_queued_q[piece_raddr] && !shadow_parked_q[piece_raddr]))
+  else $error("imd_sched: entry %0d dispatched without a queue entry", piece_raddr);
+  handoff_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !sgo_stage_q || shadow_parked_q[park_rdata])
+  else $error("imd_sched: state hand-off to entry %0d, which is not parked", park_rdata);
+  start_from_handoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !out_valid_q || ((out_q.piece.start == shadow_out_start.state)
+                 && (out_q.piece.gap == shadow_out_start.gap)))
+  else $error("imd_sched: dispatch of entry %0d with a stale start state", out_entry_q);
   tenant_chosen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    deq_valid |-> (count_q[deq_tenant] != '0) && (piece_raddr == head_q[deq_tenant]))
+    !deq_valid || ((count_q[deq_tenant] != '0) && (piece_raddr == head_q[deq_tenant])))
   else $error("imd_sched: dequeue of an empty queue or of a stale head");
+  sgo_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !sgo_take || parked_q[RecIdxW'(sgo_i.rec)]);
+  no_double_park :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !park_we || !parked_q[park_waddr])
+  else $error("imd_sched: record parked twice");
+
+`ifndef FORMAL
   dispatch_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deq_valid |=> !deq_valid);
   no_double_refill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refill_q |=> !refill_q);
-  held_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (charge_any && charge_sel.ctx_free) |-> (held_q[TenIdxW'(charge_sel.tenant)] != '0))
-  else $error("imd_sched: context released by a tenant that holds none");
-  held_within_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) total_held_q <= HeldW'(TotalCtx));
-  sgo_parked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sgo_take |-> parked_q[RecIdxW'(sgo_i.rec)]);
-  no_double_park :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_we |-> !parked_q[park_waddr])
-  else $error("imd_sched: record parked twice");
   sp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sp_valid_i && !sp_ready_o |=> sp_valid_i && $stable(
@@ -771,6 +879,107 @@ module imd_sched
     sgo_valid_i && !sgo_ready_o |=> sgo_valid_i && $stable(
       sgo_i
   ));
+`endif
+
+`ifndef FORMAL
+  // SCHEDULER TRACE
+  // With +SCHED_TRACE=<cycles> each interval prints, per tenant, the cycles
+  // it was backlogged (pieces queued, contexts below its maximum) and ready
+  // (also in credit, with a free context on a ready lane), the dispatches
+  // that passed it over while it was ready, its dispatches in debt, and the
+  // reads charged to it while another tenant was backlogged or ready.
+  int unsigned trace_every;
+  longint      trace_cycle;
+  longint      tr_backlog      [NumTenants];
+  longint      tr_ready        [NumTenants];
+  longint      tr_passed       [NumTenants];
+  longint      tr_deq          [NumTenants];
+  longint      tr_deq_debt     [NumTenants];
+  longint      tr_deq_debt_wait[NumTenants];
+  longint      tr_reads        [NumTenants];
+  longint      tr_reads_backlog[NumTenants];
+  longint      tr_reads_ready  [NumTenants];
+  longint      tr_reads_debt   [NumTenants];
+  longint      tr_held         [NumTenants];
+  longint      tr_refills;
+  longint      tr_pool_full;
+  logic [NumTenants-1:0] tr_backlogged;
+  logic [NumTenants-1:0] tr_is_ready;
+
+  initial begin
+    trace_every = 0;
+    void'($value$plusargs("SCHED_TRACE=%d", trace_every));
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      tr_backlogged[t] = (count_q[t] != '0) && below_max[t] && !tenant_stop_i[t];
+      tr_is_ready[t]   = tr_backlogged[t] && credit[t] && (total_free != '0) && lane_free_any;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trace_cycle  <= 0;
+      tr_refills   <= 0;
+      tr_pool_full <= 0;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        tr_backlog[t]       <= 0;
+        tr_ready[t]         <= 0;
+        tr_passed[t]        <= 0;
+        tr_deq[t]           <= 0;
+        tr_deq_debt[t]      <= 0;
+        tr_deq_debt_wait[t] <= 0;
+        tr_reads[t]         <= 0;
+        tr_reads_backlog[t] <= 0;
+        tr_reads_ready[t]   <= 0;
+        tr_reads_debt[t]    <= 0;
+        tr_held[t]          <= 0;
+      end
+    end else if (trace_every != 0) begin
+      trace_cycle  <= trace_cycle + 1;
+      tr_refills   <= tr_refills + longint'(refill_q);
+      tr_pool_full <= tr_pool_full + longint'(total_free == '0);
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic others_backlogged;
+        logic others_ready;
+        logic charged_here;
+        others_backlogged = (tr_backlogged & ~(NumTenants'(1) << t)) != '0;
+        others_ready      = (tr_is_ready & ~(NumTenants'(1) << t)) != '0;
+        charged_here      = charge_q && (charge_tenant_q == TenIdxW'(t));
+        tr_backlog[t] <= tr_backlog[t] + longint'(tr_backlogged[t]);
+        tr_ready[t]   <= tr_ready[t] + longint'(tr_is_ready[t]);
+        tr_passed[t]  <= tr_passed[t] + longint'(tr_is_ready[t] && deq_valid && (deq_tenant != TenIdxW'(t)));
+        tr_held[t]    <= tr_held[t] + longint'(held_q[t]);
+        if (deq_valid && (deq_tenant == TenIdxW'(t))) begin
+          tr_deq[t]           <= tr_deq[t] + 1;
+          tr_deq_debt[t]      <= tr_deq_debt[t] + longint'(!credit[t]);
+          tr_deq_debt_wait[t] <= tr_deq_debt_wait[t] + longint'(!credit[t] && others_ready);
+        end
+        if (charged_here) begin
+          tr_reads[t]         <= tr_reads[t] + longint'(charge_reads_q);
+          tr_reads_backlog[t] <= tr_reads_backlog[t] + (others_backlogged ? longint'(charge_reads_q) : 0);
+          tr_reads_ready[t]   <= tr_reads_ready[t] + (others_ready ? longint'(charge_reads_q) : 0);
+          tr_reads_debt[t]    <= tr_reads_debt[t] + (!credit[t] ? longint'(charge_reads_q) : 0);
+        end
+      end
+      if ((trace_cycle + 1) % longint'(trace_every) == 0) begin
+        $display("sched trace: cycle %0d, %0d rounds, pool full %0d cycles", trace_cycle + 1, tr_refills,
+                 tr_pool_full);
+        for (int unsigned t = 0; t < NumTenants; t++) begin
+          if (tr_deq[t] != 0 || tr_backlog[t] != 0) begin
+            $display({"sched trace:   tenant %0d backlogged %0d ready %0d passed over %0d dispatches %0d",
+                      " (%0d in debt, %0d of them beside a ready tenant) reads %0d (%0d beside a backlogged",
+                      " tenant, %0d beside a ready one, %0d in debt) held %0.1f deficit %0d"},
+                     t, tr_backlog[t], tr_ready[t], tr_passed[t], tr_deq[t], tr_deq_debt[t],
+                     tr_deq_debt_wait[t], tr_reads[t], tr_reads_backlog[t], tr_reads_ready[t],
+                     tr_reads_debt[t], real'(tr_held[t]) / real'(trace_cycle + 1), deficit_q[t]);
+          end
+        end
+      end
+    end
+  end
+`endif
 `endif
 
 endmodule

@@ -25,3 +25,9 @@ $(BUILD)/formal/%/result: dv/formal/%.sby $(wildcard dv/formal/*.sv) $(wildcard 
 	  echo "formal $*: $$(cat $(BUILD)/formal/$*/result) in $${secs} s"
 
 $(foreach p,$(FORMAL_PROOFS),$(eval formal-$(p): $(BUILD)/formal/$(p)/result))
+
+# SCHEDULER PROOFS
+# The wildcard above runs them under make formal. This target runs them alone.
+SCHED_PROOFS := sched_own sched_order sched_progress sched_bounded
+.PHONY: formal-sched
+formal-sched: $(addprefix formal-,$(SCHED_PROOFS))
