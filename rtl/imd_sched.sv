@@ -968,12 +968,14 @@ module imd_sched
                  tr_pool_full);
         for (int unsigned t = 0; t < NumTenants; t++) begin
           if (tr_deq[t] != 0 || tr_backlog[t] != 0) begin
-            $display({"sched trace:   tenant %0d backlogged %0d ready %0d passed over %0d dispatches %0d",
-                      " (%0d in debt, %0d of them beside a ready tenant) reads %0d (%0d beside a backlogged",
-                      " tenant, %0d beside a ready one, %0d in debt) held %0.1f deficit %0d"},
-                     t, tr_backlog[t], tr_ready[t], tr_passed[t], tr_deq[t], tr_deq_debt[t],
-                     tr_deq_debt_wait[t], tr_reads[t], tr_reads_backlog[t], tr_reads_ready[t],
-                     tr_reads_debt[t], real'(tr_held[t]) / real'(trace_cycle + 1), deficit_q[t]);
+            $display("sched trace:   tenant %0d backlogged %0d ready %0d passed over %0d dispatches %0d",
+                     t, tr_backlog[t], tr_ready[t], tr_passed[t], tr_deq[t]);
+            $display("sched trace:   tenant %0d dispatches in debt %0d, beside a ready tenant %0d",
+                     t, tr_deq_debt[t], tr_deq_debt_wait[t]);
+            $display("sched trace:   tenant %0d reads %0d, beside a backlogged tenant %0d, a ready one %0d",
+                     t, tr_reads[t], tr_reads_backlog[t], tr_reads_ready[t]);
+            $display("sched trace:   tenant %0d reads in debt %0d held %0.1f deficit %0d",
+                     t, tr_reads_debt[t], real'(tr_held[t]) / real'(trace_cycle + 1), deficit_q[t]);
           end
         end
       end
