@@ -483,19 +483,51 @@ sums and one final sum, so it is two cycles old when it is used, and lending
 keeps two contexts in hand for that delay.
 
 The deficits only decide which queued piece goes next, so a tenant's read
-share follows its weight only while the tenant has pieces waiting. With
-every tenant on its own 300-pattern image (``top_isolation_reads_own``)
-about a third of the bytes are root steps without a read, and the 16-byte
-segment stream, not the rule memory, is the limit. That run carries about
-15.4 bytes per cycle (14.77 for the seven tenants beside the adversary and
-about 0.6 for the adversary at about three reads per byte) and makes 11.3
-reads per cycle. A tenant there cannot ask for more reads than its bytes
-need, so the rounds end because the others have no piece waiting, and the
-adversary's reads above its share (about 128%) come from rule-memory
-capacity that no other tenant asks for. Its extra reads are not taken from a
-backlogged tenant, and the others keep at least 94.4% of an equal split of
-the reads made, which a tenant limited by its own input cannot reach. The
-scheduler's queue occupancy in that run was not traced.
+share follows its weight only while the tenant has pieces waiting. A
+context, once dispatched, keeps reading until its piece ends, whatever the
+deficit of its tenant.
+
+With every tenant on its own 300-pattern image the reads adversary takes
+about 135% of an equal split of the reads made, and every other tenant keeps
+at least 93.6%. We traced the scheduler in that run with ``make
+test-top_isolation_reads_own VRUN_FLAGS='+verilator+rand+reset+2
++SCHED_TRACE=2000 +TRACE=2000'``. ``+SCHED_TRACE`` prints, every 2,000
+cycles and per tenant, the cycles it was backlogged (a piece queued, its
+contexts below its maximum) and ready (also in credit, with a context free
+in the pool and a ready lane), the dispatches to other tenants while it was
+ready, its dispatches in debt, and its reads charged while its deficit was
+negative or while another tenant was backlogged. Over the measured window
+of 20,000 cycles it showed the following.
+
+- The context pool is the limit. From 8,000 cycles into the window on, 178
+  to 190 of the 192 contexts are busy (128 to 166 before), and every tenant
+  holds about its equal share (22 to 23 for the seven others, 20.4 for the
+  adversary). Each of the others was backlogged in 3,900 to 5,600 cycles and
+  ready in 3,200 to 4,100 of them. The trace does not record the lending
+  check, but with at most about two contexts free, which the lending margin
+  keeps, no tenant above its minimum can take one.
+- No tenant in debt was dispatched while another tenant was ready. The only
+  dispatches in debt (2, both of one tenant) come from a charge taken between
+  the choice and the dispatch. Another tenant's dispatch passed each ready
+  tenant over 77 to 116 times, about once per dispatch of its own, which is
+  the round robin.
+- The deficit holds the adversary back. It made 40 dispatches against 102
+  to 115 of each other tenant, and was ready in only 820 of its 8,057
+  backlogged cycles.
+- The adversary's contexts read more. Its text makes about two reads per
+  byte, the others' about 0.62, because a third of their bytes are root
+  steps without a read. At about equal contexts the adversary therefore made
+  1.6 times the reads per context. Its pieces hold a context for about
+  10,000 cycles, and 84% of its 37,334 reads were charged while its deficit
+  was negative, by contexts it took while it had credit.
+
+So the round does not let a tenant in debt take a context or a read that a
+backlogged tenant with credit would have had at dispatch. The excess comes
+from contexts the adversary holds from earlier rounds, which read at the
+rate of its text while the others wait for a free context. The scheduler
+cannot take a context back, and a limit on it would have to act at the
+crossbar, or at dispatch by a tenant's reads per context, which we have not
+built.
 
 Back end
 --------

@@ -495,7 +495,8 @@ and is kept across a tenant reset.
 - A tenant whose deficit is negative gets no new context. The contexts it
   already holds keep running and keep charging, so a tenant can overdraw by
   the reads of its pieces in flight, and the debt is repaid before it is
-  served again.
+  served again. The tenant is chosen one cycle before its dispatch, so a
+  charge taken in that cycle does not stop the dispatch.
 - A tenant competes in the round while it is not stopped, has a queued piece
   and is below its maximum or below its minimum, and a context is free on a
   ready lane. A tenant held back only by the reservation still competes.
@@ -524,7 +525,10 @@ Dispatch order
 Among the tenants that may take a context and are stopped or have a deficit
 of zero or more, stopped tenants and tenants below their minimum go first.
 Within each of the two groups the tenants are served round robin, starting
-after the tenant served last. The piece goes to the ready lane with the
+after the tenant served last. Dispatches start at most every second cycle. A
+tenant that stays able to take a context, with credit, is dispatched within
+2 × NumTenants + 1 cycles (129 at full size), unless another tenant of the
+first group takes the turns while this one is in the second. The piece goes to the ready lane with the
 fewest busy contexts one cycle before the dispatch, the lowest lane index on
 a tie.
 
