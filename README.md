@@ -97,11 +97,12 @@ corner, 2.222 ns, data pins only, before placement.
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
 about 15 node reads per cycle. With every tenant on its own 300-pattern image
-about a third of the bytes are root steps without a read, so the 16-byte
-segment stream limits the other tenants at about 11 reads per cycle, and the
-reads adversary takes about 136% of an equal split of the reads from
-rule-memory capacity that no other tenant asks for, while every other tenant
-keeps at least 93.6%. The image builder changed once more after the run of
+about a third of the bytes are root steps without a read, and the nearly
+full context pool limits the other tenants at about 11 reads per cycle. The
+reads adversary takes about 136% of an equal split of the reads, because each
+context it holds reads about 1.6 times as often as another tenant's, while
+every other tenant keeps at least 93.6% (traced in the architecture's
+Scheduler section). The image builder changed once more after the run of
 the whole suite (a line's state whose last byte has no depth-1 node now
 fails to the root under ``fdepth1``), so the rows of `top_throughput`,
 `top_throughput_short`, `top_isolation_reads`, `top_isolation_reads_unequal`, `top_isolation_reads_own`, the three latency runs,
