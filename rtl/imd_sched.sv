@@ -742,7 +742,7 @@ module imd_sched
   logic   [NumPieces-1:0] shadow_out_q;
   logic   [NumPieces-1:0] shadow_parked_q;
   logic   [NumPieces-1:0] shadow_queued_q;
-  start_t                 shadow_start_q [NumPieces];
+  start_t                 shadow_start_q   [NumPieces];
   entry_t                 out_entry_q;
   start_t                 shadow_out_start;
 
@@ -888,23 +888,23 @@ module imd_sched
   // (also in credit, with a free context on a ready lane), the dispatches
   // that passed it over while it was ready, its dispatches in debt, and the
   // reads charged to it while another tenant was backlogged or ready.
-  int unsigned trace_every;
-  longint      trace_cycle;
-  longint      tr_backlog      [NumTenants];
-  longint      tr_ready        [NumTenants];
-  longint      tr_passed       [NumTenants];
-  longint      tr_deq          [NumTenants];
-  longint      tr_deq_debt     [NumTenants];
-  longint      tr_deq_debt_wait[NumTenants];
-  longint      tr_reads        [NumTenants];
-  longint      tr_reads_backlog[NumTenants];
-  longint      tr_reads_ready  [NumTenants];
-  longint      tr_reads_debt   [NumTenants];
-  longint      tr_held         [NumTenants];
-  longint      tr_refills;
-  longint      tr_pool_full;
-  logic [NumTenants-1:0] tr_backlogged;
-  logic [NumTenants-1:0] tr_is_ready;
+  int unsigned                  trace_every;
+  longint                       trace_cycle;
+  longint                       trace_backlog      [NumTenants];
+  longint                       trace_ready        [NumTenants];
+  longint                       trace_passed       [NumTenants];
+  longint                       trace_deq          [NumTenants];
+  longint                       trace_deq_debt     [NumTenants];
+  longint                       trace_deq_debt_wait[NumTenants];
+  longint                       trace_reads        [NumTenants];
+  longint                       trace_reads_backlog[NumTenants];
+  longint                       trace_reads_ready  [NumTenants];
+  longint                       trace_reads_debt   [NumTenants];
+  longint                       trace_held         [NumTenants];
+  longint                       trace_refills;
+  longint                       trace_pool_full;
+  logic        [NumTenants-1:0] trace_backlogged;
+  logic        [NumTenants-1:0] trace_is_ready;
 
   initial begin
     trace_every = 0;
@@ -913,69 +913,72 @@ module imd_sched
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      tr_backlogged[t] = (count_q[t] != '0) && below_max[t] && !tenant_stop_i[t];
-      tr_is_ready[t]   = tr_backlogged[t] && credit[t] && (total_free != '0) && lane_free_any;
+      trace_backlogged[t] = (count_q[t] != '0) && below_max[t] && !tenant_stop_i[t];
+      trace_is_ready[t]   = trace_backlogged[t] && credit[t] && (total_free != '0) && lane_free_any;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trace_cycle  <= 0;
-      tr_refills   <= 0;
-      tr_pool_full <= 0;
+      trace_cycle <= 0;
+      trace_refills <= 0;
+      trace_pool_full <= 0;
       for (int unsigned t = 0; t < NumTenants; t++) begin
-        tr_backlog[t]       <= 0;
-        tr_ready[t]         <= 0;
-        tr_passed[t]        <= 0;
-        tr_deq[t]           <= 0;
-        tr_deq_debt[t]      <= 0;
-        tr_deq_debt_wait[t] <= 0;
-        tr_reads[t]         <= 0;
-        tr_reads_backlog[t] <= 0;
-        tr_reads_ready[t]   <= 0;
-        tr_reads_debt[t]    <= 0;
-        tr_held[t]          <= 0;
+        trace_backlog[t]       <= 0;
+        trace_ready[t]         <= 0;
+        trace_passed[t]        <= 0;
+        trace_deq[t]           <= 0;
+        trace_deq_debt[t]      <= 0;
+        trace_deq_debt_wait[t] <= 0;
+        trace_reads[t]         <= 0;
+        trace_reads_backlog[t] <= 0;
+        trace_reads_ready[t]   <= 0;
+        trace_reads_debt[t]    <= 0;
+        trace_held[t]          <= 0;
       end
     end else if (trace_every != 0) begin
-      trace_cycle  <= trace_cycle + 1;
-      tr_refills   <= tr_refills + longint'(refill_q);
-      tr_pool_full <= tr_pool_full + longint'(total_free == '0);
+      trace_cycle <= trace_cycle + 1;
+      trace_refills <= trace_refills + longint'(refill_q);
+      trace_pool_full <= trace_pool_full + longint'(total_free == '0);
       for (int unsigned t = 0; t < NumTenants; t++) begin
         logic others_backlogged;
         logic others_ready;
         logic charged_here;
-        others_backlogged = (tr_backlogged & ~(NumTenants'(1) << t)) != '0;
-        others_ready      = (tr_is_ready & ~(NumTenants'(1) << t)) != '0;
+        others_backlogged = (trace_backlogged & ~(NumTenants'(1) << t)) != '0;
+        others_ready      = (trace_is_ready & ~(NumTenants'(1) << t)) != '0;
         charged_here      = charge_q && (charge_tenant_q == TenIdxW'(t));
-        tr_backlog[t] <= tr_backlog[t] + longint'(tr_backlogged[t]);
-        tr_ready[t]   <= tr_ready[t] + longint'(tr_is_ready[t]);
-        tr_passed[t]  <= tr_passed[t] + longint'(tr_is_ready[t] && deq_valid && (deq_tenant != TenIdxW'(t)));
-        tr_held[t]    <= tr_held[t] + longint'(held_q[t]);
+        trace_backlog[t] <= trace_backlog[t] + longint'(trace_backlogged[t]);
+        trace_ready[t] <= trace_ready[t] + longint'(trace_is_ready[t]);
+        trace_passed[t]  <= trace_passed[t] + longint'(trace_is_ready[t] && deq_valid && (deq_tenant != TenIdxW'(t)));
+        trace_held[t] <= trace_held[t] + longint'(held_q[t]);
         if (deq_valid && (deq_tenant == TenIdxW'(t))) begin
-          tr_deq[t]           <= tr_deq[t] + 1;
-          tr_deq_debt[t]      <= tr_deq_debt[t] + longint'(!credit[t]);
-          tr_deq_debt_wait[t] <= tr_deq_debt_wait[t] + longint'(!credit[t] && others_ready);
+          trace_deq[t]           <= trace_deq[t] + 1;
+          trace_deq_debt[t]      <= trace_deq_debt[t] + longint'(!credit[t]);
+          trace_deq_debt_wait[t] <= trace_deq_debt_wait[t] + longint'(!credit[t] && others_ready);
         end
         if (charged_here) begin
-          tr_reads[t]         <= tr_reads[t] + longint'(charge_reads_q);
-          tr_reads_backlog[t] <= tr_reads_backlog[t] + (others_backlogged ? longint'(charge_reads_q) : 0);
-          tr_reads_ready[t]   <= tr_reads_ready[t] + (others_ready ? longint'(charge_reads_q) : 0);
-          tr_reads_debt[t]    <= tr_reads_debt[t] + (!credit[t] ? longint'(charge_reads_q) : 0);
+          trace_reads[t] <= trace_reads[t] + longint'(charge_reads_q);
+          trace_reads_backlog[t] <= trace_reads_backlog[t] + (others_backlogged ? longint'(charge_reads_q) : 0);
+          trace_reads_ready[t]   <= trace_reads_ready[t] + (others_ready ? longint'(charge_reads_q) : 0);
+          trace_reads_debt[t] <= trace_reads_debt[t] + (!credit[t] ? longint'(charge_reads_q) : 0);
         end
       end
       if ((trace_cycle + 1) % longint'(trace_every) == 0) begin
-        $display("sched trace: cycle %0d, %0d rounds, pool full %0d cycles", trace_cycle + 1, tr_refills,
-                 tr_pool_full);
+        $display("sched trace: cycle %0d, %0d rounds, pool full %0d cycles", trace_cycle + 1,
+                 trace_refills, trace_pool_full);
         for (int unsigned t = 0; t < NumTenants; t++) begin
-          if (tr_deq[t] != 0 || tr_backlog[t] != 0) begin
-            $display("sched trace:   tenant %0d backlogged %0d ready %0d passed over %0d dispatches %0d",
-                     t, tr_backlog[t], tr_ready[t], tr_passed[t], tr_deq[t]);
+          if (trace_deq[t] != 0 || trace_backlog[t] != 0) begin
+            $display(
+                "sched trace:   tenant %0d backlogged %0d ready %0d passed over %0d dispatches %0d",
+                t, trace_backlog[t], trace_ready[t], trace_passed[t], trace_deq[t]);
             $display("sched trace:   tenant %0d dispatches in debt %0d, beside a ready tenant %0d",
-                     t, tr_deq_debt[t], tr_deq_debt_wait[t]);
-            $display("sched trace:   tenant %0d reads %0d, beside a backlogged tenant %0d, a ready one %0d",
-                     t, tr_reads[t], tr_reads_backlog[t], tr_reads_ready[t]);
-            $display("sched trace:   tenant %0d reads in debt %0d held %0.1f deficit %0d",
-                     t, tr_reads_debt[t], real'(tr_held[t]) / real'(trace_cycle + 1), deficit_q[t]);
+                     t, trace_deq_debt[t], trace_deq_debt_wait[t]);
+            $display(
+                "sched trace:   tenant %0d reads %0d, beside a backlogged tenant %0d, a ready one %0d",
+                t, trace_reads[t], trace_reads_backlog[t], trace_reads_ready[t]);
+            $display("sched trace:   tenant %0d reads in debt %0d held %0.1f deficit %0d", t,
+                     trace_reads_debt[t], real'(trace_held[t]) / real'(trace_cycle + 1),
+                     deficit_q[t]);
           end
         end
       end

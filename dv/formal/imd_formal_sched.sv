@@ -3,7 +3,7 @@ module imd_formal_sched
   import imd_pkg::*;
 #(
     parameter int unsigned Tenants = 2,
-    parameter int unsigned Pieces  = 4,
+    parameter int unsigned Pieces = 4,
     parameter imd_cfg_t Cfg = '{
         NumLanes: 2,
         NumCtx: 2,
@@ -21,27 +21,27 @@ module imd_formal_sched
     localparam int unsigned TenIdxW = clog2_min1(Tenants),
     localparam int unsigned RecIdxW = $clog2(Pieces)
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic        [        2:0] ctx_min_i     [Tenants],
-    input logic        [        2:0] ctx_max_i     [Tenants],
-    input logic        [        1:0] quantum_i     [Tenants],
-    input logic        [Tenants-1:0] tenant_stop_i,
-    input logic                      sp_valid_i,
-    input logic        [TenIdxW-1:0] sp_tenant_i,
-    input logic        [RecIdxW-1:0] sp_rec_i,
-    input logic                      sp_park_i,
-    input logic        [        1:0] sp_start_i,
-    input logic                      sp_gap_i,
-    input logic                      sgo_valid_i,
-    input logic        [TenIdxW-1:0] sgo_tenant_i,
-    input logic        [RecIdxW-1:0] sgo_rec_i,
-    input logic        [        1:0] sgo_state_i,
-    input logic                      sgo_gap_i,
-    input logic                      charge_valid_i[2],
-    input logic        [TenIdxW-1:0] charge_tenant_i[2],
-    input logic        [        1:0] charge_reads_i[2],
-    input logic                      charge_free_i [2]
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [        2:0] ctx_min_i      [Tenants],
+    input logic [        2:0] ctx_max_i      [Tenants],
+    input logic [        1:0] quantum_i      [Tenants],
+    input logic [Tenants-1:0] tenant_stop_i,
+    input logic               sp_valid_i,
+    input logic [TenIdxW-1:0] sp_tenant_i,
+    input logic [RecIdxW-1:0] sp_rec_i,
+    input logic               sp_park_i,
+    input logic [        1:0] sp_start_i,
+    input logic               sp_gap_i,
+    input logic               sgo_valid_i,
+    input logic [TenIdxW-1:0] sgo_tenant_i,
+    input logic [RecIdxW-1:0] sgo_rec_i,
+    input logic [        1:0] sgo_state_i,
+    input logic               sgo_gap_i,
+    input logic               charge_valid_i [      2],
+    input logic [TenIdxW-1:0] charge_tenant_i[      2],
+    input logic [        1:0] charge_reads_i [      2],
+    input logic               charge_free_i  [      2]
 );
 
   localparam int unsigned NumLanes = Cfg.NumLanes;
@@ -63,11 +63,11 @@ module imd_formal_sched
 
   // INPUTS
   // Only the fields the scheduler decides on are free. The rest stay zero.
-  tenant_cfg_t  tenant_cfg [NumTenants];
-  slot_info_t   slot_info  [NumTenants][2];
+  tenant_cfg_t  tenant_cfg[NumTenants];
+  slot_info_t   slot_info [NumTenants] [2];
   sched_piece_t sp;
   state_go_t    sgo;
-  charge_t      charge     [NumLanes];
+  charge_t      charge    [  NumLanes];
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
@@ -78,17 +78,17 @@ module imd_formal_sched
       slot_info[t][0]            = '0;
       slot_info[t][1]            = '0;
     end
-    sp                     = '0;
-    sp.piece.tenant        = tenant_t'(sp_tenant_i);
-    sp.piece.rec           = rec_t'(sp_rec_i);
-    sp.piece.start.line    = line_t'(sp_start_i);
-    sp.piece.gap           = sp_gap_i;
-    sp.park                = sp_park_i;
-    sgo                    = '0;
-    sgo.tenant             = tenant_t'(sgo_tenant_i);
-    sgo.rec                = rec_t'(sgo_rec_i);
-    sgo.state.line         = line_t'(sgo_state_i);
-    sgo.gap                = sgo_gap_i;
+    sp                  = '0;
+    sp.piece.tenant     = tenant_t'(sp_tenant_i);
+    sp.piece.rec        = rec_t'(sp_rec_i);
+    sp.piece.start.line = line_t'(sp_start_i);
+    sp.piece.gap        = sp_gap_i;
+    sp.park             = sp_park_i;
+    sgo                 = '0;
+    sgo.tenant          = tenant_t'(sgo_tenant_i);
+    sgo.rec             = rec_t'(sgo_rec_i);
+    sgo.state.line      = line_t'(sgo_state_i);
+    sgo.gap             = sgo_gap_i;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       charge[l]          = '0;
       charge[l].tenant   = tenant_t'(charge_tenant_i[l]);
@@ -100,12 +100,12 @@ module imd_formal_sched
   // LANES
   // Each lane counts the contexts of each tenant. A lane is ready while it
   // has a free context, and a charge names a tenant with a context on it.
-  logic                dispatch_valid[NumLanes];
-  dispatch_t           dispatch      [NumLanes];
-  logic                lane_ready    [NumLanes];
-  logic [  CtxW:0]     lane_busy     [NumLanes];
-  logic                charge_ready  [NumLanes];
-  logic [CountW-1:0]   ctx_q         [NumLanes][NumTenants];
+  logic                   dispatch_valid[NumLanes];
+  dispatch_t              dispatch      [NumLanes];
+  logic                   lane_ready    [NumLanes];
+  logic      [    CtxW:0] lane_busy     [NumLanes];
+  logic                   charge_ready  [NumLanes];
+  logic      [CountW-1:0] ctx_q         [NumLanes] [NumTenants];
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     logic [CountW-1:0] busy;
