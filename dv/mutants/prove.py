@@ -145,6 +145,8 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--blackbox", action="append", default=[],
                         help="module pattern kept as a black box, such as the RAM wrappers")
+    parser.add_argument("--no-implicit-memories", action="store_true",
+                        help="keep unpacked arrays as registers, which drops a write past the end as the LRM asks")
     parser.add_argument("--extra", action="append", default=[],
                         help="more source files, relative to the tree")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
@@ -173,6 +175,11 @@ def main():
 
         defines = (["IMD_SMALL"] if args.small else []) + args.define
         options = " ".join([f"-D {d}" for d in defines] + [f"-G {p}" for p in args.param])
+        # Read as a memory, an array write at a constant index past the end
+        # lands on element 0 with undefined data, so eqy sees a difference
+        # that no simulator has.
+        if args.no_implicit_memories:
+            options += " --no-implicit-memories"
         log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
         if args.strategy == "reset":
             proved, text = prove_from_reset(work, options, gold, gate, args.top, args.timeout)
