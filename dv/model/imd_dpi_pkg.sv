@@ -15,6 +15,7 @@ package imd_dpi_pkg;
   localparam int BadSlotDeeper = 12;
   localparam int BadSlotRange  = 13;
   localparam int BadSlotKind   = 14;
+  localparam int BadListIds    = 15;
   localparam int BadPathCode   = BadPathTag;  // names of the previous format
   localparam int BadPathPtrs   = BadPathRun;
 

@@ -972,6 +972,26 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     break;
   }
 
+  // Every list line of the pattern claims 9 to 15 IDs
+  case IMD_BAD_LIST_IDS: {
+    uint32_t count = 0;
+    for (uint32_t i = 0; i < image->n_patterns; i++)
+      count += image->patterns[i].list_lines > 0;
+    if (!count)
+      return IMD_ERR_NO_SITE;
+    uint32_t choice = next_random(&seed) % count;
+    for (uint32_t i = 0; i < image->n_patterns && a < 0; i++) {
+      const pattern_t *p = &image->patterns[i];
+      if (p->list_lines == 0 || choice-- != 0)
+        continue;
+      for (uint32_t k = 0; k < p->list_lines; k++)
+        put_field(&image->lines[(size_t)(p->list_first + k) * IMD_LINE_BYTES], L_NIDS,
+                  IMD_IDS_PER_LINE + 1 + next_random(&seed) % (15 - IMD_IDS_PER_LINE));
+      a = p->node;
+    }
+    break;
+  }
+
   case IMD_BAD_KIND:
     a = pick_node(image, 2 + next_random(&seed) % 2, &seed, keep_head);
     if (a < 0)

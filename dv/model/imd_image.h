@@ -33,7 +33,8 @@ enum imd_corrupt {
   IMD_BAD_PATH_NEXT,        // next of a path node outside the image
   IMD_BAD_SLOT_DEEPER,      // failure slot to a node that is not shallower
   IMD_BAD_SLOT_RANGE,       // failure slot to line 8191, outside any shorter region
-  IMD_BAD_SLOT_KIND         // failure slot to the header line
+  IMD_BAD_SLOT_KIND,        // failure slot to the header line
+  IMD_BAD_LIST_IDS          // list lines of a pattern holding more than eight IDs
 };
 
 typedef struct {

@@ -31,6 +31,7 @@ $(eval $(call vtest,matcher_failloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),
 $(eval $(call vtest,matcher_faildeeper,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),14,+mode=faildeeper +segments=120 +paths=0))
 $(eval $(call vtest,matcher_suffixloop,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),15,+mode=suffixloop +segments=120 +paths=0))
 $(eval $(call vtest,matcher_badcont,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),16,+mode=badcont +segments=120 +paths=0))
+$(eval $(call vtest,matcher_badids,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),38,+mode=badids +segments=120 +paths=0))
 $(eval $(call vtest,matcher_badkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),17,+mode=badkind +segments=120 +paths=0))
 $(eval $(call vtest,matcher_badrange,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),18,+mode=badrange +segments=120 +paths=0))
 $(eval $(call vtest,matcher_throughput_short,tb_matcher,$(MATCHER_SRC),,28,+mode=throughput +window=20000 +paths=0 +min_len=2 +max_len=4))

@@ -917,6 +917,7 @@ module tb_matcher;
       "faildeeper": setup_corrupt(BadFailDeeper);
       "suffixloop": setup_corrupt(BadSuffixLoop);
       "badcont":    setup_corrupt(BadCont);
+      "badids":     setup_corrupt(BadListIds);
       "badkind":    setup_corrupt(BadKind);
       "badrange":   setup_corrupt(BadRange);
       "pathloop":   setup_corrupt(BadPathLoop, 40);
