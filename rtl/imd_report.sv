@@ -770,6 +770,7 @@ module imd_report
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`ifndef FORMAL
   depth_pow2 :
   assert property (@(posedge clk_i) (QDepth & (QDepth - 1)) == 0);
   mark_no_overflow :
@@ -807,6 +808,125 @@ module imd_report
   done_tenant_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_done_valid_i |-> 32'(wr_done_i.tenant) < NumT && out_q[done_tenant] != '0);
+`endif
+
+  // Queue entries read, as ring beats or drops
+  qptr_t read_ptr_q[NumT];
+
+  // Bursts in the burst FIFO, oldest first, continue each tenant's reads
+  // without gap and end at its handed-out pointer.
+  localparam int unsigned BurstPtrW = $clog2(BurstFifoDepth);
+
+  qptr_t       burst_next [NumT];
+  logic [31:0] burst_total[NumT];  // entries handed out and not yet read
+  logic        bursts_continue;
+
+  always_comb begin
+    logic [BurstPtrW-1:0] slot;
+    logic [31:0] skip;
+    bursts_continue = (beat_q == '0) || (bfifo_valid && (beat_q < bfifo_out.n));
+    for (int unsigned t = 0; t < NumT; t++) begin
+      burst_next[t]  = read_ptr_q[t];
+      burst_total[t] = '0;
+    end
+    for (int unsigned k = 0; k < BurstFifoDepth; k++) begin
+      slot = BurstPtrW'(u_burst_fifo.rd_ptr_q + BurstPtrW'(k));
+      skip = (k == 0) ? 32'(beat_q) : 32'd0;
+      if (32'(u_burst_fifo.count_q) > k) begin
+        if ((u_burst_fifo.mem_q[slot].n == '0) || (32'(u_burst_fifo.mem_q[slot].n) > QDepth)
+            || (u_burst_fifo.mem_q[slot].start + QIdxW'(skip)
+                != burst_next[u_burst_fifo.mem_q[slot].tenant][QIdxW-1:0])) begin
+          bursts_continue = 1'b0;
+        end
+        burst_next[u_burst_fifo.mem_q[slot].tenant] = burst_next[u_burst_fifo.mem_q[slot].tenant]
+            + qptr_t'(u_burst_fifo.mem_q[slot].n) - qptr_t'(skip);
+        burst_total[u_burst_fifo.mem_q[slot].tenant] = burst_total[u_burst_fifo.mem_q[slot].tenant]
+            + 32'(u_burst_fifo.mem_q[slot].n) - skip;
+      end
+    end
+    for (int unsigned t = 0; t < NumT; t++) begin
+      if ((burst_next[t] != rd_ptr_q[t]) || (burst_total[t] > QDepth)) begin
+        bursts_continue = 1'b0;
+      end
+    end
+  end
+
+  burst_queue_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bursts_continue);
+  burst_fifo_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (u_burst_fifo.wr_ptr_q == BurstPtrW'(u_burst_fifo.rd_ptr_q + BurstPtrW'(u_burst_fifo.count_q)))
+    && (32'(u_burst_fifo.count_q) <= BurstFifoDepth));
+
+  one_burst_per_tenant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(s1_valid_q && s2_valid_q) || (s1_tenant_q != s2_tenant_q));
+
+  for (genvar t = 0; t < NumT; t++) begin : g_queue_sva
+    logic read_tenant;
+
+    assign read_tenant = rd_issue && (32'(bfifo_out.tenant) == t);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_ptr_q[t] <= '0;
+      end else if (read_tenant) begin
+        read_ptr_q[t] <= read_ptr_q[t] + qptr_t'(1);
+      end
+    end
+
+    used_tracks_reads :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      used_q[t] == qcnt_t'(qptr_t'(wr_ptr_q[t] - read_ptr_q[t]))
+                   + qcnt_t'(rd_pending_q && (32'(rd_pending_tenant_q) == t)));
+    used_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_q[t]) <= QDepth);
+    enq_with_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(enq_write && (32'(take_tenant) == t)) || (32'(used_q[t]) <= QDepth - 1));
+    full_tracks_used :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      full_q[t] == (32'(used_q[t]) >= QDepth - 1));
+    handed_after_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      qptr_t'(rd_ptr_q[t] - read_ptr_q[t]) <= qptr_t'(wr_ptr_q[t] - read_ptr_q[t]));
+    flush_in_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flush_q[t] || ((flush_ptr_q[t] != rd_ptr_q[t])
+                      && (qptr_t'(flush_ptr_q[t] - rd_ptr_q[t])
+                          <= qptr_t'(wr_ptr_q[t] - rd_ptr_q[t]))));
+    stage_clears_flush :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s2_valid_q && (32'(s2_tenant_q) == t) && s2_discard_q && flush_q[t])
+        || (s2_clear_flush_q == (32'(s2_disc_n_q) >= 32'(qptr_t'(flush_ptr_q[t] - rd_ptr_q[t])))));
+    stage_discards_flush :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s2_valid_q && (32'(s2_tenant_q) == t) && flush_q[t]) || s2_discard_q);
+    stage_in_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s2_valid_q && (32'(s2_tenant_q) == t))
+        || (32'(s2_discard_q ? s2_disc_n_q : s2_avail_q)
+            <= 32'(qptr_t'(wr_ptr_q[t] - rd_ptr_q[t]))));
+    queue_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(qptr_t'(wr_ptr_q[t] - read_ptr_q[t])) <= QDepth);
+    burst_from_handed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s2_valid_q && (32'(s2_tenant_q) == t)) || (s2_start_q == rd_ptr_q[t][QIdxW-1:0]));
+    entry_read_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !read_tenant || (rd_index == read_ptr_q[t][QIdxW-1:0]))
+    else $error("imd_report: tenant %0d read entry %0d out of order", t, rd_index);
+    entry_read_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !read_tenant || (read_ptr_q[t] != wr_ptr_q[t]))
+    else $error("imd_report: tenant %0d read an entry never written", t);
+    entry_kept_until_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(enq_write && (32'(take_tenant) == t))
+        || (32'(qptr_t'(wr_ptr_q[t] - read_ptr_q[t])) < QDepth))
+    else $error("imd_report: tenant %0d wrote over an entry not yet read", t);
+  end
 `endif
 
 endmodule

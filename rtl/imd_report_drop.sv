@@ -238,20 +238,20 @@ module imd_report_drop
   // ASSERTIONS
 `ifndef SYNTHESIS
   resp_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_valid_i |-> resp_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_done_valid_i || resp_in_ready);
   disc_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disc_drop_valid_i |-> disc_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !disc_drop_valid_i || disc_ready);
   fail_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_push |-> fail_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fail_push || fail_ready);
   flight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resp_valid |-> 32'(fptr_t'(flight_wr_q - flight_rd_q)) >= 32'(resp.beats));
+    !resp_valid || (32'(fptr_t'(flight_wr_q - flight_rd_q)) >= 32'(resp.beats)));
   flight_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flight_push_i |-> 32'(fptr_t'(flight_wr_q - flight_rd_q)) < FlightDepth);
+    !flight_push_i || (32'(fptr_t'(flight_wr_q - flight_rd_q)) < FlightDepth));
   resp_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resp_valid |-> resp.beats != '0 && 32'(resp.beats) <= MaxBurst);
+    !resp_valid || ((resp.beats != '0) && (32'(resp.beats) <= MaxBurst)));
 `endif
 
 endmodule

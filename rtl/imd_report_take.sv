@@ -165,6 +165,9 @@ module imd_report_take
   first_served_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (lane_first == '0) || ((lane_gnt & lane_first) != '0));
+  take_every_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_req == '0) || lane_any)
+  else $error("imd_report_take: a lane asks and nothing is taken");
 
   // Entries of other lanes taken while an eligible lane waits. Every other
   // lane's tenant takes at most its quantum and the charge lag before the

@@ -347,9 +347,13 @@ module imd_xbar
     end
   end
 
-  // Cycles a lane has offered and waited for a grant. Each half's pointer
-  // moves past another lane at most twice before it reaches this one, and
-  // a write hold costs one more cycle.
+  // Cycles a lane has offered and waited for a grant. With two lanes each
+  // half's pointer moves past the other lane at most twice before it reaches
+  // this one, and a write hold costs one more cycle. With three or more lanes
+  // no bound holds: a lane that wins a half in the first iteration but takes
+  // an older candidate elsewhere leaves that half's pointer in place, and the
+  // second iteration then serves the same lane ahead of the waiting one in
+  // every cycle. The check stays as a simulation watchdog at every size.
   localparam int unsigned GrantWaitMax = 2 * NumHalves * (NumLanes - 1) + 2;
   localparam int unsigned GrantWaitW = $clog2(GrantWaitMax + 2);
 

@@ -1,29 +1,30 @@
-// Proof harness of the rule memory with two lanes and two banks.
+// Proof harness of the rule memory with two banks and two or more lanes.
 module imd_formal_rulemem
   import imd_pkg::*;
 #(
-    parameter imd_cfg_t Cfg = '{
-        NumLanes: 2,
-        NumCtx: 12,
-        NumBanks: 2,
-        NumTenants: 2,
-        NumFlows: 16,
-        NumBlocks: 32,
-        NumRecords: 16,
-        NumPieces: 16,
-        RptQueueDepth: 4,
-        MaxSegBytes: 9216,
-        GenW: 8,
-        EpochW: 8
-    }
+    parameter int unsigned NumLanes = 2
 ) (
     input logic    clk_i,
     input logic    rst_ni,
-    input rm_req_t req_i     [Cfg.NumLanes][CandPerLane],
+    input rm_req_t req_i     [NumLanes][CandPerLane],
     input logic    wr_valid_i,
     input rm_wr_t  wr_i
 );
 
+  localparam imd_cfg_t Cfg = '{
+      NumLanes: NumLanes,
+      NumCtx: 12,
+      NumBanks: 2,
+      NumTenants: 2,
+      NumFlows: 16,
+      NumBlocks: 32,
+      NumRecords: 16,
+      NumPieces: 16,
+      RptQueueDepth: 4,
+      MaxSegBytes: 9216,
+      GenW: 8,
+      EpochW: 8
+  };
   localparam int unsigned NumHalves = 2 * Cfg.NumBanks;
   localparam int unsigned MemLines = NumHalves << 8;
 
