@@ -817,9 +817,9 @@ module imd_report
   // without gap and end at its handed-out pointer.
   localparam int unsigned BurstPtrW = $clog2(BurstFifoDepth);
 
-  qptr_t       burst_next [NumT];
-  logic [31:0] burst_total[NumT];  // entries handed out and not yet read
-  logic        bursts_continue;
+  qptr_t        burst_next      [NumT];
+  logic  [31:0] burst_total     [NumT];  // entries handed out and not yet read
+  logic         bursts_continue;
 
   always_comb begin
     logic [BurstPtrW-1:0] slot;
@@ -833,11 +833,10 @@ module imd_report
       slot = BurstPtrW'(u_burst_fifo.rd_ptr_q + BurstPtrW'(k));
       skip = (k == 0) ? 32'(beat_q) : 32'd0;
       if (32'(u_burst_fifo.count_q) > k) begin
-        if ((u_burst_fifo.mem_q[slot].n == '0) || (32'(u_burst_fifo.mem_q[slot].n) > QDepth)
-            || (u_burst_fifo.mem_q[slot].start + QIdxW'(skip)
-                != burst_next[u_burst_fifo.mem_q[slot].tenant][QIdxW-1:0])) begin
-          bursts_continue = 1'b0;
-        end
+        bursts_continue = bursts_continue && (u_burst_fifo.mem_q[slot].n != '0)
+            && (32'(u_burst_fifo.mem_q[slot].n) <= QDepth)
+            && (u_burst_fifo.mem_q[slot].start + QIdxW'(skip)
+                == burst_next[u_burst_fifo.mem_q[slot].tenant][QIdxW-1:0]);
         burst_next[u_burst_fifo.mem_q[slot].tenant] = burst_next[u_burst_fifo.mem_q[slot].tenant]
             + qptr_t'(u_burst_fifo.mem_q[slot].n) - qptr_t'(skip);
         burst_total[u_burst_fifo.mem_q[slot].tenant] = burst_total[u_burst_fifo.mem_q[slot].tenant]
@@ -845,9 +844,8 @@ module imd_report
       end
     end
     for (int unsigned t = 0; t < NumT; t++) begin
-      if ((burst_next[t] != rd_ptr_q[t]) || (burst_total[t] > QDepth)) begin
-        bursts_continue = 1'b0;
-      end
+      bursts_continue = bursts_continue && (burst_next[t] == rd_ptr_q[t])
+          && (burst_total[t] <= QDepth);
     end
   end
 

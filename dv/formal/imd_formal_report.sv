@@ -5,20 +5,20 @@ module imd_formal_report
     parameter int unsigned NumLanes   = 2,
     parameter int unsigned NumTenants = 2
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input tenant_cfg_t                      tenant_cfg_i     [NumTenants],
-    input logic        [NumTenants-1:0] tenant_reset_i,
-    input logic                             rpt_valid_i      [NumLanes],
-    input lane_rpt_t                        rpt_i            [NumLanes],
-    input logic                             wr_req_ready_i,
-    input logic                             wr_data_ready_i,
-    input logic                             wr_done_valid_i,
-    input dma_wr_done_t                     wr_done_i,
-    input logic                             pend_ready_i,
-    input logic                             drop_ready_i,
-    input logic                             drop_done_valid_i,
-    input rpt_drop_t                        drop_done_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input tenant_cfg_t                   tenant_cfg_i     [NumTenants],
+    input logic         [NumTenants-1:0] tenant_reset_i,
+    input logic                          rpt_valid_i      [  NumLanes],
+    input lane_rpt_t                     rpt_i            [  NumLanes],
+    input logic                          wr_req_ready_i,
+    input logic                          wr_data_ready_i,
+    input logic                          wr_done_valid_i,
+    input dma_wr_done_t                  wr_done_i,
+    input logic                          pend_ready_i,
+    input logic                          drop_ready_i,
+    input logic                          drop_done_valid_i,
+    input rpt_drop_t                     drop_done_i
 );
 
   localparam imd_cfg_t Cfg = '{
