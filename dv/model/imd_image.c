@@ -972,17 +972,18 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
     break;
   }
 
-  // Every list line of the pattern claims 9 to 15 IDs
+  // Every list line of a pattern claims 9 to 15 IDs. The pattern has more
+  // IDs than a node holds inline, so its own output reads the list.
   case IMD_BAD_LIST_IDS: {
     uint32_t count = 0;
     for (uint32_t i = 0; i < image->n_patterns; i++)
-      count += image->patterns[i].list_lines > 0;
+      count += image->patterns[i].list_lines > 0 && image->patterns[i].n_ids > IMD_INLINE_IDS;
     if (!count)
       return IMD_ERR_NO_SITE;
     uint32_t choice = next_random(&seed) % count;
     for (uint32_t i = 0; i < image->n_patterns && a < 0; i++) {
       const pattern_t *p = &image->patterns[i];
-      if (p->list_lines == 0 || choice-- != 0)
+      if (p->list_lines == 0 || p->n_ids <= IMD_INLINE_IDS || choice-- != 0)
         continue;
       for (uint32_t k = 0; k < p->list_lines; k++)
         put_field(&image->lines[(size_t)(p->list_first + k) * IMD_LINE_BYTES], L_NIDS,

@@ -142,7 +142,7 @@ module tb_image_walk;
       int alphabet = set % 3 == 0 ? 256 : 2 + $urandom % 20;
       check_set(set, alphabet, 1 + $urandom % 300, 1 + $urandom % 64);
     end
-    for (int kind = BadFailDeeper; kind <= BadSlotKind; kind++) check_corruption(kind);
+    for (int kind = BadFailDeeper; kind <= BadListIds; kind++) check_corruption(kind);
     $display("%0d segments checked, %0d end inside a path node, %0d bytes compared in path nodes",
              checked_segments, mid_chain_states, path_bytes);
     if (mid_chain_states == 0 || path_bytes == 0) fail("no segment ends inside a path node");
