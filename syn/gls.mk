@@ -2,7 +2,9 @@
 # The reduced imd_top is mapped to the ASAP7 cells with the RAM macros as
 # black boxes. top_single runs on the netlist in Verilator, with cell models
 # that yosys writes from the Liberty files, and the reset check starts the
-# netlist from X in Icarus on the platform's own cell models.
+# netlist from X in Icarus on the platform's own cell models. The units are
+# mapped one by one and joined under a netlist of imd_top's own logic,
+# because the flattened reduced imd_top ran out of memory.
 FLOW_HOME    ?= /opt/orfs/flow
 GLS_BUILD    := $(BUILD)/gls
 GLS_LIBDIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -16,6 +18,9 @@ GLS_TB_SRC   := dv/tb/imd_tb_if.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv syn
                 dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
                 dv/model/imd_naive.c
 GLS_MODELS   := dv/macros/fakeram_models.sv
+GLS_UNITS    := imd_sched imd_report imd_cpl imd_regs imd_image imd_flowctx \
+                imd_segbuf imd_ingress imd_dma imd_lane imd_rulemem
+GLS_RTL      := $(wildcard rtl/*.sv rtl/*.f)
 
 .PHONY: gls gls-netlist
 gls: $(GLS_BUILD)/single/result $(GLS_BUILD)/reset/result
@@ -33,9 +38,22 @@ $(GLS_BUILD)/lib/.done:
 	  else cp $$f $(GLS_BUILD)/lib/; fi; done
 	@touch $@
 
-$(GLS_BUILD)/imd_top.v: $(wildcard rtl/*.sv rtl/*.f) syn/gls/synth.tcl $(GLS_BUILD)/lib/.done
-	GLS_RAM_LIB="$(GLS_RAM_LIB)" $(YOSYS) -q -l $(GLS_BUILD)/synth.log -c syn/gls/synth.tcl -- \
-	  $(GLS_BUILD) $(RTL_SMALL)
+$(GLS_BUILD)/units/%.v: $(GLS_RTL) syn/gls/unit.tcl $(GLS_BUILD)/lib/.done
+	@mkdir -p $(GLS_BUILD)/units
+	GLS_RAM_LIB="$(GLS_RAM_LIB)" $(YOSYS) -q -l $(GLS_BUILD)/units/$*.log -c syn/gls/unit.tcl -- \
+	  $(GLS_BUILD) $(RTL_SMALL) $*
+
+# imd_top's own logic, with every unit as a cell
+$(GLS_BUILD)/top/imd_top.v: $(GLS_RTL) syn/synth/top.tcl $(GLS_BUILD)/lib/.done
+	@mkdir -p $(GLS_BUILD)/top
+	IMD_ROOT=$(CURDIR) IMD_UNITS="$(GLS_UNITS)" IMD_OUT=$(GLS_BUILD)/top IMD_DEFINES="-D IMD_SMALL" \
+	  IMD_CELL_LIBS="$$(ls $(GLS_BUILD)/lib/asap7sc7p5t_*.lib)" \
+	  $(YOSYS) -q -l $(GLS_BUILD)/top/yosys.log -c syn/synth/top.tcl
+
+$(GLS_BUILD)/imd_top.v: $(GLS_BUILD)/top/imd_top.v $(foreach u,$(GLS_UNITS),$(GLS_BUILD)/units/$(u).v) \
+                        syn/gls/link.tcl
+	GLS_RAM_LIB="$(GLS_RAM_LIB)" $(YOSYS) -q -l $(GLS_BUILD)/link.log -c syn/gls/link.tcl -- \
+	  $(GLS_BUILD) $(GLS_UNITS)
 
 $(GLS_BUILD)/cells.v: $(GLS_BUILD)/lib/.done
 	$(YOSYS) -q -p "$(foreach l,$(GLS_CELLS),read_liberty -ignore_miss_func $(GLS_BUILD)/lib/asap7sc7p5t_$(l).lib;) \

@@ -1,12 +1,14 @@
 # Netlist of imd_top alone, with every unit as a cell of the name its own
 # synthesis run gives it. Environment: IMD_ROOT, IMD_UNITS, IMD_OUT (folder),
-# IMD_CELL_LIBS (unpacked Liberty files for the glue logic).
+# IMD_CELL_LIBS (unpacked Liberty files for the glue logic) and, optionally,
+# IMD_DEFINES (extra defines, such as -D IMD_SMALL).
 yosys -import
 
 set root     $::env(IMD_ROOT)
 set units    $::env(IMD_UNITS)
 set out_dir  $::env(IMD_OUT)
 set libs     $::env(IMD_CELL_LIBS)
+set defines  [expr {[info exists ::env(IMD_DEFINES)] ? $::env(IMD_DEFINES) : {}}]
 
 # UNIT STUBS
 # Each stub keeps the unit's parameters and port list and drops its body, so
@@ -42,7 +44,7 @@ foreach unit $units {
 foreach lib $libs {
   read_liberty -lib $lib
 }
-read_slang -D SYNTHESIS -D IMD_FAKERAM --keep-hierarchy --top imd_top \
+read_slang -D SYNTHESIS -D IMD_FAKERAM {*}$defines --keep-hierarchy --top imd_top \
   $root/rtl/imd_pkg.sv {*}$stubs $root/rtl/imd_top.sv
 hierarchy -check -top imd_top
 

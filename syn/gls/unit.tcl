@@ -1,9 +1,10 @@
-# Reduced imd_top mapped to ASAP7 cells for gate-level simulation, with the
-# RAM macros as black boxes. Arguments: build folder, file list.
+# One unit of the reduced imd_top mapped to ASAP7 cells, with the RAM macros
+# as black boxes. Arguments: build folder, file list, unit.
 yosys -import
 
 set build_dir [lindex $argv 0]
 set file_list [lindex $argv 1]
+set unit      [lindex $argv 2]
 
 set cell_libs [lsort [glob $build_dir/lib/asap7sc7p5t_*.lib]]
 set seq_lib   [lindex [glob $build_dir/lib/asap7sc7p5t_SEQ_*.lib] 0]
@@ -19,11 +20,13 @@ foreach lib $cell_libs {
 foreach lib $::env(GLS_RAM_LIB) {
   read_liberty -lib $lib
 }
-read_slang -D SYNTHESIS -D IMD_FAKERAM -f $file_list --top imd_top
-hierarchy -check -top imd_top
+# Every unit's own default is the full-size configuration, and imd_top
+# passes the reduced one.
+read_slang -D SYNTHESIS -D IMD_FAKERAM -f $file_list --top $unit -G Cfg=imd_pkg::ImdCfgSmall
+hierarchy -check -top $unit
 
 # GENERIC SYNTHESIS
-synth -top imd_top -flatten
+synth -top $unit -flatten
 opt_clean -purge
 
 # MAPPING
@@ -46,5 +49,5 @@ select -assert-none t:\$*
 check -assert
 
 # OUTPUT
-tee -o $build_dir/stat.txt stat
-write_verilog -noattr -noexpr $build_dir/imd_top.v
+tee -o $build_dir/units/$unit.stat stat
+write_verilog -noattr -noexpr $build_dir/units/$unit.v
