@@ -111,11 +111,9 @@ tree, and the other rows come from the run before that change.
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
 technology mapping within 27 minutes and 9 GB. The arrays over 4,096 bits are
-built from the platform's fakeram and fakeregfile macros. The rows below
-were measured before the lanes, the report path, the completion unit,
-ingress and the flow store gained the image format with tagged slots,
-truncation per report, bulk drop counts and the bridge piece made by the
-flow store, and have not been measured again.
+built from the platform's fakeram and fakeregfile macros, and
+`syn/synth/summary.sh` gives each unit's figures. `imd_rulemem` is mapped with
+ABC's area script, because the speed script did not finish it in 45 minutes.
 
 `make synth` then times `imd_top` as one design. A netlist of `imd_top`
 holds its glue logic and one cell for each unit instance, and OpenSTA links
@@ -123,37 +121,36 @@ the unit netlists under it without flattening, with the lane netlist serving
 all 16 lanes. Every unit's port list is checked bit by bit against its
 netlist before the link. Paths between units are taken as every path through
 a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
-summarizes `build/synth/imd_top/timing.rpt`. The whole-block run has not been
-completed (see Known issues).
+summarizes `build/synth/imd_top/timing.rpt`. The whole-block figures have not
+been measured on the current RTL (see Known issues).
 
-| Unit | Cells | Area (um2, with macros) | Worst slack |
-| --- | --- | --- | --- |
-| `imd_sched` | 86,403 | 27,690 | +137.1 ps |
-| `imd_cpl` | 37,145 | 14,098 | +331.7 ps |
-| `imd_ingress` | 60,637 | 10,615 | +48.4 ps |
-| `imd_report` | 148,213 | 27,533 | +183.3 ps |
-| `imd_flowctx` | 44,133 | 88,222 | +732.3 ps |
-| `imd_lane` (one of 16) | 100,533 | 14,741 | +264.6 ps |
-| `imd_regs` with the counters | 281,482 | 42,425 | +845.8 ps |
-| `imd_segbuf` | 88,443 | 36,483 | +667.1 ps |
-| `imd_dma` | 2,636 | 376 | +1,159.2 ps |
-| `imd_rulemem` | 305,619 | 214,807 | +693.9 ps |
-| `imd_image` | 115,529 | 14,929 | +680.4 ps |
+The rows marked current were measured by `make synth` on the current RTL.
+The others were measured on an earlier RTL, before the package, the RAM
+wrappers and most units last changed, and have not been measured again.
 
-The `imd_rulemem` row was measured before the image unit gained attach and
-drain, which do not change the rule memory.
-`imd_rulemem` is mapped with ABC's area script, because the speed script did
-not finish it in 45 minutes.
+| Unit | Cells | Area (um2, with macros) | Worst slack | RTL |
+| --- | --- | --- | --- | --- |
+| `imd_sched` | 86,403 | 27,690 | +137.1 ps | current |
+| `imd_cpl` | 35,888 | 16,137 | +454.3 ps | current |
+| `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps | current |
+| `imd_dma` | 2,636 | 376 | +1,159.2 ps | current |
+| `imd_ingress` | 60,637 | 10,615 | +48.4 ps | earlier |
+| `imd_report` | 148,213 | 27,533 | +183.3 ps | earlier |
+| `imd_flowctx` | 44,133 | 88,222 | +732.3 ps | earlier |
+| `imd_lane` (one of 16) | 100,533 | 14,741 | +264.6 ps | earlier |
+| `imd_segbuf` | 88,443 | 36,483 | +667.1 ps | earlier |
+| `imd_rulemem` | 305,619 | 214,807 | +693.9 ps | earlier |
+| `imd_image` | 115,529 | 14,929 | +680.4 ps | earlier |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| timing | every unit met 2.222 ns alone before placement when last synthesized, `imd_ingress` by only 48.4 ps; the lanes, the report path, the completion unit, ingress and the flow store have changed since and were not synthesized again. `make synth` now also links the unit netlists under a netlist of `imd_top` and times the whole block, but that run has not been completed: it was tried only on six of the eleven unit netlists (worst slack +221.1 ps, worst path between units +302.3 ps, from the report path through the completion unit's `pend_ready_o` back into the report path). The whole-block run needs about 11 GB by a measurement of 4 KB per cell on the partial link. Address nets of up to 48 macro pins are unbuffered before placement; no layout |
+| timing | `make synth` has not been completed on the current RTL. Of the units synthesized again, `imd_sched`, `imd_cpl`, `imd_regs` and `imd_dma` meet 2.222 ns alone before placement; the other units were last synthesized on an earlier RTL, on which every unit met 2.222 ns alone, `imd_ingress` by only 48.4 ps. The whole-block link has run only on six unit netlists of an earlier RTL (worst slack +221.1 ps, worst path between units +302.3 ps, from the report path through the completion unit's `pend_ready_o` back into the report path), so no path between units has been timed on the current RTL and no failing path is known. The unit runs took over 100 minutes with four at a time on a loaded machine, and the whole-block link needs about 11 GB by a measurement of 4 KB per cell on the partial link. Address nets of up to 48 macro pins are unbuffered before placement; no layout |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
-| gate-level simulation | `make gls` is built but has not produced a netlist: its synthesis of the reduced `imd_top` was stopped for lack of memory on a loaded machine, so `gls_single` and `gls_reset` have not run |
+| gate-level simulation | `make gls` maps the eleven units of the reduced `imd_top` (2,319 to 84,695 cells each, under 0.9 GB and 7 minutes each) and joins them into a netlist of 600,399 cells with every unit port width checked, in about 12 minutes on a loaded machine. The Verilator build of `gls_single` and the Icarus build of `gls_reset` on that netlist were stopped after 17 and 19 minutes unfinished, at 4.2 GB and 7.4 GB, because the machine ran out of memory, so neither test has run. Both are outside CI |
 | truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails: with the truncating tenant's ring out of credit its node reads stop short of the model's, so one of its contexts still waits (cause not found) |
 | bridge piece | the bridge piece made only for a migrating segment passes the flow-store benches, `top_swap`, `top_bridge_block`, `top_bridge_slot` and `top_epoch_random`, but `top_bridge_pieces` fails: the tenant's read counter ends about 39 reads per migrating segment short of the model (cause not found) |
 | tenant reset | `top_tenant_reset` fails on the `flight_bound` assertion of `imd_report_drop` when a B response arrives in the first cycle after the tenant reset ends; whether the design or the testbench's early response is at fault is not settled |
@@ -202,6 +199,8 @@ test. `make model` runs the Murphi model of the flow chain and of the flow
 store's frame (needs the `rumur` package). `make synth` synthesizes and
 times every unit and then the whole block, `make synth-core` times the rule
 memory with its crossbar and one lane at the slow corner, and `make gls`
-synthesizes the reduced `imd_top` to ASAP7 cells and runs `top_single` on
-the netlist in Verilator and a reset check from X in Icarus (all three need
-OpenROAD-flow-scripts in `$FLOW_HOME`). None of these four is part of CI.
+maps the units of the reduced `imd_top` to ASAP7 cells one by one, joins them
+under a netlist of `imd_top`'s own logic and runs `top_single` on the netlist
+in Verilator and a reset check from X in Icarus (all three need
+OpenROAD-flow-scripts in `$FLOW_HOME`). None of these four is part of CI,
+because each takes longer than CI allows (see Known issues).
