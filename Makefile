@@ -57,6 +57,7 @@ $(eval $(call vrun,$(1),$(vkey),V$(2),900,$(5),$(6)))
 endef
 
 include $(sort $(wildcard dv/*/*.mk dv/unit/*/*.mk syn/*.mk))
+include syn/pnr/pnr.mk
 
 .PHONY: all lint test elab model clean $(addprefix test-,$(TESTS))
 all: lint test elab

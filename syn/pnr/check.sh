@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Layout check of one unit: build folder, unit. Fails on a missing report or
+# line, an unrouted net, a router DRC violation or a negative slack at either
+# corner.
+set -euo pipefail
+build=$1
+unit=$2
+reports=$build/reports/asap7/$unit/base
+logs=$build/logs/asap7/$unit/base
+corners=$build/$unit/corners.rpt
+status=0
+
+fail() {
+  echo "pnr: $unit: $1" >&2
+  exit 1
+}
+
+miss() {
+  echo "pnr: $unit: $1" >&2
+  status=1
+}
+
+# REPORTS
+[ -s "$logs/6_report.log" ] || fail "no $logs/6_report.log, the flow did not finish"
+[ -s "$logs/5_2_route.json" ] || fail "no $logs/5_2_route.json"
+[ -s "$corners" ] || fail "no $corners"
+grep -q "^end of report$" "$corners" || fail "$corners cut short"
+
+# ROUTING
+drc=$(sed -n 's/^ *"detailedroute__route__drc_errors": *\([0-9]*\),\?$/\1/p' "$logs/5_2_route.json")
+[ -n "$drc" ] || fail "no router DRC count in $logs/5_2_route.json"
+read -r nets unrouted < <(sed -n 's/^nets \([0-9]*\) unrouted \([0-9]*\)$/\1 \2/p' "$corners") || true
+[ -n "${unrouted:-}" ] || fail "no routed net count in $corners"
+read -r cells macros < <(sed -n 's/^cells \([0-9]*\) macros \([0-9]*\)$/\1 \2/p' "$corners") || true
+[ -n "${macros:-}" ] || fail "no cell count in $corners"
+[ "$nets" -gt 0 ] || fail "no signal nets in $corners"
+
+echo "== $unit"
+echo "cells                 $cells, $macros macros"
+echo "signal nets           $nets, $unrouted unrouted"
+echo "router DRC errors     $drc"
+[ "$unrouted" -eq 0 ] || miss "$unrouted unrouted nets"
+[ "$drc" -eq 0 ] || miss "$drc router DRC violations"
+
+# TIMING
+for corner in WC BC; do
+  for check in max min; do
+    line=$(grep "^corner $corner $check worst " "$corners") || fail "no $corner $check slack in $corners"
+    read -r worst tns < <(echo "$line" | sed -n 's/^corner [A-Z]* [a-z]* worst \(-\?[0-9.]*\) tns \(-\?[0-9.]*\)$/\1 \2/p') || true
+    [ -n "${tns:-}" ] || fail "unparsed line in $corners: $line"
+    name=$([ "$check" = max ] && echo setup || echo hold)
+    printf '%-21s %s ps, total negative %s ps\n' "$corner $name slack" "$worst" "$tns"
+    if awk -v s="$worst" 'BEGIN { exit !(s < 0) }'; then
+      miss "negative $name slack at $corner"
+    fi
+    unset worst tns
+  done
+done
+exit $status

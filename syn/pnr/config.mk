@@ -1,0 +1,36 @@
+# IMD_TOP names the unit, or its reduced wrapper (imd_<unit>_small)
+export DESIGN_NAME     = $(IMD_TOP)
+export DESIGN_NICKNAME = $(IMD_TOP)
+export PLATFORM        = asap7
+
+export VERILOG_FILES   = $(addprefix $(IMD_ROOT)/,$(shell cat $(IMD_ROOT)/rtl/imd.f)) \
+                         $(wildcard $(IMD_ROOT)/syn/pnr/$(IMD_TOP).sv)
+export VERILOG_DEFINES = -D IMD_FAKERAM
+export SDC_FILE        = $(IMD_ROOT)/syn/pnr/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# The response slots and segment read slots stay in flops up to 8,192 bits,
+# as in the unit synthesis. Every RAM wrapper over 4,096 bits is a macro.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# MACROS
+IMD_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach m,$(IMD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(IMD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60

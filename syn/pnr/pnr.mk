@@ -1,0 +1,32 @@
+# LAYOUT
+# The stock OpenROAD flow places and routes one unit at a time, because the
+# whole block is far past what the flow can route here. A unit that is too
+# large at full size is laid out at the reduced configuration through its
+# wrapper syn/pnr/imd_<unit>_small.sv.
+FLOW_HOME ?= /opt/orfs/flow
+PNR_UNITS ?= imd_dma imd_cpl_small
+PNR_CORES ?= 4
+PNR_BUILD := $(abspath $(BUILD))/pnr
+PNR_RTL   := $(addprefix rtl/,$(notdir $(shell cat $(RTL_FULL))))
+PNR_FLOW   = nice $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+             IMD_ROOT=$(CURDIR) IMD_TOP=$(1) WORK_HOME=$(PNR_BUILD) FLOW_HOME=$(FLOW_HOME) \
+             NUM_CORES=$(PNR_CORES)
+PNR_FINAL  = $(PNR_BUILD)/results/asap7/$(1)/base/6_final.odb
+
+.PHONY: pnr
+pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/corners.rpt)
+	@for u in $(PNR_UNITS); do syn/pnr/check.sh $(PNR_BUILD) $$u || exit 1; done
+
+define pnr_unit
+$(call PNR_FINAL,$(1)): $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc
+	@mkdir -p $(PNR_BUILD)
+	+$(call PNR_FLOW,$(1)) clean_all > /dev/null
+	+$(call PNR_FLOW,$(1)) finish > $(PNR_BUILD)/$(1).log 2>&1 || { tail -n 30 $(PNR_BUILD)/$(1).log; exit 1; }
+
+$(PNR_BUILD)/$(1)/corners.rpt: $(call PNR_FINAL,$(1)) syn/pnr/corners.tcl
+	@mkdir -p $(PNR_BUILD)/$(1)
+	+$(call PNR_FLOW,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners \
+	  IMD_REPORT=$$@.tmp > /dev/null 2>&1 || { tail -n 30 $(PNR_BUILD)/logs/asap7/$(1)/base/corners.log; exit 1; }
+	@mv $$@.tmp $$@
+endef
+$(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
