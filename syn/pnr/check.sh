@@ -27,7 +27,7 @@ miss() {
 grep -q "^end of report$" "$corners" || fail "$corners cut short"
 
 # ROUTING
-drc=$(sed -n 's/^ *"detailedroute__route__drc_errors": *\([0-9]*\),\?$/\1/p' "$logs/5_2_route.json")
+drc=$(sed -n 's/^[[:space:]]*"detailedroute__route__drc_errors": *\([0-9]*\),\?$/\1/p' "$logs/5_2_route.json")
 [ -n "$drc" ] || fail "no router DRC count in $logs/5_2_route.json"
 read -r nets unrouted < <(sed -n 's/^nets \([0-9]*\) unrouted \([0-9]*\)$/\1 \2/p' "$corners") || true
 [ -n "${unrouted:-}" ] || fail "no routed net count in $corners"
