@@ -145,6 +145,47 @@ drain, which do not change the rule memory.
 `imd_rulemem` is mapped with ABC's area script, because the speed script did
 not finish it in 45 minutes.
 
+## Layout results
+
+`make pnr` places and routes the block unit by unit with the stock OpenROAD
+flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/constraint.sdc`), because the
+whole block is far past what the flow can route on these machines. The RAM
+wrappers over 4,096 bits become fakeram and fakeregfile macros with a 2 um
+halo, as in `make synth`. A unit that is too large at full size is built at
+the reduced configuration (`ImdCfgSmall`) through a wrapper in `syn/pnr/`
+that sets its `Cfg` parameter. Every port has a maximum delay of a fifth of
+the period (444 ps) on both sides, a minimum input delay of 100 ps and a
+minimum output delay of -20 ps, and the reset is timed like any other input.
+The 100 ps stand for the insertion delay and clock-to-output of a
+neighbouring unit's flop. A first run of `imd_dma` with inputs changing at
+the ideal edge (0 ps) stopped in clock-tree synthesis, because the hold
+repair of every input-to-flop path reached the flow's buffer limit.
+
+After the flow's final stage, `syn/pnr/corners.tcl` reads the extracted
+parasitics again and writes the worst setup and hold slack of each corner
+alone, since the flow folds both into one figure, together with the count
+of signal nets left without a wire. `syn/pnr/check.sh` then fails a unit on
+a missing report or line, an unrouted net, a router DRC violation, or a
+negative setup or hold slack at the slow (WC) or the fast (BC) corner.
+
+| Unit | Size | RTL commit | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `imd_dma` | full | 9874671 | 3,925 | +1,111.6 / +1,230.2 ps | +11.5 / +36.7 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
+
+Cells are counted after routing with the clock tree, buffers and hold cells,
+and without fillers and tap cells (2,636 after synthesis). Every signal net
+of the row above is routed. The run took 41 minutes with 4 threads on a
+loaded machine, 28 of them in detailed routing.
+
+We did not lay out the other units. The completion unit at the reduced
+configuration (`imd_cpl_small`, about 30,000 cells) was started but had not
+finished when these results were written. At the reduced configuration the
+flow store, ingress, the scheduler and the segment buffer map to about
+35,000, 41,000, 58,000 and 59,000 cells in the reduced netlists of
+`make gls`, and the report path, the lanes, the rule memory, the image unit
+and the register block were not synthesized at that size. None of them
+fitted the time left for one layout at a time.
+
 ## Known issues
 
 | Item | Reason |
@@ -153,6 +194,7 @@ not finish it in 45 minutes.
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
+| layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner); every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
 | gate-level simulation | `make gls` is built but has not produced a netlist: its synthesis of the reduced `imd_top` was stopped for lack of memory on a loaded machine, so `gls_single` and `gls_reset` have not run |
 | truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails: with the truncating tenant's ring out of credit its node reads stop short of the model's, so one of its contexts still waits (cause not found) |
 | bridge piece | the bridge piece made only for a migrating segment passes the flow-store benches, `top_swap`, `top_bridge_block`, `top_bridge_slot` and `top_epoch_random`, but `top_bridge_pieces` fails: the tenant's read counter ends about 39 reads per migrating segment short of the model (cause not found) |
@@ -182,7 +224,7 @@ Those tests run in `make test` and are reported, but do not fail it.
 | `dv/mutants/` | planted one-line RTL faults and their runner |
 | `doc/` | `interface.rst` (ports, formats, registers, ordering), `architecture.rst`, `design_review.rst` |
 | `include/imd_regs.h` | register header for software |
-| `syn/` | elaboration check, per-unit and whole-block synthesis timing (`make synth`), core timing and gate-level simulation (`make gls`) scripts |
+| `syn/` | elaboration check, per-unit and whole-block synthesis timing (`make synth`), core timing, gate-level simulation (`make gls`) and layout (`make pnr`) scripts |
 
 ## Running
 
@@ -203,5 +245,7 @@ store's frame (needs the `rumur` package). `make synth` synthesizes and
 times every unit and then the whole block, `make synth-core` times the rule
 memory with its crossbar and one lane at the slow corner, and `make gls`
 synthesizes the reduced `imd_top` to ASAP7 cells and runs `top_single` on
-the netlist in Verilator and a reset check from X in Icarus (all three need
-OpenROAD-flow-scripts in `$FLOW_HOME`). None of these four is part of CI.
+the netlist in Verilator and a reset check from X in Icarus. `make pnr`
+places and routes the units in `PNR_UNITS` and checks each layout. All four
+need OpenROAD-flow-scripts in `$FLOW_HOME`, and none of these five is part
+of CI.
