@@ -15,7 +15,7 @@ PNR_FINAL  = $(PNR_BUILD)/results/asap7/$(1)/base/6_final.odb
 
 .PHONY: pnr
 pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/corners.rpt)
-	@for u in $(PNR_UNITS); do syn/pnr/check.sh $(PNR_BUILD) $$u || exit 1; done
+	@status=0; for u in $(PNR_UNITS); do syn/pnr/check.sh $(PNR_BUILD) $$u || status=1; done; exit $$status
 
 define pnr_unit
 $(call PNR_FINAL,$(1)): $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc
