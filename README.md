@@ -178,13 +178,15 @@ of the row above is routed. The run took 41 minutes with 4 threads on a
 loaded machine, 28 of them in detailed routing.
 
 We did not lay out the other units. The completion unit at the reduced
-configuration (`imd_cpl_small`, about 30,000 cells) was started but had not
-finished when these results were written. At the reduced configuration the
-flow store, ingress, the scheduler and the segment buffer map to about
-35,000, 41,000, 58,000 and 59,000 cells in the reduced netlists of
-`make gls`, and the report path, the lanes, the rule memory, the image unit
-and the register block were not synthesized at that size. None of them
-fitted the time left for one layout at a time.
+configuration (`imd_cpl_small`) synthesized to 41,562 cells and six
+fakeregfile_128x64 macros, and its run was stopped in macro placement when
+the shared machine had about 1 GB of memory left, because its routing would
+need about 12 GB and several hours beside the other jobs. At the reduced
+configuration the flow store, ingress, the scheduler and the segment buffer
+map to about 35,000, 41,000, 58,000 and 59,000 cells in the reduced netlists
+of `make gls`, and the report path, the lanes, the rule memory, the image
+unit and the register block were not synthesized at that size. No layout of
+these units was started.
 
 ## Known issues
 
@@ -194,7 +196,7 @@ fitted the time left for one layout at a time.
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
-| layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner); every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
+| layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner); the run of `imd_cpl_small` was stopped for lack of memory before placement, every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
 | gate-level simulation | `make gls` is built but has not produced a netlist: its synthesis of the reduced `imd_top` was stopped for lack of memory on a loaded machine, so `gls_single` and `gls_reset` have not run |
 | truncate mode | truncation per report passes `top_trunc`, but `top_trunc_lists` fails: with the truncating tenant's ring out of credit its node reads stop short of the model's, so one of its contexts still waits (cause not found) |
 | bridge piece | the bridge piece made only for a migrating segment passes the flow-store benches, `top_swap`, `top_bridge_block`, `top_bridge_slot` and `top_epoch_random`, but `top_bridge_pieces` fails: the tenant's read counter ends about 39 reads per migrating segment short of the model (cause not found) |
