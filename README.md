@@ -143,6 +143,49 @@ wrappers and most units last changed, and have not been measured again.
 | `imd_rulemem` | 305,619 | 214,807 | +693.9 ps | earlier |
 | `imd_image` | 115,529 | 14,929 | +680.4 ps | earlier |
 
+## Layout results
+
+`make pnr` places and routes the block unit by unit with the stock OpenROAD
+flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/constraint.sdc`), because the
+whole block is far past what the flow can route on these machines. The RAM
+wrappers over 4,096 bits become fakeram and fakeregfile macros with a 2 um
+halo, as in `make synth`. A unit that is too large at full size is built at
+the reduced configuration (`ImdCfgSmall`) through a wrapper in `syn/pnr/`
+that sets its `Cfg` parameter. Every port has a maximum delay of a fifth of
+the period (444 ps) on both sides, a minimum input delay of 100 ps and a
+minimum output delay of -20 ps, and the reset is timed like any other input.
+The 100 ps stand for the insertion delay and clock-to-output of a
+neighbouring unit's flop. A first run of `imd_dma` with inputs changing at
+the ideal edge (0 ps) stopped in clock-tree synthesis, because the hold
+repair of every input-to-flop path reached the flow's buffer limit.
+
+After the flow's final stage, `syn/pnr/corners.tcl` reads the extracted
+parasitics again and writes the worst setup and hold slack of each corner
+alone, since the flow folds both into one figure, together with the count
+of signal nets left without a wire. `syn/pnr/check.sh` then fails a unit on
+a missing report or line, an unrouted net, a router DRC violation, or a
+negative setup or hold slack at the slow (WC) or the fast (BC) corner.
+
+| Unit | Size | RTL commit | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `imd_dma` | full | 9874671 | 3,925 | +1,111.6 / +1,230.2 ps | +11.5 / +36.7 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
+
+Cells are counted after routing with the clock tree, buffers and hold cells,
+and without fillers and tap cells (2,636 after synthesis). Every signal net
+of the row above is routed. The run took 41 minutes with 4 threads on a
+loaded machine, 28 of them in detailed routing.
+
+We did not lay out the other units. The completion unit at the reduced
+configuration (`imd_cpl_small`) synthesized to 41,562 cells and six
+fakeregfile_128x64 macros, and its run was stopped in macro placement when
+the shared machine had about 1 GB of memory left, because its routing would
+need about 12 GB and several hours beside the other jobs. At the reduced
+configuration the flow store, ingress, the scheduler and the segment buffer
+map to about 35,000, 41,000, 58,000 and 59,000 cells in the reduced netlists
+of `make gls`, and the report path, the lanes, the rule memory, the image
+unit and the register block were not synthesized at that size. No layout of
+these units was started.
+
 ## Known issues
 
 | Item | Reason |
@@ -151,6 +194,7 @@ wrappers and most units last changed, and have not been measured again.
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
+| layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner); the run of `imd_cpl_small` was stopped for lack of memory before placement, every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
 | gate-level simulation | `make gls` maps the eleven units of the reduced `imd_top` (2,319 to 84,695 cells each, under 0.9 GB and 7 minutes each) and joins them into a netlist of 600,399 cells with every unit port width checked, in about 12 minutes on a loaded machine. The Verilator build of `gls_single` and the Icarus build of `gls_reset` on that netlist were stopped after 17 and 19 minutes unfinished, at 4.2 GB and 7.4 GB, because the machine ran out of memory, so neither test has run. Both are outside CI |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
@@ -177,7 +221,7 @@ Those tests run in `make test` and are reported, but do not fail it.
 | `dv/mutants/` | planted one-line RTL faults and their runner |
 | `doc/` | `interface.rst` (ports, formats, registers, ordering), `architecture.rst`, `design_review.rst` |
 | `include/imd_regs.h` | register header for software |
-| `syn/` | elaboration check, per-unit and whole-block synthesis timing (`make synth`), core timing and gate-level simulation (`make gls`) scripts |
+| `syn/` | elaboration check, per-unit and whole-block synthesis timing (`make synth`), core timing, gate-level simulation (`make gls`) and layout (`make pnr`) scripts |
 
 ## Running
 
@@ -199,6 +243,7 @@ times every unit and then the whole block, `make synth-core` times the rule
 memory with its crossbar and one lane at the slow corner, and `make gls`
 maps the units of the reduced `imd_top` to ASAP7 cells one by one, joins them
 under a netlist of `imd_top`'s own logic and runs `top_single` on the netlist
-in Verilator and a reset check from X in Icarus (all three need
-OpenROAD-flow-scripts in `$FLOW_HOME`). None of these four is part of CI,
+in Verilator and a reset check from X in Icarus. `make pnr` places and
+routes the units in `PNR_UNITS` and checks each layout. All four need
+OpenROAD-flow-scripts in `$FLOW_HOME`, and none of these five is part of CI,
 because each takes longer than CI allows (see Known issues).
