@@ -9,18 +9,39 @@ JOBS      ?= $(shell nproc)
 RTL_FULL  := rtl/imd.f
 RTL_SMALL := rtl/imd_small.f
 
-# Simulation builds: assertions on, random initial state
-VSIM_FLAGS := --binary --timing --assert -j $(JOBS) \
+# Simulation builds: assertions on, random initial state. The code that
+# runs once (constructors, initial blocks, coverage points) is compiled
+# without optimization, which saves build time and no run time. Every split
+# C++ file is compiled on its own (--output-groups 0), because Verilator
+# otherwise joins them into one file per build job, which leaves the cores
+# idle behind the largest and recompiles a whole group for one change.
+VSIM_BASE := --binary --timing --assert \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  -CFLAGS "-O1 -std=c++17" --output-split 20000 --output-split-cfuncs 2000
+  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+VSIM_FLAGS = -j $(JOBS) $(VSIM_BASE)
 VRUN_FLAGS := +verilator+rand+reset+2
+
+# Compiled objects are shared between builds through ccache when it is
+# installed, so a build whose generated C++ differs from an earlier one in a
+# few files (another configuration of a bench, a planted fault) compiles
+# only those. Paths are hashed relative to the tree, so that copies of the
+# tree share the cache that CCACHE_DIR names.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_MAXSIZE    ?= 30G
+endif
 
 # Line, branch and cover-point coverage in every simulation build, and each
 # run writes its own coverage.dat for make coverage (COVERAGE=0 turns it off)
 COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
-VSIM_FLAGS += --coverage-line --coverage-user
+VSIM_BASE  += --coverage-line --coverage-user
 VRUN_FLAGS += +verilator+coverage+file+coverage.dat
 endif
 
@@ -39,12 +60,14 @@ endef
 
 # Run rule shared by every test: name, build folder, simulation binary,
 # wall-clock limit in seconds, seed, run arguments. A test passes when it
-# exits 0, prints TEST PASSED and prints no error.
+# exits 0, prints TEST PASSED and prints no error. RUN_LIMIT lowers every
+# wall-clock limit, and each run writes its wall-clock time to seconds.
 define vrun
 $(BUILD)/$(1)/result: $(BUILD)/$(2)/$(3)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && rm -f coverage.dat && timeout $(4) ../$(2)/$(3) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
-	  rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && begin=$$$$(date +%s%3N) && \
+	  timeout $(or $(RUN_LIMIT),$(4)) ../$(2)/$(3) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
+	  rc=$$$$?; ms=$$$$(( $$$$(date +%s%3N) - begin )); printf '%d.%03d\n' $$$$(( ms / 1000 )) $$$$(( ms % 1000 )) > seconds; if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
 	  then echo pass > result; else echo "fail (exit $$$$rc)" > result; fi
 	@echo "$(1): $$$$(cat $(BUILD)/$(1)/result)"
 TESTS += $(1)
@@ -79,8 +102,9 @@ elab: | $(BUILD)
 # TESTS
 # Tests named in dv/known_failures.txt run and are reported, but do not fail
 # the target. Every other test must pass.
-# The full-size runs take longest, so they are started first.
-SLOW_TESTS := $(filter top_full_smoke% top_throughput% top_isolation% top_latency%,$(TESTS))
+# The longest runs are started first, and with them the builds they need.
+SLOW_TESTS := $(filter top_latency%,$(TESTS)) $(filter top_two_images top_%_long top_head_wrap,$(TESTS)) \
+  $(filter top_isolation% top_full_smoke% top_throughput% matcher_throughput%,$(TESTS))
 test: $(addprefix $(BUILD)/,$(addsuffix /result,$(SLOW_TESTS) $(filter-out $(SLOW_TESTS),$(TESTS))))
 	@fail=0; for t in $(TESTS); do r=$$(cat $(BUILD)/$$t/result); \
 	  known=$$(grep -E "^$$t( |$$)" dv/known_failures.txt || true); \

@@ -7,11 +7,14 @@ TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/t
   dv/model/imd_naive.c
 TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+$(CURDIR)/dv/tb
 
-# build name, file list, extra Verilator arguments
+# build name, file list, extra Verilator arguments. TOP_JOBS compiles these
+# builds on more cores than the unit benches, because the first runs wait
+# on them.
+TOP_JOBS ?= $(JOBS)
 define topbuild
 $(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h dv/tb/imd_tb_tests_*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VSIM_FLAGS) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
+	$(VERILATOR) -j $(TOP_JOBS) $(VSIM_BASE) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
