@@ -2,6 +2,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import shutil
@@ -9,6 +10,8 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
+import time
 
 sys.dont_write_bytecode = True
 from table import read_table, write_table
@@ -56,10 +59,20 @@ def line_count(row):
         return sum(1 for text in f if text.strip() == row["old"])
 
 
-def run_make(tree, target, build, timeout, log):
-    cmd = ["make", "-C", tree, target, f"BUILD={build}", "JOBS=2", "COVERAGE=0"]
+def make_env(cache):
+    # A row's make must not join the jobserver of a make that started run.py
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    if cache:
+        env["CCACHE_DIR"] = cache
+    return env
+
+
+def run_make(tree, targets, build, timeout, log, settings):
+    cmd = ["make", "-C", tree, *targets, f"BUILD={build}", f"JOBS={settings.build_jobs}",
+           f"COVERAGE={settings.coverage}", *settings.make_args]
     with open(log, "a") as out:
-        proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True,
+                                env=make_env(settings.cache))
         try:
             return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -68,48 +81,139 @@ def run_make(tree, target, build, timeout, log):
             return None
 
 
-def run_one(row, timeout, log_dir, keep):
+def classify(build, test, status, timeout, make_out):
+    """Outcome of one test run in a mutated copy: (result, detail, seconds)."""
+    if f"No rule to make target 'test-{test}'" in make_out:
+        return "error", f"no test {test}", None
+    test_dir = os.path.join(build, test)
+    result_file = os.path.join(test_dir, "result")
+    seconds = read_seconds(test_dir)
+
+    # The result rule depends on the bench binary, so a missing result after
+    # a finished make is a build error
+    if not os.path.exists(result_file):
+        if status is None:
+            return "timeout", f"wall clock over {timeout} s", None
+        if status != 0:
+            return "no build", "build error", None
+        return "error", "no result file", None
+    with open(result_file) as f:
+        result = f.read().strip()
+    if result == "pass":
+        return "survived", "", seconds
+
+    # The bench run is wrapped in timeout(1), whose exit status is 124
+    if "exit 124" in result or "exit 137" in result:
+        return "timeout", "bench run hit its wall-clock limit", seconds
+    return "killed", first_failure(os.path.join(test_dir, "run.log")), seconds
+
+
+def read_seconds(test_dir):
+    path = os.path.join(test_dir, "seconds")
+    try:
+        with open(path) as f:
+            return float(f.read())
+    except (OSError, ValueError):
+        return None
+
+
+def run_one(row, settings):
     tree = tempfile.mkdtemp(prefix=f"imd_mutant_{row['id']}_")
-    log = os.path.join(log_dir, f"{row['id']}.log")
+    log = os.path.join(settings.logs, f"{row['id']}.log")
     open(log, "w").close()
+    begin = time.monotonic()
     try:
         copy_tree(tree)
         error = plant(tree, row)
         if error:
-            return row, error, error
+            return row, error, error, None
 
         build = os.path.join(tree, "build")
         test = row["test"]
-        status = run_make(tree, f"test-{test}", build, timeout, log)
+        status = run_make(tree, [f"test-{test}"], build, settings.timeout, log, settings)
         with open(log) as f:
             make_out = f.read()
-        if "No rule to make target" in make_out:
-            return row, "error", f"no test {test}"
-        if status is None:
-            return row, "timeout", f"wall clock over {timeout} s"
-
-        # The result rule depends on the bench binary, so a missing result
-        # after a finished make is a build error
-        test_dir = os.path.join(build, test)
-        result_file = os.path.join(test_dir, "result")
-        if not os.path.exists(result_file):
-            if status != 0:
-                return row, "no build", "build error"
-            return row, "error", "no result file"
-        with open(result_file) as f:
-            result = f.read().strip()
-        run_log = os.path.join(test_dir, "run.log")
+        result, detail, seconds = classify(build, test, status, settings.timeout, make_out)
+        run_log = os.path.join(build, test, "run.log")
         if os.path.exists(run_log):
-            shutil.copy(run_log, os.path.join(log_dir, f"{row['id']}.run.log"))
-        if result == "pass":
-            return row, "survived", ""
-        # The bench run is wrapped in timeout(1), whose exit status is 124
-        if "exit 124" in result or "exit 137" in result:
-            return row, "timeout", "bench run hit its wall-clock limit"
-        return row, "killed", first_failure(run_log)
+            shutil.copy(run_log, os.path.join(settings.logs, f"{row['id']}.run.log"))
+        if status is None and result != "killed":
+            result, detail = "timeout", f"wall clock over {settings.timeout} s"
+        if result == "killed" and settings.survey and seconds is not None:
+            result, detail = survey(row, tree, build, seconds, detail, log, settings)
+        return row, result, detail, time.monotonic() - begin
     finally:
-        if not keep:
+        if not settings.keep:
             shutil.rmtree(tree, ignore_errors=True)
+
+
+# FASTEST KILLING TEST
+test_builds = {}
+
+
+def unit_folder(test):
+    """The unit bench folder whose make fragments define the test."""
+    for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*", "*.mk")):
+        with open(path) as f:
+            if re.search(rf"call vtest,{test},", f.read()):
+                return os.path.dirname(path)
+    return None
+
+
+def candidates(test, known, wide):
+    """The other tests that run on the row's test's build, and with wide
+    every test of its unit bench folder."""
+    if not test_builds:
+        out = subprocess.run(["make", "-C", ROOT, "-pn", "BUILD=build"], capture_output=True, text=True,
+                             env=make_env(None)).stdout
+        for match in re.finditer(r"^build/(\w+)/result: build/(\S+)/V\w+$", out, re.M):
+            test_builds[match.group(1)] = match.group(2)
+    build = test_builds.get(test)
+    names = {n for n, b in test_builds.items() if b == build}
+    folder = unit_folder(test) if wide else None
+    if folder:
+        names |= {n for n in test_builds if unit_folder(n) == folder}
+    return sorted(n for n in names if n != test and n not in known)
+
+
+baseline_locks = {}
+baseline_guard = threading.Lock()
+
+
+def baseline_passes(test, settings):
+    """Result of the unmutated test, run in the baseline folder when missing."""
+    with baseline_guard:
+        lock = baseline_locks.setdefault(test, threading.Lock())
+    with lock:
+        result_file = os.path.join(settings.baseline, test, "result")
+        if not os.path.exists(result_file):
+            log = os.path.join(settings.logs, f"baseline_{test}.log")
+            run_make(ROOT, [f"test-{test}"], settings.baseline, settings.timeout, log, settings)
+        if not os.path.exists(result_file):
+            return False
+        with open(result_file) as f:
+            return f.read().strip() == "pass"
+
+
+def survey(row, tree, build, seconds, detail, log, settings):
+    """Runs the other tests of the row's build on the same mutated copy, each
+    cut off at the time the row's test took to kill it, and names the
+    fastest one that kills the row and passes unmutated."""
+    names = candidates(row["test"], settings.known_tests, settings.wide)
+    limit = max(2, int(seconds + 1.0))
+    run_make(tree, ["-k", f"-j{settings.survey_jobs}", f"RUN_LIMIT={limit}", *[f"test-{n}" for n in names]],
+             build, settings.timeout, log, settings)
+    kills = []
+    for name in names:
+        result, text, taken = classify(build, name, 0, settings.timeout, "")
+        if result == "killed" and taken is not None and taken < seconds:
+            kills.append((taken, name, text))
+    for taken, name, text in sorted(kills):
+        if baseline_passes(name, settings):
+            row["fastest"] = (name, taken, seconds)
+            return "killed", f"{name} in {taken:.1f} s, {row['test']} in {seconds:.1f} s: {text}"
+    row["fastest"] = (row["test"], seconds, seconds)
+    return "killed", f"{row['test']} fastest of {len(names) + 1} in {seconds:.1f} s: {detail}"
 
 
 def first_failure(run_log):
@@ -120,6 +224,23 @@ def first_failure(run_log):
             if any(k in text for k in ("%Error", "%Fatal", "ASSERT", "FAIL", "ERROR", "watchdog", "mismatch")):
                 return text.strip()[:100]
     return ""
+
+
+def baseline_state(baseline, test):
+    """Result of the unmutated test, or None while it has not been written."""
+    if not baseline:
+        return "pass"
+    try:
+        with open(os.path.join(baseline, test, "result")) as f:
+            return f.read().strip() or None
+    except OSError:
+        return None
+
+
+def baseline_seconds(baseline, test):
+    if not baseline:
+        return 0.0
+    return read_seconds(os.path.join(baseline, test)) or 0.0
 
 
 def select(rows, units, ids):
@@ -137,9 +258,18 @@ def main():
     parser.add_argument("--retired", default=os.path.join(HERE, "retired.tsv"))
     parser.add_argument("--units", default="", help="space separated unit names")
     parser.add_argument("--ids", default="", help="space separated row ids")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="rows planted at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="JOBS of each row's make")
+    parser.add_argument("--coverage", default="1", help="COVERAGE of each row's make")
     parser.add_argument("--timeout", type=int, default=600, help="wall clock per mutant, seconds")
     parser.add_argument("--baseline", help="build directory holding unmutated results")
+    parser.add_argument("--wait", type=int, default=0,
+                        help="seconds to wait for the unmutated results, which another make writes")
+    parser.add_argument("--survey", action="store_true",
+                        help="also run the other tests of each killed row's bench to find its fastest killer")
+    parser.add_argument("--survey-jobs", type=int, default=2)
+    parser.add_argument("--wide", action="store_true",
+                        help="survey every test of the row's unit bench folder, not only those of its build")
     parser.add_argument("--logs", default=os.path.join(tempfile.gettempdir(), "imd_mutants"))
     parser.add_argument("--list-tests", action="store_true")
     parser.add_argument("--update", action="store_true", help="write results into the table")
@@ -147,6 +277,7 @@ def main():
     parser.add_argument("--all", action="store_true", help="also plant settled rows")
     parser.add_argument("--known", default=os.path.join(HERE, "..", "known_failures.txt"),
                         help="known failures, where a line may name a surviving row")
+    parser.add_argument("make_args", nargs="*", help="extra make arguments for each row")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -163,14 +294,23 @@ def main():
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
         return 1
 
-    # An unmutated test must pass, otherwise a kill says nothing
+    # Known failures: surviving rows, and tests that never name a killer
+    known = set()
+    known_tests = set()
+    if os.path.exists(args.known):
+        for line in open(args.known):
+            words = line.split()
+            if words and not words[0].startswith("#"):
+                (known if re.fullmatch(r"M\d+", words[0]) else known_tests).add(words[0])
+
+    # The rows share the compiled objects of the unmutated builds
     if args.baseline:
-        for test in sorted({r["test"] for r in picked}):
-            result_file = os.path.join(args.baseline, test, "result")
-            result = open(result_file).read().strip() if os.path.exists(result_file) else "missing"
-            if result != "pass":
-                print(f"mutants: unmutated {test} is not passing ({result})")
-                return 1
+        args.baseline = os.path.abspath(args.baseline)
+    args.cache = os.environ.get("CCACHE_DIR") or os.path.join(args.baseline or os.path.join(ROOT, "build"), "ccache")
+    args.known_tests = known_tests
+    if args.survey and not args.baseline:
+        print("mutants: --survey needs --baseline")
+        return 1
 
     # Rows proved equivalent or waived are settled and not planted again
     outcome = {}
@@ -181,22 +321,36 @@ def main():
                 outcome[row["id"]] = (row["result"], "settled") if found == 1 else ("line gone", "")
     pending = [r for r in picked if r["id"] not in outcome]
 
+    # Top-level benches take longest to build, and then the longest runs
+    def cost(row):
+        return (row["test"].startswith("top_"), baseline_seconds(args.baseline, row["test"]))
+    pending.sort(key=cost, reverse=True)
+
     os.makedirs(args.logs, exist_ok=True)
+    begin = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, r, args.timeout, args.logs, args.keep) for r in pending]
+        jobs = []
+        waiting = list(pending)
+        while waiting:
+            # An unmutated test must pass, otherwise a kill says nothing
+            for row in list(waiting):
+                state = baseline_state(args.baseline, row["test"])
+                if state == "pass":
+                    jobs.append(pool.submit(run_one, row, args))
+                    waiting.remove(row)
+                elif state is not None or not args.wait or time.monotonic() - begin > args.wait:
+                    outcome[row["id"]] = ("error", f"unmutated {row['test']} is not passing ({state or 'missing'})")
+                    print(f"{row['id']} {row['test']:22} error     {outcome[row['id']][1]}", flush=True)
+                    waiting.remove(row)
+            if waiting:
+                time.sleep(5)
         for job in concurrent.futures.as_completed(jobs):
-            row, result, detail = job.result()
+            row, result, detail, seconds = job.result()
             outcome[row["id"]] = (result, detail)
-            print(f"{row['id']} {row['test']:16} {result:9} {detail}", flush=True)
+            taken = f"{seconds:6.0f} s" if seconds is not None else "       "
+            print(f"{row['id']} {row['test']:22} {result:9} {taken} {detail}", flush=True)
 
     # A survivor named in the known failures is reported but does not fail
-    known = set()
-    if os.path.exists(args.known):
-        for line in open(args.known):
-            words = line.split()
-            if words and re.fullmatch(r"M\d+", words[0]):
-                known.add(words[0])
-
     failed = False
     print()
     for row in picked:
@@ -216,6 +370,8 @@ def main():
                 result, detail = outcome[row["id"]]
                 if not (result == "survived" and row["result"] == "equivalent"):
                     row["result"] = result
+                if result == "killed" and "fastest" in row:
+                    row["test"] = row["fastest"][0]
                 if result in ("no build", "line gone"):
                     row["note"] = f"retired, {result}"
                     retired.append(row)
@@ -225,8 +381,8 @@ def main():
         if retired:
             write_table(args.retired, retired)
 
-    print(f"mutants: {sum(1 for r in outcome.values() if r[0] == 'killed')} of {len(picked)} killed, "
-          f"logs in {args.logs}")
+    print(f"mutants: {sum(1 for r in outcome.values() if r[0] == 'killed')} of {len(picked)} killed "
+          f"in {time.monotonic() - begin:.0f} s, logs in {args.logs}")
     return 1 if failed else 0
 
 
