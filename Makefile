@@ -102,10 +102,13 @@ elab: | $(BUILD)
 # TESTS
 # Tests named in dv/known_failures.txt run and are reported, but do not fail
 # the target. Every other test must pass.
-# The longest runs are started first, and with them the builds they need.
-SLOW_TESTS := $(filter top_latency%,$(TESTS)) $(filter top_two_images top_%_long top_head_wrap,$(TESTS)) \
+# The longest runs are started first, and with them the builds they need,
+# then the tests that the planted faults run against, so that make mutants
+# can start its rows beside the rest.
+SLOW_TESTS  := $(filter top_latency%,$(TESTS)) $(filter top_two_images top_%_long top_head_wrap,$(TESTS)) \
   $(filter top_isolation% top_full_smoke% top_throughput% matcher_throughput%,$(TESTS))
-test: $(addprefix $(BUILD)/,$(addsuffix /result,$(SLOW_TESTS) $(filter-out $(SLOW_TESTS),$(TESTS))))
+FIRST_TESTS := $(SLOW_TESTS) $(filter $(MUTANT_TESTS),$(TESTS))
+test: $(addprefix $(BUILD)/,$(addsuffix /result,$(FIRST_TESTS) $(filter-out $(FIRST_TESTS),$(TESTS))))
 	@fail=0; for t in $(TESTS); do r=$$(cat $(BUILD)/$$t/result); \
 	  known=$$(grep -E "^$$t( |$$)" dv/known_failures.txt || true); \
 	  if [ "$$r" = pass ]; then echo "PASS  $$t"; \
