@@ -29,7 +29,7 @@ VRUN_FLAGS := +verilator+rand+reset+2
 # only those. Paths are hashed relative to the tree, so that copies of the
 # tree share the cache that CCACHE_DIR names.
 ifneq ($(shell command -v ccache),)
-export OBJCACHE          := ccache
+export OBJCACHE          ?= ccache
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR    := $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime

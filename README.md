@@ -207,12 +207,14 @@ the netlist in Verilator and a reset check from X in Icarus (all three need
 OpenROAD-flow-scripts in `$FLOW_HOME`). None of these four is part of CI.
 
 `.ci/run` installs ccache from the distribution's packages and keeps its
-cache in `build/ccache`, so builds share their compiled objects. It runs
-the stages side by side to keep every core busy: `make test` in the
-background, with the longest runs and the builds they need started first
-and the top-level builds compiled on four cores each, and `make mutants` at
-a lower priority beside it, where each planted fault starts as soon as the
-unmutated run of its test has passed. Lint and elaboration run in the
-foreground meanwhile. The results are judged in the order lint and
-elaboration, test, coverage, formal and mutants, and the first stage that
-fails ends the run. The logs of the background stages are in `build/ci/`.
+cache in `build/ccache`, so builds share their compiled objects. Lint and
+elaboration run first and alone. Then `make test` and `make mutants` run
+side by side to keep every core busy: `make test` starts the longest runs
+and the builds they need first and compiles the top-level builds on three
+cores each, and `make mutants` runs at a lower priority, where each planted
+fault starts as soon as the unmutated run of its test has passed. Every
+Verilator and compiler run waits until 3 GB of memory are available
+(`.ci/memgate`), because the machine is shared. The results are judged in
+the order lint and elaboration, test, coverage, formal and mutants, and the
+first stage that fails ends the run. The logs of the background stages are
+in `build/ci/`.
