@@ -15,12 +15,14 @@ RTL_SMALL := rtl/imd_small.f
 # C++ file is compiled on its own (--output-groups 0), because Verilator
 # otherwise joins them into one file per build job, which leaves the cores
 # idle behind the largest and recompiles a whole group for one change.
-VSIM_BASE := --binary --timing --assert \
+# The test builds run the C++ build after Verilator has exited, so that its
+# memory is free for the compilers.
+VSIM_BASE := --main --exe --timing --assert \
   --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -CFLAGS -std=c++17 \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
-VSIM_FLAGS = -j $(JOBS) $(VSIM_BASE)
+VSIM_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VSIM_FLAGS = --binary -j $(JOBS) $(VSIM_BASE) -MAKEFLAGS "$(VSIM_MAKE)"
 VRUN_FLAGS := +verilator+rand+reset+2
 
 # Compiled objects are shared between builds through ccache when it is
@@ -53,7 +55,8 @@ TESTS :=
 define vbuild
 $(BUILD)/$(1)/V$(2): $(3) $(wildcard rtl/*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VSIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(4) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
+	$(VERILATOR) $(VSIM_BASE) --top-module $(2) -Mdir $(BUILD)/$(1) $(4) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk -j $(JOBS) $(VSIM_MAKE) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 BUILT_$(1) := 1
 endef

@@ -14,8 +14,9 @@ TOP_JOBS ?= $(JOBS)
 define topbuild
 $(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h dv/tb/imd_tb_tests_*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) -j $(TOP_JOBS) $(VSIM_BASE) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
-	  > $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
+	$(VERILATOR) $(VSIM_BASE) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
+	  > $(BUILD)/$(1)/build.log 2>&1 && $(MAKE) -C $(BUILD)/$(1) -f Vimd_tb_top.mk -j $(TOP_JOBS) $(VSIM_MAKE) \
+	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
 # test name, build name, seed, run arguments, wall-clock limit in seconds

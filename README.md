@@ -213,8 +213,9 @@ side by side to keep every core busy: `make test` starts the longest runs
 and the builds they need first and compiles the top-level builds on three
 cores each, and `make mutants` runs at a lower priority, where each planted
 fault starts as soon as the unmutated run of its test has passed. Every
-Verilator and compiler run waits until 3 GB of memory are available
-(`.ci/memgate`), because the machine is shared. The results are judged in
+Verilator and compiler run waits until 2 GB of memory are available
+(`.ci/memgate`), because the machine is shared, and Verilator exits before
+the C++ build of its output starts. The results are judged in
 the order lint and elaboration, test, coverage, formal and mutants, and the
 first stage that fails ends the run. The logs of the background stages are
 in `build/ci/`.
