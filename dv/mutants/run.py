@@ -185,14 +185,15 @@ def baseline_passes(test, settings):
     with baseline_guard:
         lock = baseline_locks.setdefault(test, threading.Lock())
     with lock:
+        # With --wait another make writes the results, so none is run here
         result_file = os.path.join(settings.baseline, test, "result")
-        if not os.path.exists(result_file):
+        deadline = time.monotonic() + settings.wait
+        while settings.wait and baseline_state(settings.baseline, test) is None and time.monotonic() < deadline:
+            time.sleep(5)
+        if not settings.wait and not os.path.exists(result_file):
             log = os.path.join(settings.logs, f"baseline_{test}.log")
             run_make(ROOT, [f"test-{test}"], settings.baseline, settings.timeout, log, settings)
-        if not os.path.exists(result_file):
-            return False
-        with open(result_file) as f:
-            return f.read().strip() == "pass"
+        return baseline_state(settings.baseline, test) == "pass"
 
 
 def survey(row, tree, build, seconds, detail, log, settings):
