@@ -162,7 +162,7 @@ not finish it in 45 minutes.
 | drop cost | reports dropped for a hold or a failed ring still cost the reads of their list lines |
 | formal | the scheduler (dispatch progress, the order of a dependent piece after its state hand-off, single hand-out of piece entries and lane contexts) and the report queues of `imd_report` have no proof; the crossbar grant-wait bound is proved at two lanes only, because a bounded check finds longer waits at three lanes |
 | planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 43 killed, two proved equivalent with eqy, two waived with their reasons (M01, M15), and five survive without a killing test or a finished proof (M33, M34, M35, M60, M61, each argued in `dv/known_failures.txt`). M53 is killed by the segment-buffer bench's check of the bank turns. `make mutants` on the final tree took 22 minutes on 8 cores beside other runs |
-| CI time | a run of `.ci/run` on a clean clone with an empty HOME on this 8-core machine took 192 s for lint and elaboration and 44 minutes for `make test`, whose four top-level builds with coverage take about 20 minutes, so the whole of `.ci/run` is well over the half hour it aims at |
+| CI time | before the build changes below, `.ci/run` on a clean clone with an empty HOME took 3,661 s on this 8-core machine: lint and elaboration 192 s, `make test` about 44 minutes (the four top-level builds with coverage about 20 of them), `make mutants` about 22 minutes. Verilator then joined the split C++ of a build into one file per build job, and in an earlier CI run of the main branch the run-once code of the full-size testbench compiled alone for about 9 minutes as one 13 MB object. The builds now compile each split file on its own, the run-once code without optimization, share objects through ccache, and start the C++ build after Verilator exits. One run of `.ci/run` on a clean clone with an empty HOME after these changes was made on the same machine beside other builds, syntheses and layout runs (load average 23 to 42, 0.4 to 7 GB of memory free): lint and elaboration took 434 s, and 55 minutes into `make test` the C++ builds had compiled 213 of the 298 files of `top_build_small`, 164 of the 466 of `top_build_full` and 59 of the 470 of `top_build_full_macros`, with no test run yet. The run was stopped there, so the time of the whole run after the changes is not known. The critical path is lint and elaboration, the build of `top_build_full`, the longest full-size run on it (`top_latency_adversary`, 415 s in that earlier run) and `make coverage` |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve, because the loop model gives 13.4 reads per cycle at eight (design review R1 and F12) |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
@@ -215,7 +215,7 @@ cores each, and `make mutants` runs at a lower priority, where each planted
 fault starts as soon as the unmutated run of its test has passed. Every
 Verilator and compiler run waits until 2 GB of memory are available
 (`.ci/memgate`), because the machine is shared, and Verilator exits before
-the C++ build of its output starts. The results are judged in
-the order lint and elaboration, test, coverage, formal and mutants, and the
+the C++ build of its output starts. The results are judged in the order
+lint and elaboration, test, coverage, formal and mutants, and the
 first stage that fails ends the run. The logs of the background stages are
 in `build/ci/`.
