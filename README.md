@@ -122,26 +122,48 @@ the unit netlists under it without flattening, with the lane netlist serving
 all 16 lanes. Every unit's port list is checked bit by bit against its
 netlist before the link. Paths between units are taken as every path through
 a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
-summarizes `build/synth/imd_top/timing.rpt`. The whole-block figures have not
-been measured on the current RTL (see Known issues).
+summarizes `build/synth/imd_top/timing.rpt`.
 
-The rows marked current were measured by `make synth` on the current RTL.
-The others were measured on an earlier RTL, before the package, the RAM
-wrappers and most units last changed, and have not been measured again.
+Every row below and the whole-block figures come from one run of `make synth`
+on the current RTL (the changes since that run are in assertion and trace
+code that synthesis does not read). It took about 2 hours 40 minutes with
+four units at a time on a machine loaded by other builds, and the link of
+2,865,474 leaf cells took about 13 minutes and 11.3 GB.
 
-| Unit | Cells | Area (um2, with macros) | Worst slack | RTL |
-| --- | --- | --- | --- | --- |
-| `imd_sched` | 86,403 | 27,690 | +137.1 ps | current |
-| `imd_cpl` | 35,888 | 16,137 | +454.3 ps | current |
-| `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps | current |
-| `imd_dma` | 2,636 | 376 | +1,159.2 ps | current |
-| `imd_ingress` | 60,637 | 10,615 | +48.4 ps | earlier |
-| `imd_report` | 148,213 | 27,533 | +183.3 ps | earlier |
-| `imd_flowctx` | 44,133 | 88,222 | +732.3 ps | earlier |
-| `imd_lane` (one of 16) | 100,533 | 14,741 | +264.6 ps | earlier |
-| `imd_segbuf` | 88,443 | 36,483 | +667.1 ps | earlier |
-| `imd_rulemem` | 305,619 | 214,807 | +693.9 ps | earlier |
-| `imd_image` | 115,529 | 14,929 | +680.4 ps | earlier |
+| Unit | Cells | Area (um2, with macros) | Worst slack, unit alone |
+| --- | --- | --- | --- |
+| `imd_sched` | 86,403 | 27,690 | +137.1 ps |
+| `imd_cpl` | 35,888 | 16,137 | +454.3 ps |
+| `imd_ingress` | 60,418 | 10,629 | -145.7 ps |
+| `imd_report` | 147,275 | 27,273 | +67.5 ps |
+| `imd_flowctx` | 46,063 | 88,495 | +655.7 ps |
+| `imd_lane` (one of 16) | 106,112 | 15,284 | +204.6 ps |
+| `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps |
+| `imd_segbuf` | 86,702 | 36,453 | +645.2 ps |
+| `imd_dma` | 2,636 | 376 | +1,159.2 ps |
+| `imd_rulemem` | 305,619 | 214,807 | +693.9 ps |
+| `imd_image` | 115,059 | 14,906 | +655.8 ps |
+| `imd_top`, units linked | 2,865,474 | | -670.5 ps |
+
+The unit runs constrain each port to a fifth of the period outside the
+unit, so the one failing path of `imd_ingress` alone (`bridge_ask_i` to
+`bridge_grant_o`, 34 cells) is judged against 60% of the period. Linked, the
+paths from the flow store through the ingress piece admission back into the
+flow store miss by 25.8 ps at the flow store's RAM write data. The whole
+block fails at 4,707 endpoints in 12 groups of registers,
+all on paths between units:
+
+| Path between units | Worst slack | Endpoints |
+| --- | --- | --- |
+| output walker of one lane, report collection (`imd_report_take`), output walkers of every lane | -670.5 ps | 3,072 report counts, 432 phases, 768 list indices, 192 marker flags |
+| output walker, report collection registers (take, charge, mask, refill) | -665.6 ps | 154 |
+| lane context, crossbar accept and lane-done registers of the rule memory | -228.2 ps | 80 |
+| flow store, ingress piece admission, flow store RAM write data | -25.8 ps | 9 |
+
+The report collection loop is the main fault: a lane's offer, the choice
+among the 16 lanes and the take back to every lane's output walker are one
+combinational path through two units. No RTL fix has been made yet (see
+Known issues).
 
 ## Layout results
 
@@ -190,7 +212,7 @@ these units was started.
 
 | Item | Reason |
 | --- | --- |
-| timing | `make synth` has not been completed on the current RTL. Of the units synthesized again, `imd_sched`, `imd_cpl`, `imd_regs` and `imd_dma` meet 2.222 ns alone before placement; the other units were last synthesized on an earlier RTL, on which every unit met 2.222 ns alone, `imd_ingress` by only 48.4 ps. The whole-block link has run only on six unit netlists of an earlier RTL (worst slack +221.1 ps, worst path between units +302.3 ps, from the report path through the completion unit's `pend_ready_o` back into the report path), so no path between units has been timed on the current RTL and no failing path is known. The unit runs took over 100 minutes with four at a time on a loaded machine, and the whole-block link needs about 11 GB by a measurement of 4 KB per cell on the partial link. Address nets of up to 48 macro pins are unbuffered before placement; no layout |
+| timing | the whole block misses 2.222 ns by 670.5 ps before placement (`make synth`, 4,707 failing endpoints, all on paths between units): the report collection loop from a lane's output walker through `imd_report_take` back to every lane (-670.5 ps), the lane contexts into the crossbar's accept registers (-228.2 ps) and the flow store through the ingress piece admission back into the flow store (-25.8 ps). Each needs a register on the crossing and a change of the handshake, which has not been made. `imd_ingress` alone misses by 145.7 ps on `bridge_ask_i` to `bridge_grant_o` under the flat port budget of the unit runs. Address nets of up to 48 macro pins are unbuffered before placement |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
