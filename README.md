@@ -72,19 +72,19 @@ corner, 2.222 ns, data pins only, before placement.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.29 | `make test-rulemem_full` |
+| node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.30 | `make test-rulemem_full` |
 | node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 15.27 (0.008 reports per cycle) | `make test-matcher_throughput_min2` |
-| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.06 (13.32 bytes per cycle) | `make test-top_throughput` |
-| the same with segments of 64 to 256 bytes | 14 | 15.17 (15.01 bytes per cycle) | `make test-top_throughput_short` |
-| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 96.7% and 97.4% (96.8% and 97.3% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
-| the same over 100,000 cycles | 90% | 99.0% and 99.8% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` |
-| the same with every tenant on its own 300-pattern image | 90% | 93.6% (94.0% by the granted reads), at 11.0 reads per cycle | `make test-top_isolation_reads_own` |
-| the same beside a matches adversary, equal and unequal weights | 90% | 111.6% and 107.2% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,909, and 5,631 with the reads adversary, at 70.0% and 70.1% load with 11 samples above the percentile | `make test-top_latency`, `test-top_latency_adversary` |
-| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,541, with 2.21 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` |
-| reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.72 drops per cycle, every record's count exact | `make test-top_ring_fail` |
-| read shares of the scheduler alone, four phases of weights | 90% | at least 94% | `make test-sched_share` |
+| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.24, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.03 (13.44 bytes per cycle) | `make test-top_throughput` |
+| the same with segments of 64 to 256 bytes | 14 | 15.14 (15.04 bytes per cycle) | `make test-top_throughput_short` |
+| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 97.4% and 96.9% (97.6% and 97.1% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
+| the same over 100,000 cycles | 90% | 99.3% and 99.4% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` |
+| the same with every tenant on its own 300-pattern image | 90% | 93.5% (93.9% by the granted reads), at 11.3 reads per cycle | `make test-top_isolation_reads_own` |
+| the same beside a matches adversary, equal and unequal weights | 90% | 111.4% and 105.6% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,866, and 5,578 with the reads adversary, both at 70.0% load with 11 samples above the percentile | `make test-top_latency`, `test-top_latency_adversary` |
+| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,478, with 2.30 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` |
+| reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.85 drops per cycle, every record's count exact | `make test-top_ring_fail` |
+| read shares of the scheduler alone, four phases of weights | 90% | at least 93.5% | `make test-sched_share` |
 | hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
 | ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
@@ -92,22 +92,19 @@ corner, 2.222 ns, data pins only, before placement.
 | ring bursts of one tenant on every lane, full load | up to 16 entries | 150 of 155 bursts carry 16 entries; 147 of 154 at full size | `make test-report_unit`, `make test-report_unit_full` |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
 | node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` |
-| lowest share of weighted node reads beside a reads adversary, full size on the RAM macro models | 90% | 97.4% (97.5% by the granted reads), at 15.03 reads per cycle | `make test-top_isolation_reads_macros` |
+| lowest share of weighted node reads beside a reads adversary, full size on the RAM macro models | 90% | 97.4% (97.6% by the granted reads), at 15.04 reads per cycle | `make test-top_isolation_reads_macros` |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
 about 15 node reads per cycle. With every tenant on its own 300-pattern image
 about a third of the bytes are root steps without a read, and the nearly
 full context pool limits the other tenants at about 11 reads per cycle. The
-reads adversary takes about 136% of an equal split of the reads, because each
+reads adversary takes about 134% of an equal split of the reads, because each
 context it holds reads about 1.6 times as often as another tenant's, while
-every other tenant keeps at least 93.6% (traced in the architecture's
-Scheduler section). The image builder changed once more after the run of
-the whole suite (a line's state whose last byte has no depth-1 node now
-fails to the root under ``fdepth1``), so the rows of `top_throughput`,
-`top_throughput_short`, `top_isolation_reads`, `top_isolation_reads_unequal`, `top_isolation_reads_own`, the three latency runs,
-`matcher_throughput_min2` and the image size were run again on the final
-tree, and the other rows come from the run before that change.
+every other tenant keeps at least 93.5% (traced in the architecture's
+Scheduler section). The figures of the rows above come from one run of
+`.ci/run` on a clean clone of the current tree, except the `make synth-core`
+row, which was measured on an earlier RTL.
 
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
