@@ -220,7 +220,7 @@ these units was started.
 | drop cost | reports dropped for a hold or a failed ring still cost the reads of their list lines |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
 | planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 44 killed, four proved equivalent (M07, M33 and M48 with eqy, M34 from reset with PDR at reduced widths), two waived with their reasons (M01, M15), and two survive without a killing test or a finished proof (M35, M60, each argued in `dv/known_failures.txt`) |
-| CI time | before the build changes below, `.ci/run` on a clean clone with an empty HOME took 3,661 s on this 8-core machine: lint and elaboration 192 s, `make test` about 44 minutes (the four top-level builds with coverage about 20 of them), `make mutants` about 22 minutes. Verilator then joined the split C++ of a build into one file per build job, and in an earlier CI run of the main branch the run-once code of the full-size testbench compiled alone for about 9 minutes as one 13 MB object. The builds now compile each split file on its own, the run-once code without optimization, share objects through ccache, and start the C++ build after Verilator exits. One run of `.ci/run` on a clean clone with an empty HOME after these changes was made on the same machine beside other builds, syntheses and layout runs (load average 23 to 42, 0.4 to 7 GB of memory free): lint and elaboration took 434 s, and 55 minutes into `make test` the C++ builds had compiled 213 of the 298 files of `top_build_small`, 164 of the 466 of `top_build_full` and 59 of the 470 of `top_build_full_macros`, with no test run yet. The run was stopped there, so the time of the whole run after the changes is not known. The critical path is lint and elaboration, the build of `top_build_full`, the longest full-size run on it (`top_latency_adversary`, 415 s in that earlier run) and `make coverage` |
+| CI time | `.ci/run` on a clean clone of the current tree with an empty HOME took 3,746 s on this 8-core machine, against the half hour it aims at: lint and elaboration 225 s, `make test` 2,815 s (the three top-level builds with coverage about 24 minutes of it, then the full-size runs of up to 443 s each), `make coverage` 6 s, `make formal` 105 s, and the planted faults, which wait beside `make test` for their unmutated results, finished their first rows at about 2,950 s and their last 595 s after the formal stage. A synthesis link and one proof ran beside it for its first half hour. Before the build changes (ccache, split C++ files compiled alone, run-once code unoptimized, planted faults beside the tests) the same run took 3,661 s on a smaller suite. The critical path is lint and elaboration, the build of `top_build_full`, the full-size runs on it and the planted faults that wait for their unmutated results |
 | crossbar starvation | with three or more lanes a lane can wait for a bank half without bound: a half's pointer moves only when its first-iteration grant is accepted, and a lane accepts its oldest winning candidate, so a lane that wins a half but takes an older candidate elsewhere leaves the pointer in place and the second iteration serves the same other lane every cycle. `xbar_starve3` and `xbar_starve4` in `make formal` prove such a schedule at 3 and 4 lanes. No simulation has shown it (the `grant_wait_bounded` watchdog of `imd_xbar`, 1,922 cycles at full size, never fired), but it is a possible hang of a context; a fix needs a change of the accept or pointer rule |
 | reports across a tenant reset | the reports of pieces still running when their tenant is reset are written to the ring after the reset with the sequence numbers of before it, which restart at 0, so a report can carry the sequence number of a new segment; the specification does not say how software tells them apart, and `top_tenant_reset` sends 16 segments before the reset so that the numbers do not meet |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve, because the loop model gives 13.4 reads per cycle at eight (design review R1 and F12) |
