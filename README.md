@@ -93,6 +93,7 @@ corner, 2.222 ns, data pins only, before placement.
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
 | node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` |
 | lowest share of weighted node reads beside a reads adversary, full size on the RAM macro models | 90% | 97.4% (97.6% by the granted reads), at 15.04 reads per cycle | `make test-top_isolation_reads_macros` |
+| line and branch coverage of `rtl/` over the runs of `make test` | 90% | 98.4% and 97.7%, every cover point of the test plan hit | `make coverage` |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
