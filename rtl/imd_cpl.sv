@@ -612,7 +612,7 @@ module imd_cpl
   end
 
   logic unused;
-  assign unused = ^{out_ready, p1_rc_q.rec, p1_pend_q.rec, sdone_rec_i};
+  assign unused = ^{out_ready, p1_rc_q.rec, p1_rc_q.rgen, p1_pend_q.rec, sdone_rec_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

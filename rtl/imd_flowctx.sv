@@ -548,6 +548,7 @@ module imd_flowctx
       a_rc_q.tenant      <= a_hdr_q.tenant;
       a_rc_q.flow        <= a_hdr_q.flow;
       a_rc_q.seq         <= a_hdr_q.seq;
+      a_rc_q.rgen        <= a_hdr_q.rgen;
       a_rc_q.len         <= a_hdr_q.len;
       a_rc_q.status      <= a_status;
       a_rc_q.flags       <= a_flags;
@@ -570,6 +571,7 @@ module imd_flowctx
       a_stamp_q.flow     <= a_hdr_q.flow;
       a_stamp_q.rec      <= a_hdr_q.rec;
       a_stamp_q.seq      <= a_hdr_q.seq;
+      a_stamp_q.rgen     <= a_hdr_q.rgen;
     end
   end
 

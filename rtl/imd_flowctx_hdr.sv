@@ -211,7 +211,7 @@ module imd_flowctx_hdr
   end
 
   logic unused_hdr;
-  assign unused_hdr = ^{hdr_i.flow, hdr_i.rec_vld, hdr_i.seq, hdr_i.unrec, hdr_i.block0};
+  assign unused_hdr = ^{hdr_i.flow, hdr_i.rec_vld, hdr_i.seq, hdr_i.rgen, hdr_i.unrec, hdr_i.block0};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

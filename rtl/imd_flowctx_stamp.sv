@@ -90,6 +90,7 @@ module imd_flowctx_stamp
       sp_data.piece.flow      = stamp_head.flow;
       sp_data.piece.rec       = stamp_head.rec;
       sp_data.piece.seq       = stamp_head.seq;
+      sp_data.piece.rgen      = stamp_head.rgen;
       sp_data.piece.kind      = PieceBridge;
       sp_data.piece.dep       = 1'b1;
       sp_data.piece.last      = len_t'(OverlapBytes);

@@ -354,6 +354,7 @@ module imd_ingress
   logic                       seg_rec_vld_q;
   rec_t                       seg_rec_q;
   seq_t                       seg_seq_q;
+  rgen_t                      seg_rgen_q;
   logic      [    UnrecW-1:0] seg_unrec_q;
   len_t                       seg_len_q;
   beat_idx_t                  seg_beat_q;  // index of the next beat
@@ -363,6 +364,7 @@ module imd_ingress
   logic      [         127:0] low_half_q;
 
   seq_t                       seq_q                                         [NumTenants];
+  rgen_t                      rgen_q                                        [NumTenants];
   logic      [    UnrecW-1:0] unrec_q                                       [NumTenants];
   logic      [          31:0] bad_tenant_q;
 
@@ -461,6 +463,7 @@ module imd_ingress
       seg_rec_vld_q  <= 1'b0;
       seg_rec_q      <= '0;
       seg_seq_q      <= '0;
+      seg_rgen_q     <= '0;
       seg_unrec_q    <= '0;
       seg_len_q      <= '0;
       seg_beat_q     <= '0;
@@ -470,6 +473,7 @@ module imd_ingress
       bad_tenant_q   <= '0;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         seq_q[t]   <= '0;
+        rgen_q[t]  <= '0;
         unrec_q[t] <= '0;
       end
     end else begin
@@ -489,6 +493,7 @@ module imd_ingress
           seg_rec_vld_q <= rec_vld;
           seg_rec_q     <= rec_vld ? rec_t'(rec_id) : '0;
           seg_seq_q     <= seq_q[beat_tidx];
+          seg_rgen_q    <= rgen_q[beat_tidx];
           seg_unrec_q   <= rec_vld ? unrec_q[beat_tidx] : '0;
           if (!tenant_ok) begin
             bad_tenant_q <= bad_tenant_q + 1'b1;
@@ -498,7 +503,8 @@ module imd_ingress
 
       for (int unsigned t = 0; t < NumTenants; t++) begin
         if (tenant_reset_i[t]) begin
-          seq_q[t] <= '0;
+          seq_q[t]  <= '0;
+          rgen_q[t] <= rgen_q[t] + 1'b1;
         end else if (beat_valid_q && beat_first_q && tenant_ok && (32'(beat_tidx) == t)) begin
           seq_q[t] <= seq_q[t] + 1'b1;
         end
@@ -561,6 +567,7 @@ module imd_ingress
     segq_in.hdr.rec_vld  = rec_vld;
     segq_in.hdr.rec      = beat_first_q ? (rec_vld ? rec_t'(rec_id) : '0) : seg_rec_q;
     segq_in.hdr.seq      = beat_first_q ? seq_q[beat_tidx] : seg_seq_q;
+    segq_in.hdr.rgen     = beat_first_q ? rgen_q[beat_tidx] : seg_rgen_q;
     segq_in.hdr.unrec    = beat_first_q ? (rec_vld ? unrec_q[beat_tidx] : '0) : seg_unrec_q;
     segq_in.hdr.n_pieces = (status_final == StOk) ? piece_units : '0;
     segq_in.wr_mark      = wr_push_cnt_q + wr_count_t'(wrq_push);

@@ -251,6 +251,7 @@ module imd_ingress_cut
     piece_o.flow   = seg_hdr_i.flow;
     piece_o.rec    = seg_hdr_i.rec;
     piece_o.seq    = seg_hdr_i.seq;
+    piece_o.rgen   = seg_hdr_i.rgen;
   end
 
   assign next_first = seg_block_t'({scan_idx_q + 1'b1, 3'b000}) - 1'b1;

@@ -66,6 +66,7 @@ package imd_pkg;
   localparam int unsigned RecW    = 10;
   localparam int unsigned PieceW  = 10;
   localparam int unsigned SeqW    = 16;
+  localparam int unsigned RgenW   = 8;    // tenant resets seen at admission, modulo 256
   localparam int unsigned RuleW   = 20;
   localparam int unsigned OffW    = 32;
   localparam int unsigned DepthW  = 7;
@@ -98,6 +99,7 @@ package imd_pkg;
   typedef logic [ChunkW-1:0]  chunk_t;
   typedef logic [RecW-1:0]    rec_t;
   typedef logic [SeqW-1:0]    seq_t;
+  typedef logic [RgenW-1:0]   rgen_t;
   typedef logic [RuleW-1:0]   rule_t;
   typedef logic [OffW-1:0]    off_t;
   typedef logic [LenW-1:0]    len_t;
@@ -267,6 +269,7 @@ package imd_pkg;
     flow_t                            flow;
     rec_t                             rec;
     seq_t                             seq;
+    rgen_t                            rgen;       // reset generation at admission
     piece_kind_e                      kind;
     logic [4:0]                       index;      // scan piece index
     logic                             dep;        // starts from the flow's state
@@ -294,6 +297,7 @@ package imd_pkg;
     logic              rec_vld;
     rec_t              rec;
     seq_t              seq;
+    rgen_t             rgen;       // reset generation at admission
     logic [UnrecW-1:0] unrec;      // refused without a record since the last record
     logic [4:0]        n_pieces;   // pieces that follow on the piece channel
     block_t            block0;
@@ -333,6 +337,7 @@ package imd_pkg;
     flow_t            flow;
     rec_t             rec;
     seq_t             seq;
+    rgen_t            rgen;
     block_t           block0;
   } seg_stamp_t;
 
@@ -351,6 +356,7 @@ package imd_pkg;
     tenant_t           tenant;
     flow_t             flow;
     seq_t              seq;
+    rgen_t             rgen;         // reset generation at admission
     len_t              len;
     status_e           status;
     logic [7:0]        flags;
