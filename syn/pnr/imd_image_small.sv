@@ -1,0 +1,88 @@
+// Image unit at the reduced configuration, for layout.
+module imd_image_small
+  import imd_pkg::*;
+#(
+    parameter imd_cfg_t Cfg = ImdCfgSmall
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   cmd_valid_i,
+    input  cmd_t                                   cmd_i,
+    output logic                                   cmd_ready_o,
+    output logic                                   cmd_done_o,
+    output cmd_result_e                            cmd_result_o,
+    output slot_info_t                             slot_info_o       [Cfg.NumTenants][2],
+    output logic         [Cfg.NumTenants-1:0][1:0] slot_retired_o,
+    output logic         [Cfg.NumTenants-1:0]      cur_valid_o,
+    output logic         [Cfg.NumTenants-1:0]      cur_slot_o,
+    output logic         [Cfg.NumTenants-1:0]      tenant_stop_o,
+    output logic         [Cfg.NumTenants-1:0]      tenant_reset_o,
+    output logic                                   rd_req_valid_o,
+    output dma_rd_req_t                            rd_req_o,
+    input  logic                                   rd_req_ready_i,
+    input  logic                                   rd_data_valid_i,
+    input  dma_rd_data_t                           rd_data_i,
+    output logic                                   rd_data_ready_o,
+    output logic                                   wr_valid_o,
+    output rm_wr_t                                 wr_o,
+    input  logic                                   wr_ready_i,
+    input  logic                                   malformed_valid_i [  Cfg.NumLanes],
+    input  tenant_t                                malformed_tenant_i[  Cfg.NumLanes],
+    input  logic                                   pin_valid_i,
+    input  tenant_t                                pin_tenant_i,
+    input  logic                                   pin_slot_i,
+    input  logic                                   pin_inc_i,
+    input  logic                                   seg_pin_valid_i,
+    input  tenant_t                                seg_pin_tenant_i,
+    input  logic                                   seg_pin_slot_i,
+    input  logic                                   retire_valid_i,
+    input  tenant_t                                retire_tenant_i,
+    input  logic                                   retire_slot_i,
+    input  logic                                   retire_hold_i,
+    output logic                                   irq_stopped_o,
+    output logic                                   irq_slot_free_o
+);
+
+  imd_image #(
+      .Cfg(Cfg)
+  ) u_image (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cmd_valid_i(cmd_valid_i),
+      .cmd_i(cmd_i),
+      .cmd_ready_o(cmd_ready_o),
+      .cmd_done_o(cmd_done_o),
+      .cmd_result_o(cmd_result_o),
+      .slot_info_o(slot_info_o),
+      .slot_retired_o(slot_retired_o),
+      .cur_valid_o(cur_valid_o),
+      .cur_slot_o(cur_slot_o),
+      .tenant_stop_o(tenant_stop_o),
+      .tenant_reset_o(tenant_reset_o),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_o(rd_req_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_i(rd_data_i),
+      .rd_data_ready_o(rd_data_ready_o),
+      .wr_valid_o(wr_valid_o),
+      .wr_o(wr_o),
+      .wr_ready_i(wr_ready_i),
+      .malformed_valid_i(malformed_valid_i),
+      .malformed_tenant_i(malformed_tenant_i),
+      .pin_valid_i(pin_valid_i),
+      .pin_tenant_i(pin_tenant_i),
+      .pin_slot_i(pin_slot_i),
+      .pin_inc_i(pin_inc_i),
+      .seg_pin_valid_i(seg_pin_valid_i),
+      .seg_pin_tenant_i(seg_pin_tenant_i),
+      .seg_pin_slot_i(seg_pin_slot_i),
+      .retire_valid_i(retire_valid_i),
+      .retire_tenant_i(retire_tenant_i),
+      .retire_slot_i(retire_slot_i),
+      .retire_hold_i(retire_hold_i),
+      .irq_stopped_o(irq_stopped_o),
+      .irq_slot_free_o(irq_slot_free_o)
+  );
+
+endmodule
