@@ -392,14 +392,53 @@ Front end
   record counts it as one more piece than ingress cut.
 - The bridge piece takes its piece record from the tenant's allotment, and
   only when the segment migrates. The header op of a segment of 64 bytes or
-  more whose tenant has a draining image asks ingress's piece admission for
-  one record in its compute cycle and takes it in its write cycle. Ingress
-  takes no beat in the cycle before either of them, so the admission has no
-  other request in those cycles, and its answer stays valid in between
-  because only returns can happen there. Without a record the segment runs on
-  the old image, and its flow tries again with its next segment. Each such
-  header costs the stream two cycles, and only while its tenant has a
-  draining image.
+  more whose tenant has a draining image asks ingress in its read cycle, and
+  ingress registers the answer for the compute cycle (see the table below).
+  The answer judges one record on the piece admission counts as they stand
+  after the read cycle's own take, on a probe beside the admission port, so
+  the ask needs no free port. Returns of the read cycle are not counted,
+  which can refuse a record a cycle early but never grants one that is not
+  free. The record is taken in the write cycle on the admission port.
+  Ingress takes no beat in the read and compute cycles, so the processing
+  stage makes no request in the compute and write cycles. Nothing is then
+  taken from the admission between the grant and the take, and returns only
+  add room, so the grant still holds at the take. Without a record the
+  segment runs on the old image, and its flow tries again with its next
+  segment. Each such header costs the stream two cycles, and only while its
+  tenant has a draining image.
+- Every signal between ingress and the flow store leaves a flop, or a
+  decode of flops, of the unit that drives it, so no path runs from one unit
+  through the other and back within a cycle. The flow store's header ready
+  looks at the frame phase, the reset wait and its queue space, never at the
+  header valid. The grant register adds no cycle to the frame, because the
+  ask moves from the compute cycle to the read cycle, where the header op
+  already holds its tenant, so the store still takes one segment every four
+  cycles and the stream loses no more cycles than before.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Frame cycle
+       - Flow store
+       - Ingress
+     * - header read
+       - ``bridge_ask`` and ``bridge_ask_next`` from flops, ``bridge_ask_tenant`` held through the frame
+       - judges one record on the probe and registers it, takes no beat
+     * - compute
+       - ``bridge_ask_next`` from a flop, migrates only on ``bridge_grant``
+       - ``bridge_grant`` from the flop, takes no beat
+     * - header write
+       - ``bridge_take`` from a flop when the segment migrates
+       - takes the record for the tenant held since the ask
+     * - side write
+       - ``hdr_ready`` from the phase and queue space
+       - offers the next header
+
+- Two paths from an input of ingress to one of its outputs remain. The hold
+  (``bridge_ask_next``) reaches TREADY through one gate, and the count
+  port's ready reaches ``hdr_valid`` in the cycle the last block count is
+  taken, because the header leaves with that count. Neither returns to the
+  unit it came from within the cycle.
 - Ingress takes one extra reference on block 0 of every segment of 64 bytes
   or more when it cuts the segment. A reference taken by the flow store would
   be too late, because scan piece 0 may end and release block 0 before it

@@ -22,10 +22,10 @@ module imd_flowctx
     input piece_t piece_i,
     output logic piece_ready_o,
     // bridge pieces: record admission at ingress, block-0 references
-    output logic bridge_ask_next_o,
+    output logic bridge_ask_next_o,  // ingress takes no beat
     output logic bridge_ask_o,
     output tenant_t bridge_ask_tenant_o,
-    input logic bridge_grant_i,
+    input logic bridge_grant_i,  // registered at ingress, the cycle after the ask
     output logic bridge_take_o,
     output logic bridge_rel_valid_o,  // block 0 of a segment that does not migrate
     output bridge_rel_t bridge_rel_o,
@@ -253,6 +253,9 @@ module imd_flowctx
   // HEADER OP REGISTERS
   logic      [NumTenants-1:0] draining_q;  // a slot drains after an activation
   logic                       a_cand_q;
+  logic                       bridge_ask_q;
+  logic                       bridge_hold_q;
+  logic                       bridge_take_q;
   logic                       a_bridge_ref_q;  // block 0 holds a bridge reference
   logic                       a_valid_q;  // header op in flight this frame
   seg_hdr_t                   a_hdr_q;
@@ -302,9 +305,10 @@ module imd_flowctx
       .valid_o (fs_any)
   );
 
-  assign hdr_issue = (phase_q == PhSideWrite) && !init_busy_q && !reset_blocked && hdr_valid_i
-                     && rc_in_ready && stamp_in_ready && rel_in_ready;
-  assign hdr_ready_o = hdr_issue;
+  // Ready never waits for the header valid, so no path from ingress returns to it.
+  assign hdr_ready_o = (phase_q == PhSideWrite) && !init_busy_q && !reset_blocked
+                       && rc_in_ready && stamp_in_ready && rel_in_ready;
+  assign hdr_issue = hdr_ready_o && hdr_valid_i;
   assign fs_pick = (phase_q == PhHdrRead) && !init_busy_q && fs_any && sgo_in_ready
                    && sdone_in_ready;
   assign side_take_fstate = (phase_q == PhSideRead) && (b_kind_q == SideFstate);
@@ -584,16 +588,28 @@ module imd_flowctx
 
   // BRIDGE PIECE RECORDS
   // A segment of a tenant with a draining image asks ingress for a piece
-  // record in its compute cycle, the only one that can use it, and the record
-  // is taken in the write cycle. Ingress takes no beat in the cycle before
-  // either, so the piece admission has no other request then.
+  // record in its read cycle. Ingress registers the grant, which the compute
+  // cycle uses, and the record is taken in the write cycle. Ingress takes no
+  // beat in the read and compute cycles, so nothing else is taken from the
+  // piece admission between the grant and the take. Every signal to ingress
+  // leaves from a flop.
+  logic bridge_cand;
+
+  assign bridge_cand = hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= len_t'(BridgeMin))
+                       && draining_q[ten_idx_t'(hdr_i.tenant)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       draining_q     <= '0;
       a_cand_q       <= 1'b0;
       a_bridge_ref_q <= 1'b0;
+      bridge_ask_q   <= 1'b0;
+      bridge_hold_q  <= 1'b0;
+      bridge_take_q  <= 1'b0;
     end else begin
+      bridge_ask_q  <= (phase_q == PhSideWrite) && bridge_cand;
+      bridge_hold_q <= ((phase_q == PhSideWrite) && bridge_cand) || bridge_ask_q;
+      bridge_take_q <= a_compute && a_cand_q && a_migrate;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         logic other;
         other = !cur_slot_i[t];
@@ -602,16 +618,15 @@ module imd_flowctx
       end
       if (phase_q == PhSideWrite) begin
         a_bridge_ref_q <= hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= len_t'(BridgeMin));
-        a_cand_q       <= hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= len_t'(BridgeMin))
-                          && draining_q[ten_idx_t'(hdr_i.tenant)];
+        a_cand_q       <= bridge_cand;
       end
     end
   end
 
-  assign bridge_ask_next_o   = a_cand_q && ((phase_q == PhHdrRead) || (phase_q == PhSideRead));
-  assign bridge_ask_o        = a_cand_q && ((phase_q == PhSideRead) || (phase_q == PhHdrWrite));
+  assign bridge_ask_next_o   = bridge_hold_q;
+  assign bridge_ask_o        = bridge_ask_q;
   assign bridge_ask_tenant_o = a_hdr_q.tenant;
-  assign bridge_take_o       = a_cand_q && (phase_q == PhHdrWrite) && a_stamp_q.migrate;
+  assign bridge_take_o       = bridge_take_q;
 
   // FINAL-STATE RESULTS
   assign sgo_push            = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate) && b_succ_hit;
@@ -731,6 +746,18 @@ module imd_flowctx
   seg_cnt_with_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_cnt_valid_o |-> (phase_q == PhHdrWrite) && rc_push && rc_data.slot_vld);
+  bridge_ask_in_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bridge_ask_o |-> (phase_q == PhHdrRead) && a_cand_q && bridge_ask_next_o);
+  bridge_hold_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bridge_ask_o |=> bridge_ask_next_o && !bridge_ask_o ##1 !bridge_ask_next_o);
+  bridge_grant_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bridge_grant_i && (phase_q == PhSideRead) |-> a_cand_q);
+  bridge_take_on_migrate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bridge_take_o |-> (phase_q == PhHdrWrite) && a_done_q && a_stamp_q.migrate);
   no_ops_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     init_busy_q |-> !hdr_ready_o && !side_take_fstate);

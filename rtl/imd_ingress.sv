@@ -47,11 +47,11 @@ module imd_ingress
     input logic piece_free_valid_i,  // from the scheduler
     input tenant_t piece_free_tenant_i,
     // bridge pieces, from the flow store
-    input logic bridge_ask_next_i,  // the piece admission is asked for next cycle
+    input logic bridge_ask_next_i,  // no beat is taken this cycle
     input logic bridge_ask_i,  // piece record for a migrating segment
     input tenant_t bridge_ask_tenant_i,
-    output logic bridge_grant_o,
-    input logic bridge_take_i,
+    output logic bridge_grant_o,  // registered, the cycle after the ask
+    input logic bridge_take_i,  // two cycles after a granted ask
     input logic bridge_rel_valid_i,  // block 0 of a segment that does not migrate
     input bridge_rel_t bridge_rel_i,
     output logic bridge_rel_ready_o,
@@ -197,8 +197,9 @@ module imd_ingress
   // STREAM INPUT
   // TREADY looks only at registered queue counts. Two entries are kept free
   // for the beat in the processing stage and the beat taken this cycle. No
-  // beat is taken in the cycle before the flow store asks the piece admission,
-  // so the processing stage never asks in the same cycle.
+  // beat is taken in the two cycles the flow store holds the stream for a
+  // bridge piece record, so the processing stage makes no request between
+  // the grant and the take.
   logic              tready;
   logic              beat_take;
   logic              in_seg_q;
@@ -274,6 +275,9 @@ module imd_ingress
   logic        [PieceCntW-1:0] piece_req_units;
   logic        [PieceCntW-1:0] piece_units;  // pieces of the segment if it is accepted
   logic                        piece_ok;
+  logic                        bridge_probe;  // one piece record free for the bridge tenant
+  logic                        blk_probe_unused;
+  logic                        rec_probe_unused;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
@@ -293,17 +297,19 @@ module imd_ingress
       .CountW    (AdmitW),
       .ReqW      (1)
   ) u_blk_admit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .floor_i     (blk_floor),
-      .cap_i       (blk_cap),
-      .shared_i    (global_cfg_i.blk_shared),
-      .req_tenant_i(beat_tidx),
-      .req_units_i (1'b1),
-      .grant_o     (blk_grant),
-      .take_i      (blk_take),
-      .ret_valid_i (freed_valid_i),
-      .ret_tenant_i(tenant_idx_t'(freed_tenant_i))
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .floor_i       (blk_floor),
+      .cap_i         (blk_cap),
+      .shared_i      (global_cfg_i.blk_shared),
+      .req_tenant_i  (beat_tidx),
+      .req_units_i   (1'b1),
+      .grant_o       (blk_grant),
+      .take_i        (blk_take),
+      .probe_tenant_i('0),
+      .probe_o       (blk_probe_unused),
+      .ret_valid_i   (freed_valid_i),
+      .ret_tenant_i  (tenant_idx_t'(freed_tenant_i))
   );
 
   imd_ingress_admit #(
@@ -311,17 +317,19 @@ module imd_ingress
       .CountW    (AdmitW),
       .ReqW      (1)
   ) u_rec_admit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .floor_i     (rec_floor),
-      .cap_i       (rec_cap),
-      .shared_i    (global_cfg_i.rec_shared),
-      .req_tenant_i(beat_tidx),
-      .req_units_i (1'b1),
-      .grant_o     (rec_grant),
-      .take_i      (rec_take),
-      .ret_valid_i (rec_ret_valid),
-      .ret_tenant_i(rec_ret_tenant)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .floor_i       (rec_floor),
+      .cap_i         (rec_cap),
+      .shared_i      (global_cfg_i.rec_shared),
+      .req_tenant_i  (beat_tidx),
+      .req_units_i   (1'b1),
+      .grant_o       (rec_grant),
+      .take_i        (rec_take),
+      .probe_tenant_i('0),
+      .probe_o       (rec_probe_unused),
+      .ret_valid_i   (rec_ret_valid),
+      .ret_tenant_i  (rec_ret_tenant)
   );
 
   imd_ingress_admit #(
@@ -329,24 +337,46 @@ module imd_ingress
       .CountW    (AdmitW),
       .ReqW      (PieceCntW)
   ) u_piece_admit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .floor_i     (piece_floor),
-      .cap_i       (piece_cap),
-      .shared_i    (global_cfg_i.piece_shared),
-      .req_tenant_i(piece_req_tenant),
-      .req_units_i (piece_req_units),
-      .grant_o     (piece_grant),
-      .take_i      (piece_take || bridge_take_i),
-      .ret_valid_i (piece_free_valid_i),
-      .ret_tenant_i(tenant_idx_t'(piece_free_tenant_i))
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .floor_i       (piece_floor),
+      .cap_i         (piece_cap),
+      .shared_i      (global_cfg_i.piece_shared),
+      .req_tenant_i  (piece_req_tenant),
+      .req_units_i   (piece_req_units),
+      .grant_o       (piece_grant),
+      .take_i        (piece_take || bridge_take_i),
+      .probe_tenant_i(tenant_idx_t'(bridge_ask_tenant_i)),
+      .probe_o       (bridge_probe),
+      .ret_valid_i   (piece_free_valid_i),
+      .ret_tenant_i  (tenant_idx_t'(piece_free_tenant_i))
   );
 
-  // The flow store's request for a bridge piece record uses the port while the
-  // processing stage holds no beat.
-  assign piece_req_tenant = bridge_ask_i ? tenant_idx_t'(bridge_ask_tenant_i) : beat_tidx;
-  assign piece_req_units  = bridge_ask_i ? PieceCntW'(1) : piece_units;
-  assign bridge_grant_o   = bridge_ask_i && piece_grant;
+  // BRIDGE PIECE RECORDS
+  // The ask is judged on the probe and the grant leaves from a flop. The take
+  // comes two cycles later on the port, which the processing stage leaves
+  // free then, with the tenant held since the ask.
+  logic        bridge_grant_q;
+  logic        bridge_port_q;  // take cycle of a granted ask
+  tenant_idx_t bridge_tenant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bridge_grant_q  <= 1'b0;
+      bridge_port_q   <= 1'b0;
+      bridge_tenant_q <= '0;
+    end else begin
+      bridge_grant_q <= bridge_ask_i && bridge_probe;
+      bridge_port_q  <= bridge_grant_q;
+      if (bridge_ask_i) begin
+        bridge_tenant_q <= tenant_idx_t'(bridge_ask_tenant_i);
+      end
+    end
+  end
+
+  assign bridge_grant_o   = bridge_grant_q;
+  assign piece_req_tenant = bridge_port_q ? bridge_tenant_q : beat_tidx;
+  assign piece_req_units  = bridge_port_q ? PieceCntW'(1) : piece_units;
 
   // SEGMENT STATE
   logic                       seg_drop_q;  // tenant out of range, no header
@@ -665,7 +695,7 @@ module imd_ingress
   );
 
   logic unused;
-  assign unused = ^{rel_count, rel_head.tenant, bridge_ask_tenant_i};
+  assign unused = ^{rel_count, rel_head.tenant, bridge_ask_tenant_i, blk_probe_unused, rec_probe_unused};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -686,10 +716,17 @@ module imd_ingress
     && (!piece_free_valid_i || (32'(piece_free_tenant_i) < NumTenants))
     && (!rec_free_valid_i || ((32'(rec_free_tenant_i) < NumTenants)
                               && (32'(rec_free_rec_i) < Cfg.NumRecords))));
-  bridge_port_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bridge_ask_i |-> !beat_valid_q);
-  bridge_take_asked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bridge_take_i |-> bridge_ask_i);
+  bridge_ask_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bridge_ask_i |-> bridge_ask_next_i ##1 bridge_ask_next_i);
+  bridge_grant_port_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (bridge_grant_q || bridge_port_q) |-> !beat_valid_q);
+  bridge_take_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bridge_take_i |-> bridge_port_q);
+  bridge_ask_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bridge_ask_i |-> !bridge_grant_q && !bridge_port_q);
   rel_tenant_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bridge_rel_valid_i |-> 32'(bridge_rel_i.tenant) < NumTenants);

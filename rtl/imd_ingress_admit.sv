@@ -7,14 +7,17 @@ module imd_ingress_admit #(
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    input  logic [    CountW-1:0] floor_i     [NumTenants],
-    input  logic [    CountW-1:0] cap_i       [NumTenants],
+    input  logic [    CountW-1:0] floor_i       [NumTenants],
+    input  logic [    CountW-1:0] cap_i         [NumTenants],
     input  logic [    CountW-1:0] shared_i,
     // request of req_units_i units, granted or not in the same cycle
     input  logic [TenantIdxW-1:0] req_tenant_i,
     input  logic [      ReqW-1:0] req_units_i,
     output logic                  grant_o,
     input  logic                  take_i,
+    // one unit for probe_tenant_i, judged on the counts after this cycle's take
+    input  logic [TenantIdxW-1:0] probe_tenant_i,
+    output logic                  probe_o,
     // one unit returned
     input  logic                  ret_valid_i,
     input  logic [TenantIdxW-1:0] ret_tenant_i
@@ -98,6 +101,31 @@ module imd_ingress_admit #(
       pool_q <= taken ? pool_take_next : pool_keep_next;
     end
   end
+
+  // PROBE
+  // For one unit the rule reduces to held < floor, or held < cap with the pool
+  // below the shared size. Both outcomes of this cycle's take are judged in
+  // parallel and the take selects. Returns of this cycle are left out, which
+  // can only refuse early, never grant a unit that is not there.
+  sum_t      probe_held;
+  sum_t      probe_held_take;
+  sum_t      probe_floor;
+  sum_t      probe_cap;
+  logic      probe_keep;
+  logic      probe_take;
+  pool_sum_t pool_after_take;
+
+  assign probe_held = sum_t'(held_q[probe_tenant_i]);
+  assign probe_floor = sum_t'(floor_i[probe_tenant_i]);
+  assign probe_cap = sum_t'(cap_i[probe_tenant_i]);
+  assign probe_held_take = (req_tenant_i == probe_tenant_i) ? held_after : probe_held;
+  assign pool_after_take = pool_sum_t'(pool_q) + pool_sum_t'(pool_units);
+
+  assign probe_keep = (probe_held < probe_floor)
+                   || ((probe_held < probe_cap) && (pool_q < shared_i));
+  assign probe_take = (probe_held_take < probe_floor)
+                   || ((probe_held_take < probe_cap) && (pool_after_take < pool_sum_t'(shared_i)));
+  assign probe_o = taken ? probe_take : probe_keep;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -574,7 +574,7 @@ module tb_flowctx
   bit seg_cnt_fire;
   tenant_t seg_cnt_tenant_s;
   logic seg_cnt_slot_s;
-  bit rel_fire, take_fire, ask_next_prev;
+  bit rel_fire, take_fire, ask_prev, ask_granted, grant_prev;
   bridge_rel_t rel_s;
 
   // A slot must hold a count while any piece of an accepted segment on it is
@@ -620,9 +620,12 @@ module tb_flowctx
       rel_fire = vif.bridge_rel_valid && vif.bridge_rel_ready;
       rel_s = vif.bridge_rel;
       take_fire = vif.bridge_take;
-      if (vif.bridge_take && !(vif.bridge_ask && vif.bridge_grant)) e.fail("bridge record taken unasked");
-      if (vif.bridge_ask && !ask_next_prev) e.fail("bridge record asked without a cycle's notice");
-      ask_next_prev = vif.bridge_ask_next;
+      if (vif.bridge_take && !grant_prev) e.fail("bridge record taken without a grant");
+      if (vif.bridge_ask && !vif.bridge_ask_next) e.fail("bridge record asked with the stream open");
+      if (ask_prev && !vif.bridge_ask_next) e.fail("stream opened the cycle after a bridge ask");
+      grant_prev = vif.bridge_grant;
+      ask_prev = vif.bridge_ask;
+      ask_granted = vif.bridge_ask && !e.deny_bridge[vif.bridge_ask_tenant];
       for (int unsigned l = 0; l < NumLanes; l++)
         fs_fire[l] = vif.fstate_valid[l] && vif.fstate_ready[l];
       @(negedge vif.clk);
@@ -853,7 +856,8 @@ module tb_flowctx
       vif.rc_ready = ($urandom_range(99) >= e.bp_pct);
       vif.sdone_ready = ($urandom_range(99) >= e.bp_pct);
       vif.bridge_rel_ready = ($urandom_range(99) >= e.bp_pct);
-      vif.bridge_grant = vif.bridge_ask && !e.deny_bridge[vif.bridge_ask_tenant];
+      // ingress answers from a flop, the cycle after the ask
+      vif.bridge_grant = ask_granted;
       for (int unsigned l = 0; l < NumLanes; l++) begin
         vif.fstate_valid[l] = (e.fs_q[l].size() != 0);
         vif.fstate[l] = (e.fs_q[l].size() != 0) ? e.fs_q[l][0] : '0;
@@ -952,6 +956,10 @@ module tb_flowctx
     vif.hdr_valid = 1'b0;
     vif.piece_valid = 1'b0;
     for (int unsigned l = 0; l < NumLanes; l++) vif.fstate_valid[l] = 1'b0;
+    vif.bridge_grant = 1'b0;
+    ask_granted = 0;
+    ask_prev = 0;
+    grant_prev = 0;
     repeat (3) @(negedge vif.clk);
     e.clear();
     foreach (pin_count[t]) begin

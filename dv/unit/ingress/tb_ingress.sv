@@ -186,6 +186,7 @@ package tb_ingress_pkg;
     res_track                  rec;
     res_track                  pce;
     int unsigned               seq                    [NumTenants];
+    int unsigned               rgen                   [NumTenants];
     int unsigned               unrec                  [NumTenants];
     int unsigned               bad_tenants;
     int unsigned               take_cycles            [         $];
@@ -218,7 +219,7 @@ package tb_ingress_pkg;
     lane_job_t                 bridge_todo            [         $];
     bit                        bridge_try             [         $];
     int unsigned               migrate_pct;
-    int unsigned               ask_step;  // 0 idle, 1 to 3 the ask cycles
+    int unsigned               ask_step;  // 0 idle, 1 ask, 2 grant, 3 take
     bit                        ask_granted;
     bit                        rel_on;
     lane_job_t                 rel_job;
@@ -273,6 +274,7 @@ package tb_ingress_pkg;
       pce.clear();
       foreach (seq[t]) begin
         seq[t]   = 0;
+        rgen[t]  = 0;
         unrec[t] = 0;
       end
       bad_tenants = 0;
@@ -395,7 +397,7 @@ package tb_ingress_pkg;
       end
       if (ask_step != 0) begin
         vif.bridge_ask_next   = (ask_step <= 2);
-        vif.bridge_ask        = (ask_step >= 2);
+        vif.bridge_ask        = (ask_step == 1);
         vif.bridge_take       = (ask_step == 3) && ask_granted;
         vif.bridge_ask_tenant = bridge_todo[0].piece.tenant;
       end
@@ -627,7 +629,7 @@ package tb_ingress_pkg;
 
     function string hdr_text(seg_hdr_t h);
       return $sformatf(
-          "t%0d f%0d o%0d c%0d len %0d st %0d rec %0d/%0d seq %0d unrec %0d pieces %0d",
+          "t%0d f%0d o%0d c%0d len %0d st %0d rec %0d/%0d seq %0d rgen %0d unrec %0d pieces %0d",
           h.tenant,
           h.flow,
           h.open,
@@ -637,6 +639,7 @@ package tb_ingress_pkg;
           h.rec_vld,
           h.rec,
           h.seq,
+          h.rgen,
           h.unrec,
           h.n_pieces
       );
@@ -670,6 +673,7 @@ package tb_ingress_pkg;
       p.flow = e.flow;
       p.rec = e.rec;
       p.seq = e.seq;
+      p.rgen = e.rgen;
       p.kind = kind;
       p.index = 5'(k);
       p.dep = (kind == PieceBridge) || ((kind == PieceScan) && (k == 0));
@@ -719,6 +723,7 @@ package tb_ingress_pkg;
       foreach (o.keep[b]) len += $countones(o.keep[b]);
       e.len = len_t'((len > 16383) ? 16383 : len);
       e.seq = seq_t'(seq[t]);
+      e.rgen = rgen_t'(rgen[t]);
       seq[t]++;
 
       // record
@@ -1391,6 +1396,7 @@ module tb_ingress;
       vif.tenant_reset[0] = 0;
       env.cycle += 2;
       env.seq[0] = 0;
+      env.rgen[0]++;
       env.to_send.push_back(env.make_seg(0, 20));
       env.run_until_idle(5000);
     end
