@@ -603,6 +603,20 @@ Back end
   head cannot move, because only its own load or emission moves it. The
   hold adds one cycle to every record's latency and costs no throughput,
   because a new head is chosen in the cycle the held one is taken.
+- Each record keeps its segment's reset generation up to the output FIFO.
+  In the first cycle its beat 0 is presented, the completion unit compares
+  that generation with the tenant's current one from ingress and holds the
+  outcome in a flop until beat 1 is taken, so the record stays stable while
+  TREADY is low. On a mismatch the record leaves with ``FlagReset``, head 0
+  and ``FlagRingErr`` clear. The compare is a 64-way select of eight bits
+  between the FIFO and the port, within the port's budget.
+- A record of before a reset needs nothing else in the completion unit. Its
+  reports that the lanes meet after the reset arrive as drops in its piece
+  ends and the queued ones through the drop table. A snapshot taken before
+  the reset is reached once the record's own queued reports are resolved,
+  as for any record. One taken after the reset is reached only after every
+  report of before the reset is resolved, because the report path keeps the
+  acknowledged count it shows below the new numbering until then.
 
 Budgets
 -------

@@ -1147,6 +1147,7 @@ queued reports, modulo 2^16, after the piece end that completed the segment.
 The head of a record without pieces is the tenant's count of written and
 dropped reports when the record is built. Both count from zero after a tenant
 reset and equal the ring head while the ring has no error and stays enabled.
+A record with ``FlagReset`` has head 0 (see Records across a tenant reset).
 
 .. list-table::
    :header-rows: 1
@@ -1209,12 +1210,66 @@ reset and equal the ring head while the ring has no error and stays enabled.
    * - 5
      - ``FlagMigrate``
      - the segment migrated, its bridge piece ran on the old image
+   * - 6
+     - ``FlagReset``
+     - the segment came before a tenant reset that took effect before the record was presented
 
 Records of one tenant leave in arrival order, refused ones included. Between
 tenants the order is free. A segment's record leaves when every piece has
 ended, its final state has been consumed and the tenant's acknowledged report
 count has reached the snapshot taken at the piece end that completed the
 segment's piece count, whichever piece that was.
+
+Records across a tenant reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tenant reset takes effect at one clock edge, two edges before the one at
+which ``irq_o`` rises for the end of the command (with ``RegIrqEnable`` bit 0
+set and the cause clear). A segment whose first beat is taken before that
+edge is a segment of before the reset, and it keeps its sequence number. One
+whose first beat is taken after it is a segment of after the reset, and its
+numbers start at 0.
+
+The record of a segment of before the reset carries ``FlagReset`` when its
+beat 0 is first presented (TVALID) after the edge. A record presented before
+the edge leaves unchanged, even if TREADY holds it past the edge, and its
+reports were all written or dropped before the reset. A record with
+``FlagReset`` differs from the others in three fields:
+
+- Its written count holds the reports of its segment that went out in ring
+  bursts issued before the reset and counted as written. These bursts write
+  ring positions of before the reset, and a response of one of them that
+  comes after the reset keeps its own result (see Errors). Every other
+  report of the segment counts as dropped, whether it was still queued at
+  the reset, found by a lane after it, or lost in a failed burst. The two
+  counts add up to the segment's reports, as for every record.
+- Its head is 0, because none of its reports is in the ring from position 0
+  on.
+- It never carries ``FlagRingErr``. Reports lost to a ring error before the
+  reset are in its dropped count, and an error after the reset concerns only
+  the ring of after it.
+
+The other fields, ``FlagTrunc`` included, follow the rules above. Records of
+one tenant keep arrival order across the reset. The tenant's records of
+before the reset that are presented before the edge come first, then those
+with ``FlagReset``, then the records of segments of after the reset.
+Software can therefore take every record that is presented after the edge
+without ``FlagReset`` as a record of after the reset, and only these records
+tell it about the ring from position 0 on.
+
+After two resets in a row, records of segments of before either reset that
+are presented after the second carry ``FlagReset``. A record of a segment that
+came between the two carries it exactly when it is presented after the second
+edge.
+
+The generation that tells the segments apart is eight bits wide and wraps, so
+the rule holds for a segment only while its tenant is reset fewer than 256
+times between its first beat and its record. A segment still in flight at the
+256th reset of its tenant is taken for a segment of after the last reset: its
+pieces write the reports they find after it and its record has no
+``FlagReset``. The block does not detect this. Software that resets one
+tenant many times in a row must let each segment of the tenant leave before
+the 256th reset after it.
 
 Registers
 ---------
@@ -1606,7 +1661,7 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - retires a ready, active or draining slot at once, flows pinned to it take a gap at their next segment
    * - 5
      - tenant reset
-     - closes the tenant's flows, clears its stop and ring error, empties its report queue, sets its head to zero and restarts its sequence numbers at 0
+     - closes the tenant's flows, clears its stop and ring error, empties its report queue, sets its head to zero, restarts its sequence numbers at 0 and drops every report of its segments in flight that no ring burst has taken yet
 
 .. list-table::
    :header-rows: 1
@@ -1661,6 +1716,15 @@ run to their end, and the flow store's background sweep unpins every idle flow
 pinned to the slot, so the slot becomes free after its last segment retires
 and one sweep pass, without waiting for traffic on its flows.
 
+A tenant reset does not wait for the tenant's segments in flight. Their
+pieces run to their end, scan as before and read the same node count. Every
+report of theirs that is not in a ring burst issued before the reset is
+dropped and counted in its record: the queued ones in bulk (see Errors) and
+the others in the lanes, including those a lane has found and not yet handed
+to the report path. Their records leave with ``FlagReset`` (see Records
+across a tenant reset). The ring receives no report of these segments at a
+position of after the reset.
+
 Generation numbers of tenant reset are never reused while a flow context
 still holds them. A background sweep of the flow store invalidates contexts of
 retired generations, and a number is not reused until a full sweep has passed
@@ -1679,7 +1743,7 @@ The outcome of each event that can meet a migration:
    * - Event
      - Outcome
    * - tenant reset while a migrating segment runs
-     - the segment's pieces run to their end on both images, its record leaves and releases both slot counts, the flow is closed and its next ``open`` pins the active slot
+     - the segment's pieces run to their end on both images and drop the reports they find from the reset on, its record leaves with ``FlagReset`` and releases both slot counts, the flow is closed and its next ``open`` pins the active slot
    * - tenant stopped while a bridge piece is parked or running
      - the bridge piece is discarded or ends with ``StImageErr`` like every piece of the tenant, and the record releases both slot counts when it leaves
    * - malformed line of the old image read by a bridge piece
@@ -1705,8 +1769,13 @@ Errors
   The ring stays disabled until a tenant reset.
 - Reports of a tenant whose ring is disabled by ``ring_en``, and reports still
   queued when the tenant is reset, are dropped and counted in the same way,
-  without ``FlagRingErr``. After a tenant reset the tenant's new reports wait
-  until every report of before the reset is written or dropped.
+  without ``FlagRingErr``. So are the reports that pieces of segments of
+  before a tenant reset find after it. After a tenant reset the tenant's new
+  reports wait until every report of before the reset is written or dropped.
+- A tenant reset clears the ring error. Ring bursts issued before the reset
+  still complete, and each response that comes after the reset keeps its own
+  result: OKAY counts the burst's reports as written and an error as
+  dropped. Such a response moves neither the new head nor the ring error.
 - These drops are counted in bulk. A ring error, a clear of ``ring_en`` or a
   tenant reset moves the entries of the tenant's report queue, and for a ring
   error those of the failed and of the later outstanding bursts, into the
@@ -1714,10 +1783,13 @@ Errors
   most ``RptQueueDepth`` entries plus the entries of eight bursts, on a path
   of its own and never on the piece-end channel. After that the lanes drop
   the tenant's reports as they find them and count them per piece (see
-  Collection), so no later report costs a step of its own. A tenant with a
-  failed or disabled ring therefore takes no more of the report path and the
-  completion unit than its piece ends, however many reports it drops, and
-  the other tenants keep their report shares and their completion latency.
+  Collection), so no later report costs a step of its own. The lanes treat
+  the pieces of segments of before a tenant reset the same way from the
+  reset on. A tenant with a failed or disabled ring, or with pieces of
+  before a reset still running, therefore takes no more of the report path
+  and the completion unit than its piece ends, however many reports it
+  drops, and the other tenants keep their report shares and their
+  completion latency.
 - An error response on an image read fails the load with ``CmdDmaErr``. The
   tenant keeps its active image.
 
@@ -1741,6 +1813,10 @@ After release the master takes any B response or R beat for which it has no
 outstanding transaction and ignores it, so a host memory that completes old
 transactions late does no harm. Ring entries written before the reset and
 records not yet sent are lost, and software restarts every ring from head 0.
+
+A tenant reset (see Commands) restarts one tenant and leaves the others
+running. Its effect on the tenant's records is given in Records across a
+tenant reset.
 
 Ordering
 --------
