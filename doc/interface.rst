@@ -1141,8 +1141,8 @@ Completion records
      - ring head after the segment's reports
 
 Reserved bits are zero. Every report of a segment is counted once, either as
-written (its burst received OKAY and no earlier burst of the tenant failed)
-or as dropped. The head of a record with pieces is the tenant's count of
+written (its burst received OKAY and no earlier burst of the tenant failed,
+with the exception for a tenant reset given in Errors) or as dropped. The head of a record with pieces is the tenant's count of
 queued reports, modulo 2^16, after the piece end that completed the segment.
 The head of a record without pieces is the tenant's count of written and
 dropped reports when the record is built. Both count from zero after a tenant
@@ -1228,7 +1228,10 @@ which ``irq_o`` rises for the end of the command (with ``RegIrqEnable`` bit 0
 set and the cause clear). A segment whose first beat is taken before that
 edge is a segment of before the reset, and it keeps its sequence number. One
 whose first beat is taken after it is a segment of after the reset, and its
-numbers start at 0.
+numbers start at 0. Ingress takes the tenant's generation with the sequence
+number at the first beat, and every piece of the segment, its bridge piece
+and its record carry that value. A segment whose beats straddle the edge is
+therefore of before the reset in every respect.
 
 The record of a segment of before the reset carries ``FlagReset`` when its
 beat 0 is first presented (TVALID) after the edge. A record presented before
@@ -1237,11 +1240,11 @@ reports were all written or dropped before the reset. A record with
 ``FlagReset`` differs from the others in three fields:
 
 - Its written count holds the reports of its segment that went out in ring
-  bursts issued before the reset and counted as written. These bursts write
-  ring positions of before the reset, and a response of one of them that
-  comes after the reset keeps its own result (see Errors). Every other
-  report of the segment counts as dropped, whether it was still queued at
-  the reset, found by a lane after it, or lost in a failed burst. The two
+  bursts issued before the reset and counted as written, whether their
+  responses came before or after the reset (see Errors).
+  These bursts write ring positions of before the reset. Every other report
+  of the segment counts as dropped, whether it was still queued at the
+  reset, found by a lane after it, or lost in a failed burst. The two
   counts add up to the segment's reports, as for every record.
 - Its head is 0, because none of its reports is in the ring from position 0
   on.
@@ -1725,6 +1728,14 @@ to the report path. Their records leave with ``FlagReset`` (see Records
 across a tenant reset). The ring receives no report of these segments at a
 position of after the reset.
 
+The reset leaves ``RegTRingTail`` as it is, like every register, and
+software restarts the ring by writing the tail to 0 after the command ends.
+The credit is ``size - (head - tail)`` modulo 2^16 after the reset as
+before, and none when ``head - tail`` is a ring size or more, so a tail of
+before the reset never gives more credit than the new ring has and no
+unread entry is overwritten. Until the tail is written, the tenant's new
+reports can wait in stall mode, or be dropped as held in truncate mode.
+
 Generation numbers of tenant reset are never reused while a flow context
 still holds them. A background sweep of the flow store invalidates contexts of
 retired generations, and a number is not reused until a full sweep has passed
@@ -1764,8 +1775,9 @@ Errors
   counted in their records, its records carry ``FlagRingErr``, and
   ``RegIrqStatus`` bit 2 is set. Bursts already issued when the error
   response arrives still complete on the bus, but their reports count as
-  dropped whatever their own response, and the head stays at the start of
-  the failed burst, so no report counted as written lies beyond the head.
+  dropped whatever their own response (until a tenant reset, see below), and
+  the head stays at the start of the failed burst, so no report counted as
+  written lies beyond the head.
   The ring stays disabled until a tenant reset.
 - Reports of a tenant whose ring is disabled by ``ring_en``, and reports still
   queued when the tenant is reset, are dropped and counted in the same way,
@@ -1773,13 +1785,16 @@ Errors
   before a tenant reset find after it. After a tenant reset the tenant's new
   reports wait until every report of before the reset is written or dropped.
 - A tenant reset clears the ring error. Ring bursts issued before the reset
-  still complete, and each response that comes after the reset keeps its own
-  result: OKAY counts the burst's reports as written and an error as
-  dropped. Such a response moves neither the new head nor the ring error.
+  still complete, and a response that comes after the reset counts by its
+  own result alone: OKAY counts the burst's reports as written and an error
+  as dropped, even when an earlier burst failed before the reset. Such a
+  response moves neither the new head nor the ring error. A burst's reports
+  are counted once either way, because a failed burst's reports are moved
+  to the dropped counts only at its own response.
 - These drops are counted in bulk. A ring error, a clear of ``ring_en`` or a
   tenant reset moves the entries of the tenant's report queue, and for a ring
-  error those of the failed and of the later outstanding bursts, into the
-  dropped counts of their segments once. That costs one step per entry, at
+  error those of the failed burst and of the later bursts answered before a
+  tenant reset, into the dropped counts of their segments once. That costs one step per entry, at
   most ``RptQueueDepth`` entries plus the entries of eight bursts, on a path
   of its own and never on the piece-end channel. After that the lanes drop
   the tenant's reports as they find them and count them per piece (see
