@@ -241,4 +241,14 @@
 #define IMD_SLOT_DRAINING        4u
 #define IMD_SLOT_FAILED          5u
 
+/* COMPLETION RECORD, beat 0 flags [51:44] */
+#define IMD_CPL_FLAGS_SHIFT      44
+#define IMD_CPL_FLAG_OPEN        0x01u
+#define IMD_CPL_FLAG_CLOSE       0x02u
+#define IMD_CPL_FLAG_GAP         0x04u
+#define IMD_CPL_FLAG_TRUNC       0x08u
+#define IMD_CPL_FLAG_RING_ERR    0x10u
+#define IMD_CPL_FLAG_MIGRATE     0x20u
+#define IMD_CPL_FLAG_RESET       0x40u
+
 #endif

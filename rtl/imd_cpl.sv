@@ -25,6 +25,7 @@ module imd_cpl
     output rpt_drop_t drop_done_o,
     input rptcnt_t acked_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] ring_err_i,
+    input rgen_t tenant_rgen_i[Cfg.NumTenants],  // generation of new segments
     output cpl_req_t m_cpl_req_o,
     input cpl_rsp_t m_cpl_rsp_i,
     output logic rec_free_valid_o,
@@ -66,6 +67,7 @@ module imd_cpl
     tenant_t           tenant;
     flow_t flow;
     seq_t              seq;
+    rgen_t             rgen;
     len_t              len;
     status_e           status;
     logic [7:0]        flags;
@@ -88,6 +90,7 @@ module imd_cpl
     cpl_beat1_t       beat1;
     rec_t             rec;
     tenant_t          tenant;
+    rgen_t            rgen;
     logic [SlotW-1:0] slot;
     logic             slot_vld;
   } out_rec_t;
@@ -391,6 +394,7 @@ module imd_cpl
     fresh.tenant     = p1_rc_q.tenant;
     fresh.flow       = p1_rc_q.flow;
     fresh.seq        = p1_rc_q.seq;
+    fresh.rgen       = p1_rc_q.rgen;
     fresh.len        = p1_rc_q.len;
     fresh.status     = p1_rc_q.status;
     fresh.flags      = p1_rc_q.flags;
@@ -476,6 +480,7 @@ module imd_cpl
     out_in.beat1.len = 16'(word.len);
     out_in.rec = rec_t'(p1_rec_q);
     out_in.tenant = word.tenant;
+    out_in.rgen = word.rgen;
     out_in.slot = word.slot;
     out_in.slot_vld = word.slot_vld;
   end
@@ -580,10 +585,43 @@ module imd_cpl
 
   assign beat_fire = out_valid && m_cpl_rsp_i.tready;
 
+  // Tenant reset check
+  // The generation is compared in the first cycle beat 0 is presented and
+  // the outcome is held until beat 1 is taken, so the record stays stable
+  // while TREADY is low and a reset lands.
+  logic       shown_q;  // record at the output has been presented
+  logic       shown_reset_q;
+  logic       reset_flag;
+  cpl_beat0_t beat0;
+  cpl_beat1_t beat1;
+
+  assign reset_flag = shown_q ? shown_reset_q
+                    : (out_rec.rgen != tenant_rgen_i[tidx_t'(out_rec.tenant)]);
+
+  always_comb begin
+    beat0 = out_rec.beat0;
+    beat1 = out_rec.beat1;
+    if (reset_flag) begin
+      beat0.flags[FlagReset]   = 1'b1;
+      beat0.flags[FlagRingErr] = 1'b0;
+      beat1.head               = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q       <= 1'b0;
+      shown_reset_q <= 1'b0;
+    end else begin
+      shown_q       <= out_valid && !(beat_fire && beat_sel_q);
+      shown_reset_q <= out_valid && reset_flag;
+    end
+  end
+
   always_comb begin
     m_cpl_req_o        = '0;
     m_cpl_req_o.tvalid = out_valid;
-    m_cpl_req_o.tdata  = beat_sel_q ? out_rec.beat1 : out_rec.beat0;
+    m_cpl_req_o.tdata  = beat_sel_q ? beat1 : beat0;
     m_cpl_req_o.tlast  = beat_sel_q;
   end
 
@@ -612,7 +650,7 @@ module imd_cpl
   end
 
   logic unused;
-  assign unused = ^{out_ready, p1_rc_q.rec, p1_rc_q.rgen, p1_pend_q.rec, sdone_rec_i};
+  assign unused = ^{out_ready, p1_rc_q.rec, p1_pend_q.rec, sdone_rec_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -678,6 +716,26 @@ module imd_cpl
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_rc, pend_ready_o, sdone_ready_o}
   ));
+  tdata_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_cpl_req_o.tvalid && !m_cpl_rsp_i.tready |=> $stable(m_cpl_req_o.tdata));
+  shown_reset_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shown_q |-> out_valid && reset_flag == shown_reset_q);
+
+  // A reset advances its tenant's generation by one. The last value is kept
+  // in flops because Verilator takes no $past of an unpacked array element.
+  rgen_t rgen_last_q[NumT];
+
+  always_ff @(posedge clk_i) begin
+    rgen_last_q <= tenant_rgen_i;
+  end
+
+  for (genvar t = 0; t < NumT; t++) begin : g_rgen_step
+    rgen_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tenant_rgen_i[t] == rgen_last_q[t] || tenant_rgen_i[t] == rgen_last_q[t] + rgen_t'(1));
+  end
 `endif
 
 endmodule

@@ -128,6 +128,7 @@ package imd_pkg;
   localparam int unsigned FlagTrunc   = 3;   // reports were dropped in truncate mode
   localparam int unsigned FlagRingErr = 4;   // ring disabled by a write error
   localparam int unsigned FlagMigrate = 5;
+  localparam int unsigned FlagReset   = 6;   // segment of before a tenant reset
 
   // AUTOMATON STATE
   typedef struct packed {

@@ -33,6 +33,7 @@ module imd_top
   tenant_cfg_t            tenant_cfg     [NumTenants];
   logic [NumTenants-1:0]  tenant_stop;
   logic [NumTenants-1:0]  tenant_reset;
+  rgen_t                  tenant_rgen            [NumTenants];
   logic [NumTenants-1:0]  tenant_held;
   logic [NumTenants-1:0]  tenant_drop;
   logic [NumTenants-1:0]  cur_valid;
@@ -205,6 +206,7 @@ module imd_top
     .tenant_cfg_i        (tenant_cfg),
     .tenant_stop_i       (tenant_stop),
     .tenant_reset_i      (tenant_reset),
+    .tenant_rgen_o       (tenant_rgen),
     .s_seg_req_i         (s_seg_req_i),
     .s_seg_rsp_o         (s_seg_rsp_o),
     .alloc_valid_i       (alloc_valid),
@@ -545,6 +547,7 @@ module imd_top
     .drop_done_o         (rdrop_done),
     .acked_i             (acked),
     .ring_err_i          (ring_err),
+    .tenant_rgen_i       (tenant_rgen),
     .m_cpl_req_o         (m_cpl_req_o),
     .m_cpl_rsp_i         (m_cpl_rsp_i),
     .rec_free_valid_o    (rec_free_valid),

@@ -37,7 +37,9 @@ module cpl_ring_err_check
 
       if (m_cpl_req_o.tvalid && m_cpl_rsp_i.tready) begin
         second_beat <= !m_cpl_req_o.tlast;
-        if (!second_beat && 32'(beat0.tenant) < NumT && held[beat0.tenant] >= HoldCycles) begin
+        // A record of before a tenant reset never carries the flag.
+        if (!second_beat && 32'(beat0.tenant) < NumT && held[beat0.tenant] >= HoldCycles
+            && !beat0.flags[FlagReset]) begin
           checks <= checks + 1;
           if (!beat0.flags[FlagRingErr]) begin
             errors <= errors + 1;

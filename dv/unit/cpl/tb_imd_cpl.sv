@@ -71,6 +71,7 @@ package tb_cpl_pkg;
     drop_batch_t batch[NumT][$];
     bit ack_stall[NumT];
     seq_t seq[NumT];
+    rgen_t rgen[NumT];  // tenant generation, driven to the unit
     int unsigned live;
     int unsigned tenant_span;  // tenants 0 to span-1 get records
     bit empty_only;  // records without pieces
@@ -90,10 +91,17 @@ package tb_cpl_pkg;
         batch[t].delete();
         ack_stall[t] = 1'b0;
         seq[t]       = '0;
+        rgen[t]      = rgen_t'($urandom());
       end
       live        = 0;
       tenant_span = NumT;
       empty_only  = 1'b0;
+    endfunction
+
+    // A tenant reset advances the generation and restarts the numbers
+    function void tenant_reset(int unsigned t);
+      rgen[t]++;
+      seq[t] = '0;
     endfunction
 
     function rec_create_t make_rc();
@@ -105,6 +113,7 @@ package tb_cpl_pkg;
       rc.tenant = tenant_t'(t);
       rc.flow   = flow_t'($urandom());
       rc.seq    = seq[t];
+      rc.rgen   = rgen[t];
       seq[t]++;
       rc.len      = len_t'($urandom_range(0, 9216));
       rc.flags    = 8'($urandom()) & 8'h07;
@@ -149,6 +158,7 @@ module tb_imd_cpl;
   rpt_drop_t              drop_done;
   rptcnt_t                acked           [NumT];
   logic        [NumT-1:0] ring_err;
+  rgen_t                  tenant_rgen     [NumT];
   cpl_req_t               cpl_req;
   cpl_rsp_t               cpl_rsp;
   logic                   rec_free_valid;
@@ -180,6 +190,7 @@ module tb_imd_cpl;
       .drop_done_o      (drop_done),
       .acked_i          (acked),
       .ring_err_i       (ring_err),
+      .tenant_rgen_i    (tenant_rgen),
       .m_cpl_req_o      (cpl_req),
       .m_cpl_rsp_i      (cpl_rsp),
       .rec_free_valid_o (rec_free_valid),
@@ -208,6 +219,13 @@ module tb_imd_cpl;
   int unsigned tready_pct;
   int unsigned emit_cycle[NumT];
   bit generate_on;
+  bit hold_pieces;  // no piece end or state hand-off is sent
+  bit ring_err_fixed;  // ring errors change only where a case sets them
+  int unsigned reset_rate;  // tenant resets per 10,000 cycles
+  bit beat0_shown;  // beat 0 on the stream has been presented
+  bit reset_exp;  // FlagReset of the presented record by the rule
+  int unsigned flag_set;
+  int unsigned flag_held;  // generation changed after beat 0 was first presented
   bit beat1_next;
   cpl_beat0_t beat0_seen;
   logic [63:0] last_tdata;
@@ -224,7 +242,7 @@ module tb_imd_cpl;
     if (rc_q.size() != 0) rc = rc_q[0];
 
     // piece ends in random order across a record's pieces
-    if (pend_pool.size() != 0 && chance(40)) begin
+    if (pend_pool.size() != 0 && !hold_pieces && chance(40)) begin
       int unsigned i;
       seg_rec      s;
       i = $urandom_range(pend_pool.size() - 1);
@@ -291,16 +309,22 @@ module tb_imd_cpl;
         model.acked[t] += (gap < 4) ? gap : rptcnt_t'($urandom_range(1, 4));
       end
       acked[t] = model.acked[t];
-      if ($urandom_range(999) == 0) begin
+      if (!ring_err_fixed && $urandom_range(999) == 0) begin
         ring_err[t]        = !ring_err[t];
         ring_err_change[t] = cycle;
       end
     end
 
+    // tenant resets
+    if (rst_ni && $urandom_range(9999) < reset_rate) begin
+      model.tenant_reset($urandom_range(NumT - 1));
+    end
+    for (int unsigned t = 0; t < NumT; t++) tenant_rgen[t] = model.rgen[t];
+
     cpl_rsp.tready = chance(tready_pct);
   endtask
 
-  task automatic check_record(cpl_beat0_t b0, cpl_beat1_t b1);
+  task automatic check_record(cpl_beat0_t b0, cpl_beat1_t b1, bit reset_flag);
     int unsigned        t;
     seg_rec             s;
     logic        [ 7:0] flags;
@@ -329,7 +353,7 @@ module tb_imd_cpl;
     status = (s.rc.status == StOk && s.piece_err) ? StImageErr : s.rc.status;
     // without pieces the head is the acknowledged count when it is built
     head   = s.snapshot[15:0];
-    if (s.rc.n_pieces == 0) begin
+    if (s.rc.n_pieces == 0 && !reset_flag) begin
       head = b1.head;
       if (16'(b1.head - s.ready_acked[15:0]) > 16'(model.acked[t][15:0] - s.ready_acked[15:0])) begin
         fail($sformatf(
@@ -348,6 +372,17 @@ module tb_imd_cpl;
     flags[FlagRingErr] = ring_err[t];
     if (!s.ready_seen || ring_err_change[t] + 1 >= s.ready_cycle) begin
       flags[FlagRingErr] = b0.flags[FlagRingErr];
+    end
+
+    // A record of an older generation than its tenant's when beat 0 was first
+    // presented leaves with FlagReset, head 0 and no FlagRingErr.
+    if (reset_flag) begin
+      flags[FlagReset]   = 1'b1;
+      flags[FlagRingErr] = 1'b0;
+      head               = '0;
+      flag_set++;
+    end else if (s.rc.rgen != model.rgen[t]) begin
+      flag_held++;
     end
     if (b0.seq != s.rc.seq || b0.flow != s.rc.flow || b0.status != status || b0.flags != flags
         || b0.unrec != s.rc.unrec || b0.rsvd0 != 0 || b0.rsvd1 != 0) begin
@@ -442,11 +477,23 @@ module tb_imd_cpl;
     if (cpl_req.tvalid) begin
       if (last_stalled && cpl_req.tdata != last_tdata) fail("TDATA changed while stalled");
       if (cpl_req.tlast != beat1_next) fail("TLAST on the wrong beat");
+      if (!beat1_next && !beat0_shown) begin
+        cpl_beat0_t  b0;
+        int unsigned t;
+        b0          = cpl_beat0_t'(cpl_req.tdata);
+        t           = 32'(b0.tenant);
+        beat0_shown = 1'b1;
+        reset_exp   = 1'b0;
+        if (t < NumT && model.list[t].size() != 0) begin
+          reset_exp = (model.list[t][0].rc.rgen != model.rgen[t]);
+        end
+      end
       if (cpl_rsp.tready) begin
         if (!beat1_next) begin
           beat0_seen = cpl_beat0_t'(cpl_req.tdata);
         end else begin
-          check_record(beat0_seen, cpl_beat1_t'(cpl_req.tdata));
+          check_record(beat0_seen, cpl_beat1_t'(cpl_req.tdata), reset_exp);
+          beat0_shown = 1'b0;
         end
         beat1_next = !beat1_next;
       end
@@ -521,6 +568,7 @@ module tb_imd_cpl;
     retire_exp_q.delete();
     free_exp_q.delete();
     beat1_next   = 1'b0;
+    beat0_shown  = 1'b0;
     last_stalled = 1'b0;
     repeat (cycles) step();
     @(negedge clk);
@@ -530,7 +578,9 @@ module tb_imd_cpl;
   endtask
 
   task automatic drain(string phase);
-    generate_on = 1'b0;
+    bit generate_was;
+    generate_was = generate_on;
+    generate_on  = 1'b0;
     for (int unsigned t = 0; t < NumT; t++) model.ack_stall[t] = 1'b0;
     for (int unsigned i = 0; i < 20000; i++) begin
       step();
@@ -546,7 +596,124 @@ module tb_imd_cpl;
            free_exp_q.size()
            ));
     end
-    generate_on = 1'b1;
+    generate_on = generate_was;
+  endtask
+
+  // DIRECTED TENANT RESETS
+  // Offer one record of tenant 0, with one piece or none, and wait for it
+  task automatic offer(bit with_piece);
+    rec_create_t rc;
+    rc = model.make_rc();
+    if (with_piece) begin
+      rc.status     = StOk;
+      rc.n_pieces   = 5'd1;
+      rc.need_state = 1'b0;
+    end else begin
+      rc.n_pieces   = '0;
+      rc.need_state = 1'b0;
+    end
+    rc_q.push_back(rc);
+    for (int unsigned i = 0; i < 100 && rc_q.size() != 0; i++) step();
+    if (rc_q.size() != 0) fail("directed record never taken");
+  endtask
+
+  task automatic wait_presented(string name);
+    for (int unsigned i = 0; i < 200 && !(cpl_req.tvalid && !beat1_next); i++) step();
+    if (!(cpl_req.tvalid && !beat1_next)) fail({name, ": no record presented"});
+  endtask
+
+  task automatic expect_flags(string name, int unsigned set0, int unsigned set_add,
+                              int unsigned held0, int unsigned held_add);
+    if (flag_set != set0 + set_add || flag_held != held0 + held_add) begin
+      fail($sformatf("%s: %0d records with FlagReset and %0d held across a reset, expected %0d and %0d",
+                     name, flag_set - set0, flag_held - held0, set_add, held_add));
+    end
+  endtask
+
+  task automatic reset_cases();
+    int unsigned set0;
+    int unsigned held0;
+    generate_on       = 1'b0;
+    reset_rate        = 0;
+    model.tenant_span = 1;
+    model.empty_only  = 1'b0;
+
+    // beat 0 presented and held by TREADY across the reset, a second record
+    // complete before the reset and presented after it
+    set0       = flag_set;
+    held0      = flag_held;
+    tready_pct = 0;
+    offer(1'b0);
+    offer(1'b0);
+    wait_presented("held across");
+    repeat (5) step();
+    model.tenant_reset(0);
+    repeat (5) step();
+    tready_pct = 100;
+    drain("held across");
+    expect_flags("held across", set0, 1, held0, 1);
+
+    // two resets in a row over records of both generations, the record
+    // without pieces waiting behind them
+    set0        = flag_set;
+    held0       = flag_held;
+    tready_pct  = 70;
+    hold_pieces = 1'b1;
+    offer(1'b1);
+    model.tenant_reset(0);
+    offer(1'b1);
+    offer(1'b0);
+    model.tenant_reset(0);
+    repeat (20) step();
+    hold_pieces = 1'b0;
+    drain("two resets");
+    expect_flags("two resets", set0, 3, held0, 0);
+
+    // a ring error on the tenant, on a record of before the reset and on one
+    // of after it
+    set0           = flag_set;
+    held0          = flag_held;
+    ring_err_fixed = 1'b1;
+    ring_err[0]    = 1'b1;
+    ring_err_change[0] = cycle;
+    repeat (5) step();
+    hold_pieces = 1'b1;
+    offer(1'b1);
+    model.tenant_reset(0);
+    offer(1'b0);
+    repeat (10) step();
+    hold_pieces = 1'b0;
+    drain("ring error");
+    expect_flags("ring error", set0, 1, held0, 0);
+    ring_err[0]    = 1'b0;
+    ring_err_change[0] = cycle;
+    ring_err_fixed = 1'b0;
+
+    // The generation wraps after 256 resets, so a record that waits
+    // through 256 of them leaves as one of after the last.
+    set0        = flag_set;
+    held0       = flag_held;
+    hold_pieces = 1'b1;
+    offer(1'b1);
+    repeat (256) begin
+      model.tenant_reset(0);
+      step();
+    end
+    hold_pieces = 1'b0;
+    drain("256 resets");
+    expect_flags("256 resets", set0, 0, held0, 0);
+    hold_pieces = 1'b1;
+    offer(1'b1);
+    repeat (255) begin
+      model.tenant_reset(0);
+      step();
+    end
+    hold_pieces = 1'b0;
+    drain("255 resets");
+    expect_flags("255 resets", set0, 1, held0, 0);
+
+    model.tenant_span = NumT;
+    tready_pct        = 70;
   endtask
 
   initial begin
@@ -565,8 +732,15 @@ module tb_imd_cpl;
     rc_rate      = 25;
     tready_pct   = 70;
     generate_on  = 1'b1;
+    hold_pieces  = 1'b0;
+    ring_err_fixed = 1'b0;
+    reset_rate   = 20;
+    beat0_shown  = 1'b0;
+    flag_set     = 0;
+    flag_held    = 0;
     beat1_next   = 1'b0;
     last_stalled = 1'b0;
+    for (int unsigned t = 0; t < NumT; t++) tenant_rgen[t] = '0;
     repeat (3) step();
     @(negedge clk);
     rst_ni = 1'b1;
@@ -581,17 +755,22 @@ module tb_imd_cpl;
     repeat (6000) step();
     drain("steady");
 
+    reset_cases();
+    generate_on = 1'b1;
+
     // one tenant, records back to back behind a stalled stream, so links
     // are written in the cycle their predecessor is emitted
     model.tenant_span = 1;
     model.empty_only  = 1'b1;
     rc_rate    = 50;
     tready_pct = 50;
+    reset_rate = 100;
     repeat (3000) step();
     drain("one tenant");
     model.tenant_span = NumT;
     model.empty_only  = 1'b0;
     rc_rate    = 25;
+    reset_rate = 20;
 
     // heavy output backpressure
     tready_pct = 20;
@@ -605,6 +784,9 @@ module tb_imd_cpl;
 
     $display("records %0d (refused or empty %0d), dropped queued reports %0d", emitted,
              refused_emitted, drops_taken);
+    $display("records with FlagReset %0d, presented before a reset and left after it %0d",
+             flag_set, flag_held);
+    if (flag_set < 50) fail($sformatf("too few records with FlagReset: %0d", flag_set));
     if (drops_taken < 100) fail($sformatf("too few dropped queued reports: %0d", drops_taken));
     if (emitted < 1000) fail($sformatf("too few records: %0d", emitted));
     if (errors == 0) $display("TEST PASSED");
