@@ -1223,29 +1223,30 @@ segment's piece count, whichever piece that was.
 Records across a tenant reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A tenant reset takes effect at one clock edge, two edges before the one at
-which ``irq_o`` rises for the end of the command (with ``RegIrqEnable`` bit 0
-set and the cause clear). A segment whose first beat is taken before that
-edge is a segment of before the reset, and it keeps its sequence number. One
-whose first beat is taken after it is a segment of after the reset, and its
-numbers start at 0. Ingress takes the tenant's generation with the sequence
-number at the first beat, and every piece of the segment, its bridge piece
-and its record carry that value. A segment whose beats straddle the edge is
-therefore of before the reset in every respect.
+A tenant reset takes effect at the end of one clock cycle, the third before
+the first cycle in which ``irq_o`` is high for the end of the command (with
+``RegIrqEnable`` bit 0 set and the cause clear). A segment whose first beat is
+taken in or before that cycle is a segment of before the reset, and it keeps
+its sequence number. One whose first beat is taken in a later cycle is a
+segment of after the reset, and its numbers start at 0. Ingress takes the
+tenant's generation with the sequence number at the first beat, and every
+piece of the segment, its bridge piece and its record carry that value. A
+segment whose beats straddle the reset is therefore of before the reset in
+every respect.
 
 The record of a segment of before the reset carries ``FlagReset`` when its
-beat 0 is first presented (TVALID) after the edge. A record presented before
-the edge leaves unchanged, even if TREADY holds it past the edge, and its
-reports were all written or dropped before the reset. A record with
-``FlagReset`` differs from the others in three fields:
+beat 0 is first presented (TVALID high) in a cycle after the reset took
+effect. A record presented earlier leaves unchanged, even if TREADY holds it
+longer, and its reports were all written or dropped before the reset. A record
+with ``FlagReset`` differs from the others in three fields:
 
 - Its written count holds the reports of its segment that went out in ring
   bursts issued before the reset and counted as written, whether their
-  responses came before or after the reset (see Errors).
-  These bursts write ring positions of before the reset. Every other report
-  of the segment counts as dropped, whether it was still queued at the
-  reset, found by a lane after it, or lost in a failed burst. The two
-  counts add up to the segment's reports, as for every record.
+  responses came before or after the reset (see Errors). These bursts write
+  ring positions of before the reset. Every other report of the segment counts
+  as dropped, whether it was still queued at the reset, found by a lane after
+  it, or lost in a failed burst. The two counts add up to the segment's
+  reports, as for every record.
 - Its head is 0, because none of its reports is in the ring from position 0
   on.
 - It never carries ``FlagRingErr``. Reports lost to a ring error before the
@@ -1253,17 +1254,17 @@ reports were all written or dropped before the reset. A record with
   the ring of after it.
 
 The other fields, ``FlagTrunc`` included, follow the rules above. Records of
-one tenant keep arrival order across the reset. The tenant's records of
-before the reset that are presented before the edge come first, then those
-with ``FlagReset``, then the records of segments of after the reset.
-Software can therefore take every record that is presented after the edge
-without ``FlagReset`` as a record of after the reset, and only these records
+one tenant keep arrival order across the reset. The tenant's records of before
+the reset that are presented before it took effect come first, then those with
+``FlagReset``, then the records of segments of after the reset. Software can
+therefore take every record that is presented after the reset took effect and
+lacks ``FlagReset`` as a record of after the reset, and only these records
 tell it about the ring from position 0 on.
 
 After two resets in a row, records of segments of before either reset that
 are presented after the second carry ``FlagReset``. A record of a segment that
 came between the two carries it exactly when it is presented after the second
-edge.
+one took effect.
 
 The generation that tells the segments apart is eight bits wide and wraps, so
 the rule holds for a segment only while its tenant is reset fewer than 256
