@@ -718,7 +718,9 @@ module imd_cpl
   ));
   tdata_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_cpl_req_o.tvalid && !m_cpl_rsp_i.tready |=> $stable(m_cpl_req_o.tdata));
+    m_cpl_req_o.tvalid && !m_cpl_rsp_i.tready |=> $stable(
+      m_cpl_req_o.tdata
+  ));
   shown_reset_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     shown_q |-> out_valid && reset_flag == shown_reset_q);

@@ -625,8 +625,14 @@ module tb_imd_cpl;
   task automatic expect_flags(string name, int unsigned set0, int unsigned set_add,
                               int unsigned held0, int unsigned held_add);
     if (flag_set != set0 + set_add || flag_held != held0 + held_add) begin
-      fail($sformatf("%s: %0d records with FlagReset and %0d held across a reset, expected %0d and %0d",
-                     name, flag_set - set0, flag_held - held0, set_add, held_add));
+      fail($sformatf(
+           "%s: %0d records with FlagReset and %0d held across a reset, expected %0d and %0d",
+           name,
+           flag_set - set0,
+           flag_held - held0,
+           set_add,
+           held_add
+           ));
     end
   endtask
 
@@ -640,9 +646,9 @@ module tb_imd_cpl;
 
     // beat 0 presented and held by TREADY across the reset, a second record
     // complete before the reset and presented after it
-    set0       = flag_set;
-    held0      = flag_held;
-    tready_pct = 0;
+    set0              = flag_set;
+    held0             = flag_held;
+    tready_pct        = 0;
     offer(1'b0);
     offer(1'b0);
     wait_presented("held across");
@@ -671,10 +677,10 @@ module tb_imd_cpl;
 
     // a ring error on the tenant, on a record of before the reset and on one
     // of after it
-    set0           = flag_set;
-    held0          = flag_held;
-    ring_err_fixed = 1'b1;
-    ring_err[0]    = 1'b1;
+    set0               = flag_set;
+    held0              = flag_held;
+    ring_err_fixed     = 1'b1;
+    ring_err[0]        = 1'b1;
     ring_err_change[0] = cycle;
     repeat (5) step();
     hold_pieces = 1'b1;
@@ -685,15 +691,15 @@ module tb_imd_cpl;
     hold_pieces = 1'b0;
     drain("ring error");
     expect_flags("ring error", set0, 1, held0, 0);
-    ring_err[0]    = 1'b0;
+    ring_err[0]        = 1'b0;
     ring_err_change[0] = cycle;
-    ring_err_fixed = 1'b0;
+    ring_err_fixed     = 1'b0;
 
     // The generation wraps after 256 resets, so a record that waits
     // through 256 of them leaves as one of after the last.
-    set0        = flag_set;
-    held0       = flag_held;
-    hold_pieces = 1'b1;
+    set0               = flag_set;
+    held0              = flag_held;
+    hold_pieces        = 1'b1;
     offer(1'b1);
     repeat (256) begin
       model.tenant_reset(0);
@@ -720,26 +726,26 @@ module tb_imd_cpl;
     int unsigned init_wait;
     model = new();
     model.reset();
-    rst_ni       = 1'b0;
-    rc_valid     = 1'b0;
-    rc           = '0;
-    pend_valid   = 1'b0;
-    pend         = '0;
-    sdone_valid  = 1'b0;
-    sdone_rec    = '0;
-    ring_err     = '0;
-    cpl_rsp      = '0;
-    rc_rate      = 25;
-    tready_pct   = 70;
-    generate_on  = 1'b1;
-    hold_pieces  = 1'b0;
+    rst_ni         = 1'b0;
+    rc_valid       = 1'b0;
+    rc             = '0;
+    pend_valid     = 1'b0;
+    pend           = '0;
+    sdone_valid    = 1'b0;
+    sdone_rec      = '0;
+    ring_err       = '0;
+    cpl_rsp        = '0;
+    rc_rate        = 25;
+    tready_pct     = 70;
+    generate_on    = 1'b1;
+    hold_pieces    = 1'b0;
     ring_err_fixed = 1'b0;
-    reset_rate   = 20;
-    beat0_shown  = 1'b0;
-    flag_set     = 0;
-    flag_held    = 0;
-    beat1_next   = 1'b0;
-    last_stalled = 1'b0;
+    reset_rate     = 20;
+    beat0_shown    = 1'b0;
+    flag_set       = 0;
+    flag_held      = 0;
+    beat1_next     = 1'b0;
+    last_stalled   = 1'b0;
     for (int unsigned t = 0; t < NumT; t++) tenant_rgen[t] = '0;
     repeat (3) step();
     @(negedge clk);
