@@ -1141,12 +1141,13 @@ Completion records
      - ring head after the segment's reports
 
 Reserved bits are zero. Every report of a segment is counted once, either as
-written (its burst received OKAY and no earlier burst of the tenant failed)
-or as dropped. The head of a record with pieces is the tenant's count of
+written (its burst received OKAY and no earlier burst of the tenant failed,
+with the exception for a tenant reset given in Errors) or as dropped. The head of a record with pieces is the tenant's count of
 queued reports, modulo 2^16, after the piece end that completed the segment.
 The head of a record without pieces is the tenant's count of written and
 dropped reports when the record is built. Both count from zero after a tenant
 reset and equal the ring head while the ring has no error and stays enabled.
+A record with ``FlagReset`` has head 0 (see Records across a tenant reset).
 
 .. list-table::
    :header-rows: 1
@@ -1209,12 +1210,70 @@ reset and equal the ring head while the ring has no error and stays enabled.
    * - 5
      - ``FlagMigrate``
      - the segment migrated, its bridge piece ran on the old image
+   * - 6
+     - ``FlagReset``
+     - the segment came before a tenant reset that took effect before the record was presented
 
 Records of one tenant leave in arrival order, refused ones included. Between
 tenants the order is free. A segment's record leaves when every piece has
 ended, its final state has been consumed and the tenant's acknowledged report
 count has reached the snapshot taken at the piece end that completed the
 segment's piece count, whichever piece that was.
+
+Records across a tenant reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tenant reset takes effect at the end of one clock cycle, the third before
+the first cycle in which ``irq_o`` is high for the end of the command (with
+``RegIrqEnable`` bit 0 set and the cause clear). A segment whose first beat is
+taken in or before that cycle is a segment of before the reset, and it keeps
+its sequence number. One whose first beat is taken in a later cycle is a
+segment of after the reset, and its numbers start at 0. Ingress takes the
+tenant's generation with the sequence number at the first beat, and every
+piece of the segment, its bridge piece and its record carry that value. A
+segment whose beats straddle the reset is therefore of before the reset in
+every respect.
+
+The record of a segment of before the reset carries ``FlagReset`` when its
+beat 0 is first presented (TVALID high) in a cycle after the reset took
+effect. A record presented earlier leaves unchanged, even if TREADY holds it
+longer, and its reports were all written or dropped before the reset. A record
+with ``FlagReset`` differs from the others in three fields:
+
+- Its written count holds the reports of its segment that went out in ring
+  bursts issued before the reset and counted as written, whether their
+  responses came before or after the reset (see Errors). These bursts write
+  ring positions of before the reset. Every other report of the segment counts
+  as dropped, whether it was still queued at the reset, found by a lane after
+  it, or lost in a failed burst. The two counts add up to the segment's
+  reports, as for every record.
+- Its head is 0, because none of its reports is in the ring from position 0
+  on.
+- It never carries ``FlagRingErr``. Reports lost to a ring error before the
+  reset are in its dropped count, and an error after the reset concerns only
+  the ring of after it.
+
+The other fields, ``FlagTrunc`` included, follow the rules above. Records of
+one tenant keep arrival order across the reset. The tenant's records of before
+the reset that are presented before it took effect come first, then those with
+``FlagReset``, then the records of segments of after the reset. Software can
+therefore take every record that is presented after the reset took effect and
+lacks ``FlagReset`` as a record of after the reset, and only these records
+tell it about the ring from position 0 on.
+
+After two resets in a row, records of segments of before either reset that
+are presented after the second carry ``FlagReset``. A record of a segment that
+came between the two carries it exactly when it is presented after the second
+one took effect.
+
+The generation that tells the segments apart is eight bits wide and wraps, so
+the rule holds for a segment only while its tenant is reset fewer than 256
+times between its first beat and its record. A segment still in flight at the
+256th reset of its tenant is taken for a segment of after the last reset: its
+pieces write the reports they find after it and its record has no
+``FlagReset``. The block does not detect this. Software that resets one
+tenant many times in a row must let each segment of the tenant leave before
+the 256th reset after it.
 
 Registers
 ---------
@@ -1606,7 +1665,7 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - retires a ready, active or draining slot at once, flows pinned to it take a gap at their next segment
    * - 5
      - tenant reset
-     - closes the tenant's flows, clears its stop and ring error, empties its report queue, sets its head to zero and restarts its sequence numbers at 0
+     - closes the tenant's flows, clears its stop and ring error, empties its report queue, sets its head to zero, restarts its sequence numbers at 0 and drops every report of its segments in flight that no ring burst has taken yet
 
 .. list-table::
    :header-rows: 1
@@ -1661,6 +1720,23 @@ run to their end, and the flow store's background sweep unpins every idle flow
 pinned to the slot, so the slot becomes free after its last segment retires
 and one sweep pass, without waiting for traffic on its flows.
 
+A tenant reset does not wait for the tenant's segments in flight. Their
+pieces run to their end, scan as before and read the same node count. Every
+report of theirs that is not in a ring burst issued before the reset is
+dropped and counted in its record: the queued ones in bulk (see Errors) and
+the others in the lanes, including those a lane has found and not yet handed
+to the report path. Their records leave with ``FlagReset`` (see Records
+across a tenant reset). The ring receives no report of these segments at a
+position of after the reset.
+
+The reset leaves ``RegTRingTail`` as it is, like every register, and
+software restarts the ring by writing the tail to 0 after the command ends.
+The credit is ``size - (head - tail)`` modulo 2^16 after the reset as
+before, and none when ``head - tail`` is a ring size or more, so a tail of
+before the reset never gives more credit than the new ring has and no
+unread entry is overwritten. Until the tail is written, the tenant's new
+reports can wait in stall mode, or be dropped as held in truncate mode.
+
 Generation numbers of tenant reset are never reused while a flow context
 still holds them. A background sweep of the flow store invalidates contexts of
 retired generations, and a number is not reused until a full sweep has passed
@@ -1679,7 +1755,7 @@ The outcome of each event that can meet a migration:
    * - Event
      - Outcome
    * - tenant reset while a migrating segment runs
-     - the segment's pieces run to their end on both images, its record leaves and releases both slot counts, the flow is closed and its next ``open`` pins the active slot
+     - the segment's pieces run to their end on both images and drop the reports they find from the reset on, its record leaves with ``FlagReset`` and releases both slot counts, the flow is closed and its next ``open`` pins the active slot
    * - tenant stopped while a bridge piece is parked or running
      - the bridge piece is discarded or ends with ``StImageErr`` like every piece of the tenant, and the record releases both slot counts when it leaves
    * - malformed line of the old image read by a bridge piece
@@ -1700,24 +1776,36 @@ Errors
   counted in their records, its records carry ``FlagRingErr``, and
   ``RegIrqStatus`` bit 2 is set. Bursts already issued when the error
   response arrives still complete on the bus, but their reports count as
-  dropped whatever their own response, and the head stays at the start of
-  the failed burst, so no report counted as written lies beyond the head.
+  dropped whatever their own response (until a tenant reset, see below), and
+  the head stays at the start of the failed burst, so no report counted as
+  written lies beyond the head.
   The ring stays disabled until a tenant reset.
 - Reports of a tenant whose ring is disabled by ``ring_en``, and reports still
   queued when the tenant is reset, are dropped and counted in the same way,
-  without ``FlagRingErr``. After a tenant reset the tenant's new reports wait
-  until every report of before the reset is written or dropped.
+  without ``FlagRingErr``. So are the reports that pieces of segments of
+  before a tenant reset find after it. After a tenant reset the tenant's new
+  reports wait until every report of before the reset is written or dropped.
+- A tenant reset clears the ring error. Ring bursts issued before the reset
+  still complete, and a response that comes after the reset counts by its
+  own result alone: OKAY counts the burst's reports as written and an error
+  as dropped, even when an earlier burst failed before the reset. Such a
+  response moves neither the new head nor the ring error. A burst's reports
+  are counted once either way, because a failed burst's reports are moved
+  to the dropped counts only at its own response.
 - These drops are counted in bulk. A ring error, a clear of ``ring_en`` or a
   tenant reset moves the entries of the tenant's report queue, and for a ring
-  error those of the failed and of the later outstanding bursts, into the
-  dropped counts of their segments once. That costs one step per entry, at
+  error those of the failed burst and of the later bursts answered before a
+  tenant reset, into the dropped counts of their segments once. That costs one step per entry, at
   most ``RptQueueDepth`` entries plus the entries of eight bursts, on a path
   of its own and never on the piece-end channel. After that the lanes drop
   the tenant's reports as they find them and count them per piece (see
-  Collection), so no later report costs a step of its own. A tenant with a
-  failed or disabled ring therefore takes no more of the report path and the
-  completion unit than its piece ends, however many reports it drops, and
-  the other tenants keep their report shares and their completion latency.
+  Collection), so no later report costs a step of its own. The lanes treat
+  the pieces of segments of before a tenant reset the same way from the
+  reset on. A tenant with a failed or disabled ring, or with pieces of
+  before a reset still running, therefore takes no more of the report path
+  and the completion unit than its piece ends, however many reports it
+  drops, and the other tenants keep their report shares and their
+  completion latency.
 - An error response on an image read fails the load with ``CmdDmaErr``. The
   tenant keeps its active image.
 
@@ -1741,6 +1829,10 @@ After release the master takes any B response or R beat for which it has no
 outstanding transaction and ignores it, so a host memory that completes old
 transactions late does no harm. Ring entries written before the reset and
 records not yet sent are lost, and software restarts every ring from head 0.
+
+A tenant reset (see Commands) restarts one tenant and leaves the others
+running. Its effect on the tenant's records is given in Records across a
+tenant reset.
 
 Ordering
 --------
