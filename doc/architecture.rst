@@ -532,24 +532,61 @@ built.
 Back end
 --------
 
-- The report path takes one report or marker per cycle from the lanes and
-  holds a tenant while fewer than NumLanes entries of its 32-entry queue are
-  free. Markers take the tenant's enqueued count as their snapshot.
-- In stall mode a context of a held tenant stops at the start of its next
-  output. In truncate mode the output walker reads the hold again for every
-  report. While the tenant is held, a truncating context withdraws its offer,
-  counts the IDs left in its current list line as dropped and reads the rest
-  of the match list only to count its IDs, which drops the rest of that list
-  in the lane. Its next output is decided afresh at its start. The rest of
-  the list still costs its list-line reads, because the count must be exact
-  and a list line does not give the number of IDs after it.
-- The walker registers its view of the hold per context, off the path from
-  the report path to the lane's offer. An entry counts in the occupancy from
-  the cycle after its take and the hold is registered from the occupancy, so
-  a truncating tenant adds at most two reports after the take that crosses
-  the hold level (NumLanes free entries). The report path takes one report
-  per cycle, the queue of a truncating tenant never becomes full, and its
-  entries are taken as soon as the lane choice picks them.
+Reports and piece-end markers cross from the lanes to the report path
+through a register in each direction, so no path runs from one lane through
+the choice among lanes and back into a lane.
+
+- Every cycle, a lane's output walker chooses one of its contexts and
+  registers that context's next report or marker as the lane's offer.
+  ``imd_report_take`` chooses one lane from the registered offers of all
+  lanes and registers the take, together with the taken report. The lane
+  sees the take one cycle later and applies it to the context of the offer
+  it made a cycle before, which it keeps for that purpose. The lane's offer
+  may change in every cycle, and a report is never withdrawn, because an
+  offer that is not taken simply gives way to the next choice.
+- The offer that a lane registers in the cycle of a take was chosen before
+  the lane knew of the take, so it may repeat the report just taken. The
+  take therefore never takes a lane in the cycle after taking it. In the
+  cycle a take reaches the lane, the walker chooses as if the taken report
+  were gone, so a lane can be taken every second cycle. Two or more lanes
+  with reports or markers give one take per cycle, and a lone lane gives one
+  take every two cycles.
+- The walker's choice among its contexts is round robin and moves past
+  every context it offers, so a context whose offer is refused never hides
+  another context's. An offer made in the cycle after a take does not count
+  as a turn, because it cannot be taken. Without that exception two busy
+  contexts would alternate in step with the take and one of them would only
+  ever be offered in the cycles the lane cannot be taken.
+- A context does not drop reports in a cycle its report is on offer, because
+  that offer may be taken in the same cycle. The walker leaves a context
+  that is to drop out of its next choice, and the context drops one cycle
+  later, after the take of its last offer is known, so no report is both
+  taken and dropped. A marker is offered only once every report of its
+  context has been taken or dropped.
+- The walker registers each context's view of the hold, the ring-off bit and
+  the tenant reset, off the path from the report path to the lane's offer.
+  A context of a held tenant makes no offer. In stall mode it waits with its
+  report, and in truncate mode it drops the rest of its output. The take
+  never has to refuse an entry for lack of room, because of the hold level
+  below.
+- An entry counts in its tenant's occupancy from the second cycle after its
+  take, the hold is registered from the occupancy, the walker registers the
+  hold and then registers its offer. An entry taken in cycle y was therefore
+  offered while the hold of cycle y-2 was clear, which reflects the takes up
+  to cycle y-4. Since one entry is taken per cycle, at most four entries of
+  the tenant (taken in cycles y-3 to y) are added to an occupancy at or
+  below the hold level. A tenant is held while more than RptQueueDepth - 4
+  entries are used (28 of 32), so its queue never overflows. The
+  ``queue_no_overflow`` assertion of ``imd_report`` checks it and
+  ``make formal`` proves it in ``report_queue``.
+- Markers take the tenant's enqueued count as their snapshot.
+- In truncate mode the walker reads the hold again for every report. While
+  the tenant is held, a truncating context counts the IDs left in its current
+  list line as dropped and reads the rest of the match list only to count its
+  IDs, which drops the rest of that list in the lane. Its next output is
+  decided afresh at its start. The rest of the list still costs its list-line
+  reads, because the count must be exact and a list line does not give the
+  number of IDs after it.
 - A tenant whose ring has failed or is disabled has its reports dropped in
   the lanes. The report path gives every lane a drop bit per tenant, taken
   from the same registers as the ring state of the take, and a context of
@@ -560,6 +597,23 @@ Back end
   refuses every entry of a tenant whose ring is off, and also waits in the
   cycle before a ring change, so no entry is taken that the lanes should
   have dropped.
+- A piece is stale when its tenant has been reset since the piece was
+  admitted. Ingress stamps every piece with its tenant's reset generation,
+  and ``imd_top`` compares it with the tenant's current generation beside
+  each dispatch (``disp_stale``). The walker keeps a stale bit per context,
+  set at dispatch from that comparison and set when the tenant's reset pulse
+  comes while the piece runs, including the cycle of its dispatch. A stale
+  context drops and counts its reports as a context of a ring-off tenant
+  does, in either mode and without ``FlagTrunc``, and its marker still goes
+  to the report path, so the record can leave.
+- No report of a stale piece reaches the report queue. The take refuses
+  every entry of a tenant in the cycle of its reset pulse, and the tenant is
+  held and refused from the next cycle until its reports of before the reset
+  are resolved, which covers the offers registered before the lanes saw the
+  pulse. An entry taken in the cycle before the pulse is still in the take
+  register during the pulse. The report path does not enqueue it, and its
+  lane, which sees the take and the pulse in the same cycle, counts it as
+  dropped.
 - A marker carries the reports the piece wrote to the queue, those it
   dropped, and whether it dropped one for a hold, which sets ``FlagTrunc``.
 - Once a ring burst of a tenant fails, the later responses of its bursts
@@ -589,8 +643,8 @@ Back end
 - The queue RAM is written one cycle after the take, so the write pointer
   select ends in flops and not at the macro's address pins. A queue read
   leaves the occupancy one cycle after its issue, which keeps the burst FIFO
-  out of the full and hold decisions. Both only make the hold later to
-  release, never earlier.
+  out of the hold decision. Both only make the hold later to release, never
+  earlier.
 - The DMA keeps at most eight ring bursts and four image reads outstanding,
   and ignores any response for which it has nothing outstanding.
 - The completion unit keeps each tenant's records as a linked list in arrival

@@ -1005,11 +1005,13 @@ Collection
 ~~~~~~~~~~
 
 The report path takes at most one report or piece-end marker per cycle from
-the lanes. Each tenant has a deficit counted in reports. A lane whose offer
-belongs to a tenant with a positive deficit is taken before every other lane,
-and lanes of equal standing are taken round robin. Every report taken costs
-its tenant one. Markers are weighed like the reports of their tenant but cost
-nothing.
+the lanes, and from one lane at most every second cycle. Reports from two or
+more lanes are therefore collected at one per cycle, and a tenant whose
+reports all come from one lane gets at most one every two cycles. Each tenant
+has a deficit counted in reports. A lane whose offer belongs to a tenant with
+a positive deficit is taken before every other lane, and lanes of equal
+standing are taken round robin. Every report taken costs its tenant one.
+Markers are weighed like the reports of their tenant but cost nothing.
 
 When lanes ask and none of their tenants has a positive deficit, one of them
 is taken round robin and a refill starts. A refill adds twice its quantum
@@ -1025,7 +1027,8 @@ An idle tenant therefore keeps at most two quanta. Tenants whose lanes keep
 offering reports share the collected reports in proportion to their quanta,
 whatever the number of lanes each one occupies. A tenant that offers fewer
 reports than its share has every one of them taken, and the rest of its share
-goes to the others in proportion to their quanta.
+goes to the others in proportion to their quanta. A tenant on one lane counts
+as offering one report every two cycles.
 
 A tenant whose ring has failed or is disabled offers only its piece-end
 markers. Its lanes drop its reports as they find them and count them in the
@@ -1061,15 +1064,17 @@ a quantum of entries. At most eight ring bursts are outstanding.
 Stall and truncate
 ~~~~~~~~~~~~~~~~~~
 
-A tenant is held while its report queue (``RptQueueDepth`` entries) has fewer
-than ``NumLanes`` free entries, so a report already offered by every lane
-still fits. Each tenant chooses in ``RegTCtrl`` bit 1 what a hold does to its
-contexts.
+A tenant is held while fewer than four entries of its report queue
+(``RptQueueDepth`` entries) are free. The four entries hold the reports that
+the lanes offered before they saw the hold, so the queue never overflows.
+Each tenant chooses in ``RegTCtrl`` bit 1 what a hold does to its contexts.
 
-In stall mode (bit 1 clear) a context of a held tenant stops at its next
-output and resumes once ring credits return. No report is lost. A tenant
-whose ring has failed or is disabled is never stalled, so its stopped
-contexts resume and drop their reports (see Collection).
+In stall mode (bit 1 clear) a context of a held tenant stops before its next
+report, whether or not it is in the middle of an output, and resumes once
+ring credits return. No report is lost, and a stopped context does not keep
+the lane from offering the reports of other tenants. A tenant whose ring has
+failed or is disabled is never stalled, so its stopped contexts resume and
+drop their reports (see Collection).
 
 In truncate mode (bit 1 set) a context never waits for ring credits or queue
 space. The hold is checked for every report of an output, in list order,
@@ -1099,6 +1104,14 @@ verification checks the following, which hold whatever the timing.
 
 A tenant is also held after a tenant reset until every report of before the
 reset is written or dropped.
+
+A piece of a tenant that is reset while the piece runs, or that was admitted
+before the reset and runs after it, drops every report that is not in its
+tenant's report queue when the reset comes, in either mode, and counts it as
+dropped in its segment's record without ``FlagTrunc``. A context stopped in
+stall mode resumes and drops. No report of such a piece is written to the ring
+after the reset (see Completion records for how software tells such records
+apart).
 
 Completion records
 ------------------
