@@ -550,7 +550,9 @@ the choice among lanes and back into a lane.
   cycle a take reaches the lane, the walker chooses as if the taken report
   were gone, so a lane can be taken every second cycle. Two or more lanes
   with reports or markers give one take per cycle, and a lone lane gives one
-  take every two cycles.
+  take every two cycles. ``make test-report_unit`` measures 0.500 takes per
+  cycle for one busy lane and 1.000 for two, over 2,000 cycles each with
+  bench lanes that offer whenever they may.
 - The walker's choice among its contexts is round robin and moves past
   every context it offers, so a context whose offer is refused never hides
   another context's. An offer made in the cycle after a take does not count
@@ -563,22 +565,28 @@ the choice among lanes and back into a lane.
   later, after the take of its last offer is known, so no report is both
   taken and dropped. A marker is offered only once every report of its
   context has been taken or dropped.
-- The walker registers each context's view of the hold, the ring-off bit and
-  the tenant reset, off the path from the report path to the lane's offer.
-  A context of a held tenant makes no offer. In stall mode it waits with its
-  report, and in truncate mode it drops the rest of its output. The take
+- The walker registers each context's view of the hold, the post-reset hold,
+  the ring-off bit and the tenant reset, off the path from the report path
+  to the lane's offer. A context of a held tenant makes no offer. In stall
+  mode it waits with its report, and in truncate mode it drops the rest of
+  its output. During the post-reset hold it waits in either mode. The take
   never has to refuse an entry for lack of room, because of the hold level
   below.
-- An entry counts in its tenant's occupancy from the second cycle after its
-  take, the hold is registered from the occupancy, the walker registers the
-  hold and then registers its offer. An entry taken in cycle y was therefore
-  offered while the hold of cycle y-2 was clear, which reflects the takes up
-  to cycle y-4. Since one entry is taken per cycle, at most four entries of
-  the tenant (taken in cycles y-3 to y) are added to an occupancy at or
-  below the hold level. A tenant is held while more than RptQueueDepth - 4
-  entries are used (28 of 32), so its queue never overflows. The
-  ``queue_no_overflow`` assertion of ``imd_report`` checks it and
-  ``make formal`` proves it in ``report_queue``.
+- An entry taken in cycle y is in the take register in cycle y+1 and counts
+  in the occupancy register from cycle y+2. The held register is loaded from
+  the occupancy's next value, so it too reflects the takes up to cycle y
+  from cycle y+2 on. The walker registers the held bit per context, which it
+  sees from cycle y+3, and chooses its offer from that register into the
+  offer register, which the take sees from cycle y+4. Turned around, an
+  entry taken in cycle y was offered on the takes up to cycle y-4, so four
+  entries of a tenant (taken in cycles y-3 to y) can be added to an
+  occupancy at the hold level. A tenant is held while more than
+  RptQueueDepth - 5 entries are used (27 of 32), so at most 31 entries are
+  ever used and one entry is a margin. The take does not check for room. The
+  ``enq_with_room`` and ``entry_kept_until_read`` assertions of
+  ``imd_report`` check that no entry is written over an unread one, and
+  ``make formal`` proves them in ``report_queue`` with lanes that offer on a
+  hold two cycles old.
 - Markers take the tenant's enqueued count as their snapshot.
 - In truncate mode the walker reads the hold again for every report. While
   the tenant is held, a truncating context counts the IDs left in its current
@@ -607,13 +615,29 @@ the choice among lanes and back into a lane.
   does, in either mode and without ``FlagTrunc``, and its marker still goes
   to the report path, so the record can leave.
 - No report of a stale piece reaches the report queue. The take refuses
-  every entry of a tenant in the cycle of its reset pulse, and the tenant is
-  held and refused from the next cycle until its reports of before the reset
-  are resolved, which covers the offers registered before the lanes saw the
-  pulse. An entry taken in the cycle before the pulse is still in the take
-  register during the pulse. The report path does not enqueue it, and its
-  lane, which sees the take and the pulse in the same cycle, counts it as
-  dropped.
+  every entry of a tenant in the cycle of its reset pulse and in the cycle
+  after it, whatever is pending, because the offers of those two cycles were
+  chosen before the lanes saw the pulse. The second cycle is covered by the
+  post-reset hold, which starts in the cycle after the pulse in every case
+  and refuses the tenant's entries while it lasts. An entry taken in the
+  cycle before the pulse is still in the take register during the pulse. The
+  report path does not enqueue it, and its lane, which sees the take and the
+  pulse in the same cycle, counts it as dropped.
+- The post-reset hold (``rebase_q``) lasts until the tenant's acknowledged
+  count reaches its enqueued count at the pulse, that is until every entry
+  queued before the reset has been written with an OKAY response or counted
+  as dropped by the completion unit. The lanes see it in the hold bit and
+  also in a bit of its own (``tenant_wait``). While that bit is set a
+  truncating context waits instead of dropping, so a truncating tenant drops
+  no new report because of the reset.
+- A ring burst is issued when stage 2 of the burst schedule fires it. Its
+  ring address, its length and its queue entries are fixed then, and the
+  tenant's read pointer moves past them, even though the address handshake
+  on the AXI master may come later. A reset pulse kills a burst of the
+  tenant in stage 2 that has not fired. The flush at the reset then covers
+  exactly the entries from the read pointer to the write pointer, so an
+  entry is either in an issued burst, written to the old ring position and
+  resolved by its response, or walked as a drop, never both.
 - A marker carries the reports the piece wrote to the queue, those it
   dropped, and whether it dropped one for a hold, which sets ``FlagTrunc``.
 - Once a ring burst of a tenant fails, the later responses of its bursts
@@ -635,11 +659,18 @@ the choice among lanes and back into a lane.
   increment in the same cycle. The cost is one transfer per such report,
   once per ring error, ring disable or tenant reset, at most RptQueueDepth
   plus the entries of eight bursts.
-- The lane choice is weighted by a deficit per tenant in reports, kept in its
-  own unit (``imd_report_take``). A per-tenant credit bit is registered, so
-  each lane looks up one bit of its offer's tenant, and the choice falls back
-  to all asking lanes when no lane has credit. The charge and the refill are
-  applied one cycle late, which is why a deficit can fall below zero.
+- The lane choice is weighted by a deficit per tenant in reports, kept in
+  its own unit (``imd_report_take``). A per-tenant credit bit is registered,
+  so each lane looks up one bit of its offer's tenant, and the choice falls
+  back to all asking lanes when no lane has credit. Every take is charged,
+  also a fallback take, and a deficit is clipped at minus two quanta minus 4
+  only. A fallback take happens while a credited lane is passed over in the
+  cycle after its take, and charging it lets a tenant alone on one lane
+  reach its share against a tenant on many lanes, which would otherwise take
+  every other cycle for free. For the same reason a lane passed over in the
+  cycle after its take counts as asking when the take decides whether a
+  refill starts. The charge and the refill are applied one cycle late, which
+  is another reason a deficit can fall below zero.
 - The queue RAM is written one cycle after the take, so the write pointer
   select ends in flops and not at the macro's address pins. A queue read
   leaves the occupancy one cycle after its issue, which keeps the burst FIFO

@@ -1014,21 +1014,24 @@ standing are taken round robin. Every report taken costs its tenant one.
 Markers are weighed like the reports of their tenant but cost nothing.
 
 When lanes ask and none of their tenants has a positive deficit, one of them
-is taken round robin and a refill starts. A refill adds twice its quantum
+is taken round robin and a refill starts. A lane taken in the cycle before
+counts as asking for this rule, with the tenant of its offer, because it
+cannot be taken in that cycle. A refill adds twice its quantum
 (``rpt_quantum``, 0 counts as 1) to every tenant's deficit and clips the sum
-at two quanta. The refill is twice the quantum because refills come at most
-every third cycle, and a refill of one quantum would let a tenant on many
-lanes take more than its share at small quanta. It takes effect two cycles after it starts, and no refill
-starts in the cycle after another. Reports taken before a refill takes effect
-are charged as well, and a deficit never falls below -4. Deficits are zero
-after reset and are not changed by a tenant reset.
+at two quanta. It takes effect two cycles after it starts, and no refill
+starts in the cycle after another, so refills come at most every second cycle.
+The refill is twice the quantum because a refill of one quantum would let a
+tenant on many lanes take more than its share at small quanta. Every report
+taken costs its tenant one, also one taken while its tenant has no positive
+deficit, and a deficit never falls below minus two quanta minus 4. Deficits
+are zero after reset and are not changed by a tenant reset.
 
 An idle tenant therefore keeps at most two quanta. Tenants whose lanes keep
 offering reports share the collected reports in proportion to their quanta,
 whatever the number of lanes each one occupies. A tenant that offers fewer
 reports than its share has every one of them taken, and the rest of its share
 goes to the others in proportion to their quanta. A tenant on one lane counts
-as offering one report every two cycles.
+as offering one report or marker every two cycles.
 
 A tenant whose ring has failed or is disabled offers only its piece-end
 markers. Its lanes drop its reports as they find them and count them in the
@@ -1064,10 +1067,11 @@ a quantum of entries. At most eight ring bursts are outstanding.
 Stall and truncate
 ~~~~~~~~~~~~~~~~~~
 
-A tenant is held while fewer than four entries of its report queue
-(``RptQueueDepth`` entries) are free. The four entries hold the reports that
-the lanes offered before they saw the hold, so the queue never overflows.
-Each tenant chooses in ``RegTCtrl`` bit 1 what a hold does to its contexts.
+A tenant is held while fewer than five entries of its report queue
+(``RptQueueDepth`` entries) are free. Four of them hold the reports that the
+lanes can still offer before they see the hold, and one is a margin, so the
+queue never overflows. Each tenant chooses in ``RegTCtrl`` bit 1 what a hold
+does to its contexts.
 
 In stall mode (bit 1 clear) a context of a held tenant stops before its next
 report, whether or not it is in the middle of an output, and resumes once
@@ -1102,8 +1106,12 @@ verification checks the following, which hold whatever the timing.
   end at their own rate, so its node reads reach the walk's count for every
   segment it has sent, while records wait for the reports already queued.
 
-A tenant is also held after a tenant reset until every report of before the
-reset is written or dropped.
+After a tenant reset the tenant is held as in stall mode, whatever its mode,
+from the cycle after the reset until every report that was in its report queue
+at the reset has been written or counted as dropped. A report counts as
+written once the OKAY response of its ring burst has come back. Contexts of
+the tenant's new pieces stop before their first report, and no new report is
+dropped for this hold.
 
 A piece of a tenant that is reset while the piece runs, or that was admitted
 before the reset and runs after it, drops every report that is not in its
@@ -1112,6 +1120,13 @@ dropped in its segment's record without ``FlagTrunc``. A context stopped in
 stall mode resumes and drops. No report of such a piece is written to the ring
 after the reset (see Completion records for how software tells such records
 apart).
+
+A ring burst counts as issued before a reset when the report path committed
+it, with its ring address and its entries, before the cycle of the reset. Such
+a burst is written to the ring even if its address handshake on ``m_axi``
+comes after the reset, and its response decides whether its reports count as
+written (see Errors). Every report in the queue at the reset that is not in
+such a burst is dropped and counted, and never written.
 
 Completion records
 ------------------

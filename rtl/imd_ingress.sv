@@ -13,6 +13,7 @@ module imd_ingress
     input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,  // stopped by a malformed image
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,  // one-cycle pulse
+    output rgen_t tenant_rgen_o[Cfg.NumTenants],  // generation of new segments
     // segment stream
     input seg_req_t s_seg_req_i,
     output seg_rsp_t s_seg_rsp_o,
@@ -367,6 +368,8 @@ module imd_ingress
   rgen_t                      rgen_q                                        [NumTenants];
   logic      [    UnrecW-1:0] unrec_q                                       [NumTenants];
   logic      [          31:0] bad_tenant_q;
+
+  assign tenant_rgen_o = rgen_q;
 
   // BEAT PROCESSING
   logic                       tenant_ok;

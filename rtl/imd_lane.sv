@@ -7,11 +7,14 @@ module imd_lane import imd_pkg::*; #(
   input  logic        clk_i,
   input  logic        rst_ni,
   input  logic [Cfg.NumTenants-1:0] tenant_held_i,   // report queue full, stall mode
+  input  logic [Cfg.NumTenants-1:0] tenant_wait_i,   // held after a reset, truncation waits
   input  logic [Cfg.NumTenants-1:0] tenant_drop_i,   // ring off, reports dropped
   input  logic [Cfg.NumTenants-1:0] tenant_stop_i,
+  input  logic [Cfg.NumTenants-1:0] tenant_reset_i,  // pulse, pieces running become stale
   // dispatch
   input  logic        disp_valid_i,
   input  dispatch_t   disp_i,
+  input  logic        disp_stale_i,    // piece admitted before a tenant reset
   output logic        disp_ready_o,
   output logic [CtxW:0] busy_o,
   // rule memory: offer in cycle t, grant in t+2, response in t+5
@@ -27,7 +30,8 @@ module imd_lane import imd_pkg::*; #(
   output logic        rel_valid_o,
   output block_t      rel_block_o,
   input  logic        rel_ready_i,
-  // reports and piece-end markers, offer may change every cycle
+  // reports and piece-end markers: registered offer, the take answers the
+  // offer of the cycle before
   output logic        rpt_valid_o,
   output lane_rpt_t   rpt_o,
   input  logic        rpt_take_i,
@@ -112,6 +116,9 @@ module imd_lane import imd_pkg::*; #(
   end
 
   // DISPATCH
+  // A reset pulse in the cycle of a dispatch makes the piece stale too,
+  // because its generation is the one the pulse ends.
+  logic               disp_stale;
   logic [ NumCtx-1:0] free;
   logic [ NumCtx-1:0] disp_take;
   logic [CtxIdxW-1:0] disp_ctx;
@@ -132,6 +139,8 @@ module imd_lane import imd_pkg::*; #(
     end
     disp_ready_o = (free != '0);
   end
+
+  assign disp_stale = disp_stale_i || tenant_reset_i[TenIdxW'(disp_i.piece.tenant)];
 
   always_comb begin
     disp_take = '0;
@@ -423,14 +432,17 @@ module imd_lane import imd_pkg::*; #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tenant_held_i   (tenant_held_i),
+      .tenant_wait_i   (tenant_wait_i),
       .tenant_drop_i   (tenant_drop_i),
       .tenant_stop_i   (tenant_stop_i),
+      .tenant_reset_i  (tenant_reset_i),
       .ctx_tenant_i    (ctx_tenant),
       .ctx_rec_i       (ctx_rec),
       .ctx_flow_i      (ctx_flow),
       .ctx_seq_i       (ctx_seq),
       .ctx_trunc_i     (ctx_trunc),
       .clear_i         (disp_take),
+      .clear_stale_i   (disp_stale),
       .start_valid_i   (ow_start),
       .start_ctx_i     (next_q.ctx),
       .start_ids_i     (out_node.ids),

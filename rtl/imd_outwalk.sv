@@ -8,8 +8,10 @@ module imd_outwalk
     input logic clk_i,
     input logic rst_ni,
     input logic [Cfg.NumTenants-1:0] tenant_held_i,
+    input logic [Cfg.NumTenants-1:0] tenant_wait_i,  // held after a reset, truncation waits
     input logic [Cfg.NumTenants-1:0] tenant_drop_i,  // ring off, reports dropped here
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,
+    input logic [Cfg.NumTenants-1:0] tenant_reset_i,
     // context fields
     input tenant_t ctx_tenant_i[NumCtx],
     input rec_t ctx_rec_i[NumCtx],
@@ -17,6 +19,7 @@ module imd_outwalk
     input seq_t ctx_seq_i[NumCtx],
     input logic [NumCtx-1:0] ctx_trunc_i,
     input logic [NumCtx-1:0] clear_i,  // piece dispatched
+    input logic clear_stale_i,  // dispatched piece is of before a tenant reset
     // output event, node fields as read
     input logic start_valid_i,
     input ctx_t start_ctx_i,
@@ -45,7 +48,7 @@ module imd_outwalk
     input logic [NumCtx-1:0] end_i,
     input status_e end_status_i[NumCtx],
     output logic [NumCtx-1:0] marker_done_o,
-    // reports and markers
+    // reports and markers, the take answers the offer of the cycle before
     output logic rpt_valid_o,
     output lane_rpt_t rpt_o,
     input logic rpt_take_i
@@ -78,8 +81,10 @@ module imd_outwalk
   off_t offset_q[NumCtx];
   logic [NumCtx-1:0] drop_q;  // rest of the output dropped
   logic [NumCtx-1:0] drop_for_hold_q;  // and that for a hold
-  logic [NumCtx-1:0] drop_now_q;  // ring off, or held in truncate mode
-  logic [NumCtx-1:0] drop_hold_q;  // held in truncate mode, ring on
+  logic [NumCtx-1:0] drop_now_q;  // ring off, stale, or held in truncate mode
+  logic [NumCtx-1:0] drop_hold_q;  // held in truncate mode, ring on, not stale
+  logic [NumCtx-1:0] mute_q;  // offers no report: ring off, stale or held
+  logic [NumCtx-1:0] stale_q;  // tenant reset since the piece was admitted
   logic [NumCtx-1:0] trunc_q;  // a report of the piece dropped for a hold
   logic [NumCtx-1:0] more_q;  // a list line follows
   line_t line_q[NumCtx];
@@ -138,55 +143,115 @@ module imd_outwalk
   end
 
   // REPORT SELECTION
-  logic [ NumCtx-1:0] rpt_req;
-  logic [ NumCtx-1:0] rpt_gnt;
-  logic [CtxIdxW-1:0] rpt_idx;
-  logic               rpt_any;
-  logic [ NumCtx-1:0] marker_req;
+  // The offer is registered, and the take comes back registered one cycle
+  // after the offer it answers. The context of that offer is kept in
+  // sent_ctx_q. A context whose take arrives now is chosen with its next
+  // report. The report path never takes the lane in the cycle after a take,
+  // because the offer of that cycle was chosen before the take was known.
+  logic                        offer_valid_q;
+  lane_rpt_t                   offer_q;
+  ctx_t                        offer_ctx_q;
+  logic                        sent_valid_q;
+  logic                        sent_marker_q;
+  ctx_t                        sent_ctx_q;
+  logic      [NumCtx-1:0]      taken;
+  logic      [NumCtx-1:0]      on_offer;
+  logic      [NumCtx-1:0]      reset_now;
+  logic      [NumCtx-1:0]      kept;  // entry taken and queued
+  logic      [NumCtx-1:0]      lost;  // entry taken in its tenant's reset cycle, not queued
+  logic      [NumCtx-1:0][3:0] idx_next;
+  logic      [NumCtx-1:0][3:0] left;  // IDs of the slot not taken
+  logic      [NumCtx-1:0]      rpt_req;
+  logic      [NumCtx-1:0]      marker_req;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      marker_req[c] = (phase_q[c] == OwIdle) && end_i[c] && !marker_done_q[c];
-      rpt_req[c] = ((phase_q[c] == OwEmit) && (idx_q[c] < n_q[c]) && !drop_now_q[c])
+      taken[c] = rpt_take_i && (32'(sent_ctx_q) == c);
+      on_offer[c] = offer_valid_q && (32'(offer_ctx_q) == c);
+      reset_now[c] = tenant_reset_i[TenIdxW'(ctx_tenant_i[c])];
+      kept[c] = taken[c] && !sent_marker_q && !reset_now[c];
+      lost[c] = taken[c] && !sent_marker_q && reset_now[c];
+      idx_next[c] = idx_q[c] + 4'(taken[c] && !sent_marker_q);
+      left[c] = n_q[c] - idx_next[c];
+      marker_req[c] = (phase_q[c] == OwIdle) && end_i[c] && !marker_done_q[c] && !taken[c];
+      rpt_req[c] = ((phase_q[c] == OwEmit) && (idx_next[c] < n_q[c]) && !mute_q[c])
                    || marker_req[c];
     end
   end
 
-  // The offer may change every cycle, so the pointer moves on every cycle and
-  // an entry the report path skips never hides another context's entry.
-  imd_rr_arb #(
-      .N(NumCtx)
-  ) u_rpt_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (rpt_req),
-      .accept_i(1'b1),
-      .gnt_o   (rpt_gnt),
-      .idx_o   (rpt_idx),
-      .valid_o (rpt_any)
-  );
+  // The round robin moves past every context offered, so a refused offer
+  // never hides another context's. An offer made in the cycle after a take
+  // cannot be taken and does not count as a turn. Without that, two busy
+  // contexts would alternate in step with the takes and one of them would
+  // only be offered in the cycles the report path skips the lane.
+  logic [ NumCtx-1:0] turn_q;  // contexts after the last one offered
+  logic [ NumCtx-1:0] turn_prev_q;  // the same before that offer
+  logic [ NumCtx-1:0] turn;
+  logic [ NumCtx-1:0] turn_req;
+  logic [ NumCtx-1:0] pick;
+  logic [CtxIdxW-1:0] pick_idx;
+  logic               pick_any;
+
+  assign turn = rpt_take_i ? turn_prev_q : turn_q;
+  assign turn_req = rpt_req & turn;
+  assign pick = (turn_req != '0) ? (turn_req & (~turn_req + 1'b1)) : (rpt_req & (~rpt_req + 1'b1));
+  assign pick_any = (rpt_req != '0);
 
   always_comb begin
-    rpt_o        = '0;
-    rpt_o.tenant = ctx_tenant_i[rpt_idx];
-    rpt_o.rec    = ctx_rec_i[rpt_idx];
-    rpt_o.flow   = ctx_flow_i[rpt_idx];
-    rpt_o.seq    = ctx_seq_i[rpt_idx];
-    if (marker_req[rpt_idx]) begin
-      rpt_o.kind      = RptMarker;
-      rpt_o.n_reports = n_reports_q[rpt_idx];
-      rpt_o.n_drops   = n_drops_q[rpt_idx];
-      rpt_o.trunc     = trunc_q[rpt_idx];
-      rpt_o.status    = end_status_i[rpt_idx];
-    end else begin
-      rpt_o.kind   = RptEntry;
-      rpt_o.rule   = ids_q[rpt_idx][idx_q[rpt_idx][2:0]];
-      rpt_o.offset = offset_q[rpt_idx];
-      rpt_o.status = StOk;
+    pick_idx = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (pick[c]) begin
+        pick_idx = CtxIdxW'(c);
+      end
     end
   end
 
-  assign rpt_valid_o = rpt_any;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q        <= '1;
+      turn_prev_q   <= '1;
+      offer_valid_q <= 1'b0;
+      offer_q       <= '0;
+      offer_ctx_q   <= '0;
+      sent_valid_q  <= 1'b0;
+      sent_marker_q <= 1'b0;
+      sent_ctx_q    <= '0;
+    end else begin
+      turn_prev_q <= turn;
+      if (pick_any) begin
+        turn_q <= ~((pick << 1) - 1'b1);
+      end else begin
+        turn_q <= turn;
+      end
+
+      offer_valid_q  <= pick_any;
+      offer_ctx_q    <= ctx_t'(pick_idx);
+      offer_q        <= '0;
+      offer_q.tenant <= ctx_tenant_i[pick_idx];
+      offer_q.rec    <= ctx_rec_i[pick_idx];
+      offer_q.flow   <= ctx_flow_i[pick_idx];
+      offer_q.seq    <= ctx_seq_i[pick_idx];
+      if (marker_req[pick_idx]) begin
+        offer_q.kind      <= RptMarker;
+        offer_q.n_reports <= n_reports_q[pick_idx];
+        offer_q.n_drops   <= n_drops_q[pick_idx];
+        offer_q.trunc     <= trunc_q[pick_idx];
+        offer_q.status    <= end_status_i[pick_idx];
+      end else begin
+        offer_q.kind   <= RptEntry;
+        offer_q.rule   <= ids_q[pick_idx][idx_next[pick_idx][2:0]];
+        offer_q.offset <= offset_q[pick_idx];
+        offer_q.status <= StOk;
+      end
+
+      sent_valid_q  <= offer_valid_q;
+      sent_marker_q <= (offer_q.kind == RptMarker);
+      sent_ctx_q    <= offer_ctx_q;
+    end
+  end
+
+  assign rpt_valid_o = offer_valid_q;
+  assign rpt_o       = offer_q;
 
   // CONTEXT OUTPUTS
   always_comb begin
@@ -199,29 +264,38 @@ module imd_outwalk
   end
 
   // UNROLL
-  logic [NumCtx-1:0] taken;
   logic [NumCtx-1:0] held;
+  logic [NumCtx-1:0] trunc_now;  // held in truncate mode, outside the post-reset hold
+  logic [NumCtx-1:0] hold_drop;  // rest of the output dropped for a hold, not stale
 
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      taken[c] = rpt_take_i && rpt_any && rpt_gnt[c];
-      held[c]  = tenant_held_i[TenIdxW'(ctx_tenant_i[c])];
+      held[c] = tenant_held_i[TenIdxW'(ctx_tenant_i[c])];
+      trunc_now[c] = ctx_trunc_i[c] && held[c] && !tenant_wait_i[TenIdxW'(ctx_tenant_i[c])];
+      hold_drop[c] = drop_for_hold_q[c] && !stale_q[c];
     end
   end
 
-  // The drop view is registered per context, off the path from the report
-  // path's hold to the lane's offer. A truncating tenant then adds at most
-  // two reports to its queue after the hold level is crossed.
+  // The views of the hold, the ring state and the tenant reset are
+  // registered per context, off the path from the report path to the
+  // lane's offer. An offer is therefore chosen on a hold two cycles old,
+  // which the report path's hold level allows for.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_now_q  <= '0;
       drop_hold_q <= '0;
+      mute_q      <= '0;
+      stale_q     <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCtx; c++) begin
         logic ring_off;
+        logic stale;
         ring_off = tenant_drop_i[TenIdxW'(ctx_tenant_i[c])];
-        drop_now_q[c]  <= ring_off || (ctx_trunc_i[c] && held[c]);
-        drop_hold_q[c] <= !ring_off && ctx_trunc_i[c] && held[c];
+        stale = clear_i[c] ? clear_stale_i : (stale_q[c] || reset_now[c]);
+        stale_q[c]     <= stale;
+        drop_now_q[c]  <= ring_off || stale || trunc_now[c];
+        drop_hold_q[c] <= !ring_off && !stale && trunc_now[c];
+        mute_q[c]      <= ring_off || stale || held[c];
       end
     end
   end
@@ -272,7 +346,7 @@ module imd_outwalk
                 prev_depth_q[c] <= start_depth_i;
                 lines_q[c] <= '0;
               end
-              if (taken[c]) begin
+              if (taken[c] && sent_marker_q) begin
                 marker_done_q[c] <= 1'b1;
               end
             end
@@ -281,7 +355,7 @@ module imd_outwalk
               if (tenant_stop_i[TenIdxW'(ctx_tenant_i[c])]) begin
                 phase_q[c] <= OwIdle;
                 n_q[c]     <= '0;
-              end else if (drop_now_q[c] || ctx_trunc_i[c] || !held[c]) begin
+              end else if (drop_now_q[c] || trunc_now[c] || !held[c]) begin
                 phase_q[c]         <= OwEmit;
                 drop_q[c]          <= drop_now_q[c];
                 drop_for_hold_q[c] <= drop_hold_q[c];
@@ -294,20 +368,21 @@ module imd_outwalk
             end
 
             OwEmit: begin
-              if (drop_now_q[c] && !drop_q[c]) begin
-                // the report in hand and the rest of the output
+              n_reports_q[c] <= n_reports_q[c] + count_t'(kept[c]);
+              idx_q[c]       <= idx_next[c];
+              // A context on offer does not drop, because the offer may be
+              // taken in this cycle. It is left out of the next choice and
+              // drops in the cycle after, once the take is known.
+              if (drop_now_q[c] && !drop_q[c] && !on_offer[c]) begin
                 drop_q[c]          <= 1'b1;
                 drop_for_hold_q[c] <= drop_hold_q[c];
-                n_drops_q[c]       <= n_drops_q[c] + count_t'(n_q[c]) - count_t'(idx_q[c]);
-                n_q[c]             <= idx_q[c];
-                trunc_q[c]         <= trunc_q[c] || (drop_hold_q[c] && (n_q[c] != idx_q[c]));
+                n_drops_q[c]       <= n_drops_q[c] + count_t'(left[c]) + count_t'(lost[c]);
+                n_q[c]             <= idx_next[c];
+                trunc_q[c]         <= trunc_q[c] || (drop_hold_q[c] && (left[c] != '0));
                 phase_q[c]         <= more_q[c] ? OwRead : OwIdle;
               end else begin
-                if (taken[c]) begin
-                  idx_q[c]       <= idx_q[c] + 4'd1;
-                  n_reports_q[c] <= n_reports_q[c] + 1'b1;
-                end
-                if ((idx_q[c] == n_q[c]) || (taken[c] && (idx_q[c] + 4'd1 == n_q[c]))) begin
+                n_drops_q[c] <= n_drops_q[c] + count_t'(lost[c]);
+                if (idx_next[c] == n_q[c]) begin
                   phase_q[c] <= more_q[c] ? OwRead : OwIdle;
                 end
               end
@@ -338,7 +413,7 @@ module imd_outwalk
                   if (drop_q[c]) begin
                     n_drops_q[c] <= n_drops_q[c] + count_t'(line_n_ids);
                     n_q[c]       <= '0;
-                    trunc_q[c]   <= trunc_q[c] || (drop_for_hold_q[c] && (line_n_ids != '0));
+                    trunc_q[c]   <= trunc_q[c] || (hold_drop[c] && (line_n_ids != '0));
                   end else begin
                     n_q[c] <= line_n_ids;
                   end
@@ -364,18 +439,51 @@ module imd_outwalk
   else $error("imd_outwalk: list line for context %0d that asked for none", line_ctx_i);
 
   take_only_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_take_i |-> rpt_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_take_i |-> sent_valid_q);
+
+  take_not_twice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_take_i |=> !rpt_take_i);
 
   take_only_reading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (read_take_i & ~read_o) == '0);
 
-  no_dropped_offer :
+  entry_taken_emitting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rpt_valid_o && (rpt_o.kind == RptEntry) |-> !drop_now_q[rpt_idx]);
+    rpt_take_i && !sent_marker_q |-> (phase_q[sent_ctx_q] == OwEmit)
+                                     && (idx_q[sent_ctx_q] < n_q[sent_ctx_q]));
+
+  // An offer the report path may take, that is one not made in the cycle
+  // after a take, is the context's next report and not one it dropped.
+  offer_is_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_valid_q && !rpt_take_i && (offer_q.kind == RptEntry)
+      |-> (phase_q[offer_ctx_q] == OwEmit) && !drop_q[offer_ctx_q]
+          && (idx_q[offer_ctx_q] < n_q[offer_ctx_q])
+          && (offer_q.rule == ids_q[offer_ctx_q][idx_q[offer_ctx_q][2:0]]));
 
   marker_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rpt_valid_o && (rpt_o.kind == RptMarker) |-> (phase_q[rpt_idx] == OwIdle));
+    offer_valid_q && !rpt_take_i && (offer_q.kind == RptMarker)
+      |-> (phase_q[offer_ctx_q] == OwIdle) && !marker_done_q[offer_ctx_q]
+          && (offer_q.n_reports == n_reports_q[offer_ctx_q])
+          && (offer_q.n_drops == n_drops_q[offer_ctx_q]));
+
+  // No entry of a stale piece is taken after the cycle of its reset pulse
+  logic sent_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_stale_q <= 1'b0;
+    end else begin
+      sent_stale_q <= offer_valid_q && stale_q[offer_ctx_q];
+    end
+  end
+
+  stale_never_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rpt_take_i && !sent_marker_q |-> !sent_stale_q)
+  else $error("imd_outwalk: entry of a stale piece taken");
+
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module imd_report
     input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,
     output logic [Cfg.NumTenants-1:0] tenant_held_o,
+    output logic [Cfg.NumTenants-1:0] tenant_wait_o,  // held after a reset, no truncation
     output logic [Cfg.NumTenants-1:0] tenant_drop_o,  // ring off, lanes drop the reports
     // lanes
     input logic rpt_valid_i[Cfg.NumLanes],
@@ -42,7 +43,6 @@ module imd_report
 );
 
   localparam int unsigned NumT = Cfg.NumTenants;
-  localparam int unsigned NumL = Cfg.NumLanes;
   localparam int unsigned QDepth = Cfg.RptQueueDepth;
   localparam int unsigned QIdxW = $clog2(QDepth);
   localparam int unsigned QPtrW = QIdxW + 1;
@@ -63,9 +63,12 @@ module imd_report
   localparam int unsigned BeatCntW = $clog2(BeatDepth + 1);
   localparam int unsigned BurstFifoDepth = 4;
   localparam int unsigned OutW = $clog2(AxiMaxWrOut + BurstFifoDepth + 3);
-  // A tenant is held once fewer entries are free than there are lanes,
-  // so every report already offered on a lane port still fits.
-  localparam int unsigned HeldLevel = (QDepth > NumL) ? QDepth - NumL : 0;
+  // An entry counts from the second cycle after its take, and a lane offers
+  // on a hold it registered from the held register, so an entry taken in
+  // cycle y was offered on the takes up to y-4. Four entries of room above
+  // the hold level keep the queue from overflowing, and one more is a margin.
+  localparam int unsigned HoldRoom = 5;
+  localparam int unsigned HeldLevel = (QDepth > HoldRoom) ? QDepth - HoldRoom : 0;
 
   typedef logic [TIdxW-1:0] tidx_t;
   typedef logic [QPtrW-1:0] qptr_t;
@@ -117,7 +120,6 @@ module imd_report
   logic [NumT-1:0] rebase_q;  // reports of before the reset still unresolved
   logic [NumT-1:0] entry_block;
   logic [NumT-1:0] ring_err_q;
-  logic [NumT-1:0] full_q;
   logic [NumT-1:0] held_q;
   logic [NumT-1:0] credit_q;
   logic [NumT-1:0] ring_off;
@@ -154,13 +156,14 @@ module imd_report
 
   assign mark_room = (32'(mark_count) + 32'(take_valid_q && take_q.kind == RptMarker)) < MarkDepth;
 
-  // An entry waits on its lane while its tenant's queue is full, or while the
-  // reports of before a tenant reset are still unresolved. An entry of a
-  // tenant whose ring is off is never taken, because its lane drops it.
+  // An entry waits on its lane while the reports of before a tenant reset
+  // are still unresolved, which starts in the cycle after the reset pulse.
+  // An entry of a tenant whose ring is off is never taken, because its lane
+  // drops it. No entry waits for room, because of the hold level.
   always_comb begin
     for (int unsigned t = 0; t < NumT; t++) begin
       err_coming[t] = wr_done_valid_i && wr_done_i.err && (32'(wr_done_i.tenant) == t);
-      entry_block[t] = full_q[t] || rebase_q[t] || tenant_reset_i[t] || err_coming[t]
+      entry_block[t] = rebase_q[t] || tenant_reset_i[t] || err_coming[t]
                        || (tenant_cfg_i[t].ring_en != ring_en_q[t]) || ring_off[t];
     end
   end
@@ -190,7 +193,9 @@ module imd_report
   logic       mark_ready;
   piece_end_t mark_in;
 
-  assign enq_entry = take_valid_q && (take_q.kind == RptEntry);
+  // An entry taken in the cycle before its tenant's reset pulse is not
+  // queued. Its lane sees the take with the pulse and counts it as dropped.
+  assign enq_entry = take_valid_q && (take_q.kind == RptEntry) && !tenant_reset_i[take_tenant];
   assign enq_write = enq_entry;
   assign enq_word = '{
           rec: take_q.rec,
@@ -610,10 +615,10 @@ module imd_report
     rptcnt_t            enq_next;
     rptcnt_t            enq_base;
 
-    // An entry counts from the cycle after its take, which keeps the lane
-    // choice out of the per-tenant counters. Full is raised one entry early
-    // for the entry still uncounted. A read leaves the count one cycle after
-    // its issue, which keeps the burst FIFO out of the hold.
+    // An entry counts from the cycle after its take register, which keeps
+    // the lane choice out of the per-tenant counters. A read leaves the
+    // count one cycle after its issue, which keeps the burst FIFO out of the
+    // hold.
     assign enq_here = enq_entry && (32'(take_tenant) == t);
     assign take_here = enq_here;
     assign write_here = enq_write && (32'(take_tenant) == t);
@@ -649,7 +654,6 @@ module imd_report
         flush_ptr_q[t] <= '0;
         flush_q[t]     <= 1'b0;
         used_q[t]      <= '0;
-        full_q[t]      <= 1'b0;
         held_q[t]      <= 1'b0;
         issue_q[t]     <= '0;
         credit_q[t]    <= 1'b0;
@@ -688,9 +692,8 @@ module imd_report
           flush_q[t] <= 1'b0;
         end
 
-        // occupancy, hold, full and age
+        // occupancy, hold and age
         used_q[t] <= used_next;
-        full_q[t] <= (32'(used_next) >= QDepth - 1);
         held_q[t] <= (32'(used_next) > HeldLevel);
         if (burst_here || (wr_ptr_q[t] == rd_ptr_q[t])) begin
           age_q[t] <= '0;
@@ -758,6 +761,7 @@ module imd_report
   // shown rounded down to the old 2^16 boundary. Records of before the reset
   // then never leave early, and records of after it read a head of zero.
   assign tenant_held_o = held_q | rebase_q;
+  assign tenant_wait_o = rebase_q;
   assign tenant_drop_o = ring_off;
   assign ring_err_o    = ring_err_q;
   for (genvar t = 0; t < NumT; t++) begin : g_out
@@ -808,6 +812,23 @@ module imd_report
   done_tenant_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_done_valid_i |-> 32'(wr_done_i.tenant) < NumT && out_q[done_tenant] != '0);
+
+  // Offers registered before the lanes saw a reset pulse are refused in the
+  // cycle after it by the rebase hold.
+  logic [NumT-1:0] reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= '0;
+    end else begin
+      reset_seen_q <= tenant_reset_i;
+    end
+  end
+
+  rebase_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_seen_q & ~rebase_q) == '0);
+  no_entry_at_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_entry |-> !reset_seen_q[take_tenant]);
 `endif
 
   // Queue entries read, as ring beats or drops
@@ -882,9 +903,9 @@ module imd_report
     enq_with_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(enq_write && (32'(take_tenant) == t)) || (32'(used_q[t]) <= QDepth - 1));
-    full_tracks_used :
+    held_tracks_used :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      full_q[t] == (32'(used_q[t]) >= QDepth - 1));
+      held_q[t] == (32'(used_q[t]) > HeldLevel));
     handed_after_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       qptr_t'(rd_ptr_q[t] - read_ptr_q[t]) <= qptr_t'(wr_ptr_q[t] - read_ptr_q[t]));

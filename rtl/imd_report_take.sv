@@ -9,7 +9,7 @@ module imd_report_take
     input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] entry_block_i,  // entries of these tenants wait
     input logic mark_room_i,
-    // lanes
+    // lanes, registered offers and takes
     input logic rpt_valid_i[Cfg.NumLanes],
     input lane_rpt_t rpt_i[Cfg.NumLanes],
     output logic rpt_take_o[Cfg.NumLanes],
@@ -23,10 +23,10 @@ module imd_report_take
   localparam int unsigned TIdxW = clog2_min1(NumT);
   localparam int unsigned LIdxW = clog2_min1(NumL);
   // A take is charged the cycle after its grant, so a tenant can go below
-  // zero. Takes while no asking tenant has credit are charged as well, down
-  // to the floor.
-  localparam int unsigned DeficitW = 10;
-  localparam int DeficitFloor = -4;
+  // zero. Every take is charged, also one made while its tenant has no
+  // credit, down to a floor of two quanta and the charge lag below zero.
+  localparam int unsigned DeficitW = 11;
+  localparam int DeficitLag = 4;
 
   typedef logic [TIdxW-1:0] tidx_t;
   typedef logic signed [DeficitW-1:0] deficit_t;
@@ -45,9 +45,13 @@ module imd_report_take
   // LANE CHOICE
   // Lanes whose tenant still has a positive deficit go first. Only when no
   // such lane asks is any asking lane taken, and the deficits are refilled.
+  // A lane taken in the last cycle is passed over, because its offer was
+  // registered before it saw the take and may repeat the taken report.
   logic      [ NumT-1:0] credit_q;  // deficit above zero
+  logic      [ NumL-1:0] taken_q;
   logic      [ NumL-1:0] lane_req;
   logic      [ NumL-1:0] lane_first;
+  logic      [ NumL-1:0] lane_waits;  // passed over after a take, with credit
   logic      [ NumL-1:0] arb_req;
   logic      [ NumL-1:0] lane_gnt;
   logic      [LIdxW-1:0] lane_idx;
@@ -60,19 +64,23 @@ module imd_report_take
   always_comb begin
     for (int unsigned l = 0; l < NumL; l++) begin
       if (rpt_i[l].kind == RptMarker) begin
-        lane_req[l] = live_q && rpt_valid_i[l] && mark_room_i;
+        lane_req[l] = live_q && rpt_valid_i[l] && !taken_q[l] && mark_room_i;
       end else begin
-        lane_req[l] = live_q && rpt_valid_i[l] && !entry_block_i[tidx_t'(rpt_i[l].tenant)];
+        lane_req[l] = live_q && rpt_valid_i[l] && !taken_q[l]
+                      && !entry_block_i[tidx_t'(rpt_i[l].tenant)];
       end
       lane_first[l] = lane_req[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
-      rpt_take_o[l] = lane_gnt[l];
+      lane_waits[l] = live_q && rpt_valid_i[l] && taken_q[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
+      rpt_take_o[l] = taken_q[l];
     end
   end
 
   // A refill reaches the deficits two cycles after the round ends, so the
-  // cycle after a refill starts no second one.
+  // cycle after a refill starts no second one. A lane with credit that is
+  // passed over after its take still counts as asking. Otherwise a tenant
+  // alone on one lane would start a refill every second cycle.
   assign arb_req = (lane_first != '0) ? lane_first : lane_req;
-  assign refill  = (lane_req != '0) && (lane_first == '0) && !refill_q;
+  assign refill  = (lane_req != '0) && (lane_first == '0) && (lane_waits == '0) && !refill_q;
 
   imd_rr_arb #(
       .N(NumL)
@@ -88,10 +96,12 @@ module imd_report_take
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      taken_q      <= '0;
       take_valid_q <= 1'b0;
       take_q       <= '0;
       refill_q     <= 1'b0;
     end else begin
+      taken_q      <= lane_gnt;
       take_valid_q <= lane_any;
       if (lane_any) begin
         take_q <= rpt_i[lane_idx];
@@ -106,9 +116,12 @@ module imd_report_take
   // DEFICITS
   // Every taken report costs its tenant one. A refill adds twice each
   // tenant's quantum and clips the deficit there, which is all that an idle
-  // tenant keeps. A refill lands at most every third cycle, so with a
-  // quantum of one a single quantum would fall behind the takes in between.
-  // Markers are weighed like reports but cost nothing.
+  // tenant keeps. A refill reaches the choice two cycles after it starts, so
+  // with a quantum of one a single quantum would fall behind the takes in
+  // between. Markers are weighed like reports but cost nothing. Takes
+  // without credit are charged in full down to the floor, so a tenant on
+  // many lanes pays for the takes it gets while a tenant alone on one lane
+  // is passed over after its take.
   logic  charge_valid;
   tidx_t charge_tenant;
 
@@ -119,6 +132,7 @@ module imd_report_take
     deficit_t deficit_q;
     deficit_t quantum;
     deficit_t refill_amount;
+    deficit_t floor;
     deficit_t topped;
     deficit_t deficit_raw;
     deficit_t deficit_next;
@@ -127,12 +141,12 @@ module imd_report_take
     assign quantum = (tenant_cfg_i[t].rpt_quantum == 8'd0) ? deficit_t'(1)
                    : deficit_t'({2'b00, tenant_cfg_i[t].rpt_quantum});
     assign refill_amount = quantum <<< 1;
+    assign floor = -refill_amount - deficit_t'(DeficitLag);
     assign topped = (deficit_q + refill_amount > refill_amount) ? refill_amount
                   : deficit_q + refill_amount;
     assign charge = charge_valid && (32'(charge_tenant) == t);
     assign deficit_raw = (refill_q ? topped : deficit_q) - deficit_t'(charge);
-    assign deficit_next = (deficit_raw < deficit_t'(DeficitFloor)) ? deficit_t'(DeficitFloor)
-                        : deficit_raw;
+    assign deficit_next = (deficit_raw < floor) ? floor : deficit_raw;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -148,7 +162,7 @@ module imd_report_take
 `ifndef SYNTHESIS
     deficit_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      deficit_q <= deficit_t'(510) && deficit_q >= deficit_t'(DeficitFloor));
+      deficit_q <= deficit_t'(510) && deficit_q >= -deficit_t'(510 + DeficitLag));
 `endif
   end
 
@@ -156,6 +170,10 @@ module imd_report_take
 `ifndef SYNTHESIS
   take_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_gnt & (lane_gnt - 1'b1)) == '0);
+  take_not_twice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_gnt & taken_q) == '0);
+  take_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (taken_q != '0) == take_valid_q);
   take_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !lane_any || (rpt_valid_i[lane_idx] && lane_req[lane_idx]));

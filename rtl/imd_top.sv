@@ -27,13 +27,16 @@ module imd_top
 
   localparam int unsigned NumLanes   = Cfg.NumLanes;
   localparam int unsigned NumTenants = Cfg.NumTenants;
+  localparam int unsigned TenantIdxW = clog2_min1(NumTenants);
 
   // CONFIGURATION AND STATUS
   global_cfg_t            global_cfg;
   tenant_cfg_t            tenant_cfg     [NumTenants];
   logic [NumTenants-1:0]  tenant_stop;
   logic [NumTenants-1:0]  tenant_reset;
+  rgen_t                  tenant_rgen            [NumTenants];
   logic [NumTenants-1:0]  tenant_held;
+  logic [NumTenants-1:0]  tenant_wait;
   logic [NumTenants-1:0]  tenant_drop;
   logic [NumTenants-1:0]  cur_valid;
   logic [NumTenants-1:0]  cur_slot;
@@ -205,6 +208,7 @@ module imd_top
     .tenant_cfg_i        (tenant_cfg),
     .tenant_stop_i       (tenant_stop),
     .tenant_reset_i      (tenant_reset),
+    .tenant_rgen_o       (tenant_rgen),
     .s_seg_req_i         (s_seg_req_i),
     .s_seg_rsp_o         (s_seg_rsp_o),
     .alloc_valid_i       (alloc_valid),
@@ -360,7 +364,13 @@ module imd_top
   );
 
   // MATCHER LANES
+  // A piece whose tenant was reset after its admission drops its reports.
+  logic        disp_stale     [NumLanes];
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    assign disp_stale[lane] =
+      disp[lane].piece.rgen != tenant_rgen[TenantIdxW'(disp[lane].piece.tenant)];
+
     imd_lane #(
       .Cfg     (Cfg),
       .LaneIdx (lane)
@@ -368,10 +378,13 @@ module imd_top
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .tenant_held_i      (tenant_held),
+      .tenant_wait_i      (tenant_wait),
       .tenant_drop_i      (tenant_drop),
       .tenant_stop_i      (tenant_stop),
+      .tenant_reset_i     (tenant_reset),
       .disp_valid_i       (disp_valid[lane]),
       .disp_i             (disp[lane]),
+      .disp_stale_i       (disp_stale[lane]),
       .disp_ready_o       (disp_ready[lane]),
       .busy_o             (lane_busy[lane]),
       .rm_req_o           (rm_req[lane]),
@@ -422,6 +435,7 @@ module imd_top
     .tenant_cfg_i       (tenant_cfg),
     .tenant_reset_i     (tenant_reset),
     .tenant_held_o      (tenant_held),
+    .tenant_wait_o      (tenant_wait),
     .tenant_drop_o      (tenant_drop),
     .rpt_valid_i        (rpt_valid),
     .rpt_i              (rpt),

@@ -48,11 +48,31 @@ module imd_formal_report
     end
   end
 
-  // Lanes name configured tenants. Everything else is free, and the response
-  // and drop block is a black box, so its outputs are free as well.
+  // Lanes name configured tenants and offer an entry only while its tenant
+  // was not held two cycles before, which is the lane's registered view of
+  // the hold followed by its offer register. Everything else is free, and
+  // the response and drop block is a black box, so its outputs are free as
+  // well.
+  logic [NumTenants-1:0] held;
+  logic [NumTenants-1:0] held_q;
+  logic [NumTenants-1:0] held_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= '0;
+      held_seen_q <= '0;
+    end else begin
+      held_q      <= held;
+      held_seen_q <= held_q;
+    end
+  end
+
   for (genvar l = 0; l < Cfg.NumLanes; l++) begin : g_lane
     always_comb begin
       assume (32'(rpt_i[l].tenant) < Cfg.NumTenants);
+      if (rpt_valid_i[l] && (rpt_i[l].kind == RptEntry)) begin
+        assume (!held_seen_q[rpt_i[l].tenant[$clog2(NumTenants)-1:0]]);
+      end
     end
   end
 
@@ -63,7 +83,8 @@ module imd_formal_report
       .rst_ni            (rst_ni),
       .tenant_cfg_i      (tenant_cfg_i),
       .tenant_reset_i    (tenant_reset_i),
-      .tenant_held_o     (),
+      .tenant_held_o     (held),
+      .tenant_wait_o     (),
       .tenant_drop_o     (),
       .rpt_valid_i       (rpt_valid_i),
       .rpt_i             (rpt_i),

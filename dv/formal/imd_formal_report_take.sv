@@ -39,18 +39,20 @@ module imd_formal_report_take
   end
 
   // LANE SIDE
-  // A lane holds its report until it is taken, and names a configured tenant.
+  // The take answers the offer of the cycle before. A lane that was not
+  // taken keeps its report, and every lane names a configured tenant. In the
+  // cycle after a take the lane's offer is free, because it cannot be taken.
   logic      rpt_take[Cfg.NumLanes];
-  logic      held_q  [Cfg.NumLanes];
-  rpt_kind_e kind_q  [Cfg.NumLanes];
-  tenant_t   tenant_q[Cfg.NumLanes];
+  logic      offered_q[Cfg.NumLanes];
+  rpt_kind_e kind_q   [Cfg.NumLanes];
+  tenant_t   tenant_q [Cfg.NumLanes];
 
   for (genvar l = 0; l < Cfg.NumLanes; l++) begin : g_lane
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        held_q[l] <= 1'b0;
+        offered_q[l] <= 1'b0;
       end else begin
-        held_q[l] <= rpt_valid_i[l] && !rpt_take[l];
+        offered_q[l] <= rpt_valid_i[l];
       end
     end
 
@@ -60,7 +62,7 @@ module imd_formal_report_take
     end
 
     always_comb begin
-      if (held_q[l]) begin
+      if (offered_q[l] && !rpt_take[l]) begin
         assume (rpt_valid_i[l] && (rpt_i[l].kind == kind_q[l]) && (rpt_i[l].tenant == tenant_q[l]));
       end
       assume (32'(rpt_i[l].tenant) < Cfg.NumTenants);

@@ -22,8 +22,11 @@ module tb_lanesmoke;
   // DUT
   logic       [Cfg.NumTenants-1:0] tenant_held_i;
   logic       [Cfg.NumTenants-1:0] tenant_stop_i;
+  logic       [Cfg.NumTenants-1:0] tenant_reset_i;
+  logic       [Cfg.NumTenants-1:0] tenant_wait_i;
   logic                            disp_valid_i;
   dispatch_t                       disp_i;
+  logic                            disp_stale_i;
   logic                            disp_ready_o;
   logic       [            CtxW:0] busy_o;
   rm_req_t                         rm_req_o           [CandPerLane];
@@ -56,10 +59,13 @@ module tb_lanesmoke;
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .tenant_held_i     (tenant_held_i),
+      .tenant_wait_i     (tenant_wait_i),
       .tenant_drop_i     ('0),
       .tenant_stop_i     (tenant_stop_i),
+      .tenant_reset_i    (tenant_reset_i),
       .disp_valid_i      (disp_valid_i),
       .disp_i            (disp_i),
+      .disp_stale_i      (disp_stale_i),
       .disp_ready_o      (disp_ready_o),
       .busy_o            (busy_o),
       .rm_req_o          (rm_req_o),
@@ -229,29 +235,36 @@ module tb_lanesmoke;
   int path_passes;  // passes along a chain, without a read
   bit saw_full;
   logic take_en;
+  lane_rpt_t take_rpt;  // offer of the cycle before, which rpt_take_i answers
   int rpt_count_of[int];  // by tenant, entries taken
+  int reset_drops;  // entries whose take met their tenant's reset pulse
   bit trace;
 
-  assign rpt_take_i = rpt_valid_o && take_en;
-
+  // The take is registered, answers the offer of the cycle before and never
+  // takes the lane in two cycles running. An entry whose take meets its
+  // tenant's reset pulse is not queued by the report path, so it is not
+  // counted as a report here.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_en <= 1'b0;
+      rpt_take_i <= 1'b0;
       fstate_ready_i <= 1'b0;
       charge_ready_i <= 1'b0;
     end else begin
       take_en <= ($urandom_range(99) < take_pct);
+      rpt_take_i <= rpt_valid_o && take_en && !rpt_take_i;
+      take_rpt <= rpt_o;
       fstate_ready_i <= ($urandom_range(99) < ready_pct);
       charge_ready_i <= ($urandom_range(99) < ready_pct);
       if (trace) begin
-        if (rpt_valid_o && rpt_take_i)
+        if (rpt_take_i)
           $display(
               "[%0d] report kind %0d rec %0d rule %0d offset %0d",
               cycle,
-              rpt_o.kind,
-              rpt_o.rec,
-              rpt_o.rule,
-              rpt_o.offset
+              take_rpt.kind,
+              take_rpt.rec,
+              take_rpt.rule,
+              take_rpt.offset
           );
         if (charge_valid_o && charge_ready_i)
           $display(
@@ -264,15 +277,16 @@ module tb_lanesmoke;
         if (disp_valid_i && disp_ready_o)
           $display("[%0d] dispatch rec %0d", cycle, disp_i.piece.rec);
       end
-      if (rpt_valid_o && rpt_take_i) begin
+      if (rpt_take_i) begin
         int rec;
-        rec = rpt_o.rec;
+        rec = take_rpt.rec;
         if (got_marker.exists(rec)) fail($sformatf("record %0d: report after its marker", rec));
-        if (rpt_o.kind == RptMarker) got_marker[rec] = rpt_o;
+        if (take_rpt.kind == RptMarker) got_marker[rec] = take_rpt;
+        else if (tenant_reset_i[TenIdxW'(take_rpt.tenant)]) reset_drops++;
         else begin
-          got_rpt[rec].push_back(rpt_o);
-          if (!rpt_count_of.exists(rpt_o.tenant)) rpt_count_of[rpt_o.tenant] = 0;
-          rpt_count_of[rpt_o.tenant]++;
+          got_rpt[rec].push_back(take_rpt);
+          if (!rpt_count_of.exists(take_rpt.tenant)) rpt_count_of[take_rpt.tenant] = 0;
+          rpt_count_of[take_rpt.tenant]++;
         end
       end
       if (fstate_valid_o && fstate_ready_i) begin
@@ -314,6 +328,8 @@ module tb_lanesmoke;
     bit        drops_all;    // truncate mode, held throughout
     bit        partial;      // truncate mode, held now and then
     bit        stop_mid;     // tenant stopped while the piece runs
+    bit        stale;        // dispatched with the generation of before a tenant reset
+    bit        reset_mid;    // tenant reset while the piece runs
   } job_t;
 
   job_t jobs[$];
@@ -378,9 +394,11 @@ module tb_lanesmoke;
       @(negedge clk_i);
       disp_valid_i = 1'b1;
       disp_i = jobs[j].disp;
+      disp_stale_i = jobs[j].stale;
       while (!disp_ready_o) @(negedge clk_i);
       @(negedge clk_i);
       disp_valid_i = 1'b0;
+      disp_stale_i = 1'b0;
     end
     while (frees < want && cycle - start < limit_cycles) @(posedge clk_i);
     if (frees < want) begin
@@ -411,9 +429,15 @@ module tb_lanesmoke;
       if (job.stop) n_exp = 0;
 
       // reports
-      if (job.drops_all) begin
+      if (job.drops_all || job.stale) begin
         if (n_got != 0)
           fail($sformatf("rec %0d: %0d reports while every one is dropped", rec, n_got));
+      end else if (job.reset_mid) begin
+        if (n_got > n_exp) fail($sformatf("rec %0d: %0d reports, reference %0d", rec, n_got, n_exp));
+        for (int i = 0; i < n_got && i < n_exp; i++)
+        if (got_rpt[rec][i].rule != RuleW'(job.expect_m[i].rule) ||
+              got_rpt[rec][i].offset != off_t'(job.disp.piece.seg_off + job.expect_m[i].e))
+          fail($sformatf("rec %0d: report %0d before the tenant reset differs", rec, i));
       end else if (job.stop_mid) begin
         if (n_got >= n_exp) fail($sformatf("rec %0d: stopped piece ran to its end", rec));
         for (int i = 0; i < n_got && i < n_exp; i++)
@@ -465,13 +489,15 @@ module tb_lanesmoke;
           fail($sformatf("rec %0d: marker status %0d, want %0d", rec, m.status, want_status));
         if (int'(m.n_reports) != n_got)
           fail($sformatf("rec %0d: marker counts %0d reports, %0d seen", rec, m.n_reports, n_got));
-        if (job.drops_all && int'(m.n_drops) != n_exp)
+        if ((job.drops_all || job.stale) && int'(m.n_drops) != n_exp)
           fail($sformatf("rec %0d: %0d drops, reference %0d", rec, m.n_drops, n_exp));
-        if (job.partial && int'(m.n_drops) + n_got != n_exp)
+        if ((job.partial || job.reset_mid) && int'(m.n_drops) + n_got != n_exp)
           fail($sformatf(
                "rec %0d: %0d drops and %0d reports, reference %0d", rec, m.n_drops, n_got, n_exp));
-        if (!job.drops_all && !job.partial && m.n_drops != 0)
+        if (!job.drops_all && !job.partial && !job.stale && !job.reset_mid && m.n_drops != 0)
           fail($sformatf("rec %0d: %0d drops outside truncate mode", rec, m.n_drops));
+        if ((job.stale || (job.reset_mid && !job.disp.trunc)) && m.trunc)
+          fail($sformatf("rec %0d: FlagTrunc for reports dropped after a tenant reset", rec));
       end
 
       // final state
@@ -854,6 +880,90 @@ module tb_lanesmoke;
     tenant_held_i[2] = 1'b0;
     tenant_held_i[4] = 1'b0;
     check_jobs(first_job);
+  endtask
+
+  // Pieces of before a tenant reset: tenant 5 dispatched with an old
+  // generation, tenants 6 (stall mode, held) and 7 (truncate mode) reset
+  // while their pieces run, tenant 3 beside them unaffected
+  task automatic t_stale();
+    image_builder image = new();
+    int first_job = jobs.size();
+    int second_job;
+    int got_before;
+    int dropped_before;
+    int got_total;
+    int dropped_total;
+    int third_job;
+    int count2;
+    image.add_str("ab", 1);
+    image.add_str("b", 2);
+    for (int i = 0; i < 12; i++) image.add_str("aab", 60 + i);
+    image.build(mem, 1700);
+    for (int i = 0; i < 3; i++) begin
+      add_whole(image, 5, random_text(300, "ab"), 1700, 0, i % 2);
+      jobs[jobs.size()-1].stale = 1;
+      add_whole(image, 3, random_text(300, "ab"), 1700, 0);
+    end
+    run_jobs(first_job, 200000);
+    check_jobs(first_job);
+
+    second_job = jobs.size();
+    for (int i = 0; i < 3; i++) begin
+      add_whole(image, 6, random_text(400, "ab"), 1700, 0, 0);
+      jobs[jobs.size()-1].reset_mid = 1;
+      add_whole(image, 7, random_text(400, "ab"), 1700, 0, 1);
+      jobs[jobs.size()-1].reset_mid = 1;
+      add_whole(image, 3, random_text(400, "ab"), 1700, 0);
+    end
+    dropped_before = reset_drops;
+    fork
+      run_jobs(second_job, 200000);
+      begin
+        repeat (150) @(posedge clk_i);
+        tenant_held_i[6] = 1'b1;
+        repeat (100) @(negedge clk_i);
+        tenant_reset_i[6] = 1'b1;
+        tenant_reset_i[7] = 1'b1;
+        @(negedge clk_i);
+        tenant_reset_i[6] = 1'b0;
+        tenant_reset_i[7] = 1'b0;
+      end
+    join
+    tenant_held_i[6] = 1'b0;
+    check_jobs(second_job);
+
+    // the reset must have met reports on both sides
+    got_total = 0;
+    dropped_total = 0;
+    for (int j = second_job; j < jobs.size(); j++) begin
+      int rec = jobs[j].disp.piece.rec;
+      if (jobs[j].reset_mid && got_marker.exists(rec)) begin
+        got_total += got_rpt.exists(rec) ? got_rpt[rec].size() : 0;
+        dropped_total += int'(got_marker[rec].n_drops);
+      end
+    end
+    $display("stale: %0d reports before the tenant reset, %0d dropped, %0d takes met the pulse",
+             got_total, dropped_total, reset_drops - dropped_before);
+    if (got_total == 0 || dropped_total == 0)
+      fail("stale: the tenant reset did not fall inside the pieces' reports");
+
+    // a truncating tenant under the post-reset hold waits and drops nothing
+    third_job = jobs.size();
+    for (int i = 0; i < 3; i++) add_whole(image, 2, random_text(300, "ab"), 1700, 0, 1);
+    tenant_held_i[2] = 1'b1;
+    tenant_wait_i[2] = 1'b1;
+    count2 = rpt_count_of.exists(2) ? rpt_count_of[2] : 0;
+    fork
+      run_jobs(third_job, 200000);
+      begin
+        repeat (600) @(posedge clk_i);
+        if ((rpt_count_of.exists(2) ? rpt_count_of[2] : 0) != count2)
+          fail("stale: a report taken during the post-reset hold");
+        tenant_held_i[2] = 1'b0;
+        tenant_wait_i[2] = 1'b0;
+      end
+    join
+    check_jobs(third_job);
   endtask
 
   // More pieces than contexts, long enough that all are busy together
@@ -1348,8 +1458,12 @@ module tb_lanesmoke;
     next_rec = 1;
     tenant_held_i = '0;
     tenant_stop_i = '0;
+    tenant_reset_i = '0;
+    tenant_wait_i = '0;
     disp_valid_i = 1'b0;
     disp_i = '0;
+    disp_stale_i = 1'b0;
+    reset_drops = 0;
     fetch_rsp_valid_i = 1'b0;
     fetch_rsp_i = '0;
     mem = new();
@@ -1375,6 +1489,7 @@ module tb_lanesmoke;
     if (name == "all" || name == "malformed") t_malformed();
     if (name == "all" || name == "stall") t_stall();
     if (name == "all" || name == "trunc") t_trunc();
+    if (name == "all" || name == "stale") t_stale();
     if (name == "all" || name == "busy") t_busy();
     if (name == "all" || name == "random") t_random();
     if (name == "all" || name == "chains") t_chains();

@@ -58,9 +58,12 @@ module tb_matcher;
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .tenant_held_i      (tenant_held_i),
+      .tenant_wait_i      ('0),
       .tenant_drop_i      ('0),
       .tenant_stop_i      (tenant_stop_i),
+      .tenant_reset_i     ('0),
       .disp_valid_i       (disp_valid[l]),
+      .disp_stale_i       (1'b0),
       .disp_i             (disp[l]),
       .disp_ready_o       (disp_ready[l]),
       .busy_o             (busy[l]),
@@ -164,8 +167,12 @@ module tb_matcher;
   int           spare_base, spare_limit;
 
   // REPORT TAKE
-  logic take_enable [Lanes];
-  int   take_turn;
+  // The take is registered and answers the lane's offer of the cycle before,
+  // and a lane is never taken in two cycles running.
+  logic      take_enable [Lanes];
+  int        take_turn;
+  logic      take_next   [Lanes];
+  lane_rpt_t take_rpt    [Lanes];
 
   always_comb begin
     int pick;
@@ -173,10 +180,22 @@ module tb_matcher;
     for (int i = 0; i < Lanes; i++) begin
       int l;
       l = (take_turn + i) % Lanes;
-      if (pick < 0 && rpt_valid[l] && take_enable[l]) pick = l;
+      if (pick < 0 && rpt_valid[l] && take_enable[l] && !rpt_take[l]) pick = l;
     end
     for (int l = 0; l < Lanes; l++)
-      rpt_take[l] = one_take_per_cycle ? (l == pick) : (rpt_valid[l] && take_enable[l]);
+      take_next[l] = one_take_per_cycle ? (l == pick)
+                                        : (rpt_valid[l] && take_enable[l] && !rpt_take[l]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (!rst_ni) begin
+        rpt_take[l] <= 1'b0;
+      end else begin
+        rpt_take[l] <= take_next[l];
+        take_rpt[l] <= rpt[l];
+      end
+    end
   end
 
   // SETUP
@@ -557,10 +576,10 @@ module tb_matcher;
   // SINKS
   task automatic drive_sinks();
     for (int l = 0; l < Lanes; l++) begin
-      if (rpt_valid[l] && rpt_take[l]) begin
-        if (window_open && rpt[l].kind == RptEntry) reports_window++;
-        sb.report(l, rpt[l]);
-        if (rpt[l].kind == RptMarker) sb.settle(l, int'(rpt[l].tenant), busy_count);
+      if (rpt_take[l]) begin
+        if (window_open && take_rpt[l].kind == RptEntry) reports_window++;
+        sb.report(l, take_rpt[l]);
+        if (take_rpt[l].kind == RptMarker) sb.settle(l, int'(take_rpt[l].tenant), busy_count);
         last_event = cycle;
       end
       if (fstate_valid[l] && fstate_ready[l]) begin

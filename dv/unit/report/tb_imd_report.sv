@@ -136,6 +136,8 @@ package tb_report_pkg;
     lane_rpt_t   ctx_q       [CtxPerLane][$];
     int unsigned offer_ctx;
     bit          offering;
+    bit          offer_repeat;  // the report taken a cycle ago, offered again
+    lane_rpt_t   last_item;
     int unsigned serial;
     logic [NumT-1:0] tenant_mask;
     // fixed-tenant mode: one tenant, a report with fixed_rate percent per
@@ -153,8 +155,9 @@ package tb_report_pkg;
 
     function void reset();
       for (int unsigned c = 0; c < CtxPerLane; c++) ctx_q[c].delete();
-      offering = 1'b0;
-      fixed    = 1'b0;
+      offering     = 1'b0;
+      offer_repeat = 1'b0;
+      fixed        = 1'b0;
     endfunction
 
     // A backlogged lane keeps a few reports pending. Every eighth report of
@@ -238,11 +241,28 @@ package tb_report_pkg;
       end
     endfunction
 
+    // A lane registers its offer on a view of the hold two cycles old
+    // (held_view), and a context of a held tenant offers no report. In the
+    // cycle after a take the lane may still show the report just taken,
+    // which the report path must not take again.
+    function bit may_offer(lane_rpt_t r, logic [NumT-1:0] held_view);
+      return (r.kind == RptMarker) || !held_view[r.tenant];
+    endfunction
+
     function void drive(output logic valid, output lane_rpt_t item, input bit enable,
-                        input logic [NumT-1:0] held, input int unsigned rate);
+                        input logic [NumT-1:0] held, input logic [NumT-1:0] held_view,
+                        input int unsigned rate, input bit just_taken);
       int unsigned picks[$];
+      offer_repeat = 1'b0;
+      if (just_taken && chance(50)) begin
+        valid        = 1'b1;
+        item         = last_item;
+        offering     = 1'b0;
+        offer_repeat = 1'b1;
+        return;
+      end
       if (fixed) begin
-        valid     = (ctx_q[0].size() != 0);
+        valid     = (ctx_q[0].size() != 0) && may_offer(ctx_q[0][0], held_view);
         offering  = valid;
         offer_ctx = 0;
         item      = valid ? ctx_q[0][0] : '0;
@@ -253,7 +273,9 @@ package tb_report_pkg;
           if (ctx_q[c].size() == 0 && chance(rate)) new_piece(c, held);
         end
       end
-      for (int unsigned c = 0; c < CtxPerLane; c++) if (ctx_q[c].size() != 0) picks.push_back(c);
+      for (int unsigned c = 0; c < CtxPerLane; c++) begin
+        if (ctx_q[c].size() != 0 && may_offer(ctx_q[c][0], held_view)) picks.push_back(c);
+      end
       offering = (picks.size() != 0) && chance(85);
       valid    = offering;
       if (offering) begin
@@ -277,6 +299,7 @@ module tb_imd_report;
   tenant_cfg_t             tenant_cfg       [NumT];
   logic         [NumT-1:0] tenant_reset;
   logic         [NumT-1:0] tenant_held;
+  logic         [NumT-1:0] tenant_wait;
   logic         [NumT-1:0] tenant_drop;
   logic                    rpt_valid        [NumL];
   lane_rpt_t               rpt              [NumL];
@@ -312,6 +335,7 @@ module tb_imd_report;
       .tenant_cfg_i      (tenant_cfg),
       .tenant_reset_i    (tenant_reset),
       .tenant_held_o     (tenant_held),
+      .tenant_wait_o     (tenant_wait),
       .tenant_drop_o     (tenant_drop),
       .rpt_valid_i       (rpt_valid),
       .rpt_i             (rpt),
@@ -388,17 +412,110 @@ module tb_imd_report;
   bit          burst_check;
   bit          generate_on;
   bit          draining;
+  logic        [NumT-1:0] held_seen[3];  // tenant_held of this cycle and the two before
+  logic        [NumT-1:0] drop_seen[3];
+  bit          took_last[NumL];  // lane taken in the cycle before
+  logic        [NumT-1:0] reset_seen[2];  // tenant_reset one and two cycles ago
+  logic        [NumT-1:0] force_reset;
+  int unsigned takes_of_lane[NumL];  // reports and markers
+
+  // TAKES
+  // A take is registered, so it answers the offer of the cycle before. An
+  // entry whose take meets its tenant's reset pulse is not queued, and its
+  // lane counts it as dropped in its piece.
+  task automatic collect_takes();
+    for (int unsigned l = 0; l < NumL; l++) begin
+      if (rpt_take[l]) begin
+        lane_rpt_t   r;
+        int unsigned t;
+        if (took_last[l]) fail($sformatf("lane %0d taken in two cycles running", l));
+        if (!lanes[l].offering) begin
+          fail($sformatf("lane %0d taken without a fresh offer", l));
+        end else begin
+          r = lanes[l].ctx_q[lanes[l].offer_ctx].pop_front();
+          lanes[l].last_item = r;
+          t = 32'(r.tenant);
+          takes_of_lane[l]++;
+          // offers of the reset cycle and the one after were made before
+          // the lanes saw the reset
+          if (r.kind == RptEntry && (reset_seen[0][t] || reset_seen[1][t])) begin
+            fail($sformatf("lane %0d: entry of tenant %0d taken in or right after its reset", l, t));
+          end
+          if (r.kind == RptEntry && tenant_reset[t]) begin
+            foreach (lanes[l].ctx_q[lanes[l].offer_ctx][i]) begin
+              if (lanes[l].ctx_q[lanes[l].offer_ctx][i].kind == RptMarker) begin
+                lanes[l].ctx_q[lanes[l].offer_ctx][i].n_reports--;
+                lanes[l].ctx_q[lanes[l].offer_ctx][i].n_drops++;
+                break;
+              end
+            end
+          end else if (r.kind == RptEntry) begin
+            exp_entry_t e;
+            e.entry        = '0;
+            e.entry.seq    = r.seq;
+            e.entry.offset = r.offset;
+            e.entry.flow   = r.flow;
+            e.entry.rule   = r.rule;
+            e.key          = (t << 16) | 32'(r.rec);
+            e.droppable    = host.ring_err[t] || !host.cfg[t].ring_en;
+            e.epoch        = host.epoch[t];
+            e.take_cycle   = cycle - 1;
+            host.exp_q[t].push_back(e);
+            host.rec_taken[e.key]++;
+            host.taken[t]++;
+            takes_per_tenant[t]++;
+            takes_total++;
+          end else begin
+            piece_end_t p;
+            marker_takes++;
+            p.rec       = r.rec;
+            p.tenant    = r.tenant;
+            p.n_reports = r.n_reports;
+            p.n_drops   = r.n_drops;
+            p.trunc     = r.trunc;
+            p.status    = r.status;
+            p.snapshot  = rptcnt_t'(host.taken[t]);
+            exp_pend_q.push_back(p);
+          end
+        end
+      end
+      took_last[l] = rpt_take[l];
+    end
+  endtask
 
   task automatic drive_inputs();
-    // lanes
+    // software, first because a take that meets a reset is not queued
+    reset_seen[1] = reset_seen[0];
+    reset_seen[0] = tenant_reset;
+    tenant_reset = force_reset;
+    force_reset = '0;
+    if (rst_ni && !draining) begin
+      host.software(1'b0);
+      for (int unsigned t = 0; t < NumT; t++) begin
+        if ((host.ring_err[t] && chance(1)) || $urandom_range(3999) == 0) tenant_reset[t] = 1'b1;
+      end
+    end else if (rst_ni) begin
+      host.software(1'b1);
+    end
+    for (int unsigned t = 0; t < NumT; t++) tenant_cfg[t] = host.cfg[t];
+
+    // lanes see the hold and the ring-off bit two cycles late
+    held_seen[2] = held_seen[1];
+    held_seen[1] = held_seen[0];
+    held_seen[0] = tenant_held;
+    drop_seen[2] = drop_seen[1];
+    drop_seen[1] = drop_seen[0];
+    drop_seen[0] = tenant_drop;
+    if (rst_ni) collect_takes();
     for (int unsigned l = 0; l < NumL; l++) begin
       logic      v;
       lane_rpt_t r;
-      if (rst_ni) lanes[l].drop_ring_off(tenant_drop);
+      if (rst_ni) lanes[l].drop_ring_off(drop_seen[2]);
       if (lanes[l].fixed && generate_on && rst_ni && lanes[l].fixed_report()) begin
         offered_per_tenant[lanes[l].fixed_tenant]++;
       end
-      lanes[l].drive(v, r, generate_on && rst_ni, tenant_held, gen_rate);
+      lanes[l].drive(v, r, generate_on && rst_ni, tenant_held, held_seen[2] | drop_seen[2],
+                     gen_rate, rst_ni && took_last[l]);
       rpt_valid[l] = v;
       rpt[l]       = r;
     end
@@ -431,64 +548,13 @@ module tb_imd_report;
       drop_done       = drop_q.pop_front();
     end
     drop_ready = (drop_q.size() < 2) && chance(80);
-
-    // software
-    tenant_reset = '0;
-    if (rst_ni && !draining) begin
-      host.software(1'b0);
-      for (int unsigned t = 0; t < NumT; t++) begin
-        if ((host.ring_err[t] && chance(1)) || $urandom_range(3999) == 0) tenant_reset[t] = 1'b1;
-      end
-    end else if (rst_ni) begin
-      host.software(1'b1);
-    end
-    for (int unsigned t = 0; t < NumT; t++) tenant_cfg[t] = host.cfg[t];
   endtask
 
   task automatic sample_outputs();
     // A tenant reset restarts the enqueued count at the next multiple of
-    // 2^16 ahead of this cycle's takes, whose markers already see it.
+    // 2^16, after this cycle's takes.
     for (int unsigned t = 0; t < NumT; t++) begin
       if (tenant_reset[t]) host.taken[t] = (host.taken[t] + 32'hFFFF) & ~32'hFFFF;
-    end
-
-    // takes, in the order the report path sees them
-    for (int unsigned l = 0; l < NumL; l++) begin
-      if (rpt_take[l]) begin
-        lane_rpt_t   r;
-        int unsigned t;
-        if (!rpt_valid[l]) fail($sformatf("lane %0d taken without an offer", l));
-        r = lanes[l].ctx_q[lanes[l].offer_ctx].pop_front();
-        t = 32'(r.tenant);
-        if (r.kind == RptEntry) begin
-          exp_entry_t e;
-          e.entry        = '0;
-          e.entry.seq    = r.seq;
-          e.entry.offset = r.offset;
-          e.entry.flow   = r.flow;
-          e.entry.rule   = r.rule;
-          e.key          = (t << 16) | 32'(r.rec);
-          e.droppable    = host.ring_err[t] || !host.cfg[t].ring_en;
-          e.epoch        = host.epoch[t];
-          e.take_cycle   = cycle;
-          host.exp_q[t].push_back(e);
-          host.rec_taken[e.key]++;
-          host.taken[t]++;
-          takes_per_tenant[t]++;
-          takes_total++;
-        end else begin
-          piece_end_t p;
-          marker_takes++;
-          p.rec       = r.rec;
-          p.tenant    = r.tenant;
-          p.n_reports = r.n_reports;
-          p.n_drops   = r.n_drops;
-          p.trunc     = r.trunc;
-          p.status    = r.status;
-          p.snapshot  = rptcnt_t'(host.taken[t]);
-          exp_pend_q.push_back(p);
-        end
-      end
     end
 
     // dropped queued reports, then markers
@@ -630,6 +696,10 @@ module tb_imd_report;
   // Checks of state outputs against the models, made before this cycle's events
   task automatic check_state();
     for (int unsigned t = 0; t < NumT; t++) begin
+      if (reset_seen[0][t] && !(tenant_wait[t] && tenant_held[t])) begin
+        fail($sformatf("tenant %0d: no post-reset hold in the cycle after the reset", t));
+      end
+      if (tenant_wait[t] && !tenant_held[t]) fail($sformatf("tenant %0d: wait without hold", t));
       if (ring_err[t] != host.ring_err[t]) begin
         fail($sformatf("tenant %0d: ring_err %0d, expected %0d", t, ring_err[t], host.ring_err[t]));
       end
@@ -671,6 +741,10 @@ module tb_imd_report;
     count_pulses = 0;
     takes_total  = 0;
     for (int unsigned t = 0; t < NumT; t++) stale_req[t] = 1'b0;
+    held_seen = '{default: '0};
+    drop_seen = '{default: '0};
+    took_last = '{default: 1'b0};
+    reset_seen = '{default: '0};
     repeat (cycles) step();
     @(negedge clk);
     rst_ni = 1'b1;
@@ -735,13 +809,15 @@ module tb_imd_report;
   // is given what it asks for and its rest is shared out again by weight.
   localparam int unsigned FairLights = (NumL >= 8) ? 4 : 2;
   localparam int unsigned FairWindow = 4000;
+  localparam int unsigned OneLaneReports = FairWindow / 2 * 8 / 9;
 
   function automatic int unsigned weight_of(int unsigned t);
     return (host.cfg[t].rpt_quantum == 0) ? 1 : 32'(host.cfg[t].rpt_quantum);
   endfunction
 
   // weights and rates of tenant 0 and up to four others
-  task automatic fairness(string name, int unsigned weights[5], int unsigned rates[5]);
+  task automatic fairness(string name, int unsigned weights[5], int unsigned rates[5],
+                          int unsigned lights = FairLights);
     int unsigned takes_before[FairLights + 1];
     int unsigned backlog     [FairLights + 1];
     int unsigned offered     [FairLights + 1];
@@ -762,7 +838,7 @@ module tb_imd_report;
     end
     for (int unsigned l = 0; l < NumL; l++) begin
       int unsigned t;
-      t = (l < NumL - FairLights) ? 0 : l - (NumL - FairLights) + 1;
+      t = (l < NumL - lights) ? 0 : l - (NumL - lights) + 1;
       lanes[l].fixed        = 1'b1;
       lanes[l].fixed_tenant = t;
       lanes[l].fixed_rate   = rates[t];
@@ -788,6 +864,10 @@ module tb_imd_report;
     for (int unsigned t = 0; t <= FairLights; t++) begin
       got[t] = takes_per_tenant[t] - takes_before[t];
       offered[t] = offered_per_tenant[t] + backlog[t];
+      // A tenant on one lane can be taken every second cycle at most, and a
+      // fixed lane follows every eighth report with a marker, so a
+      // backlogged one asks for that many reports.
+      if (t != 0 && (rates[t] >= 100 || offered[t] > OneLaneReports)) offered[t] = OneLaneReports;
       total += got[t];
       fixed_share[t] = 1'b0;
     end
@@ -800,7 +880,7 @@ module tb_imd_report;
       for (int unsigned t = 0; t <= FairLights; t++) begin
         if (!fixed_share[t]) begin
           expect_share[t] = left * real'(weight_of(t)) / real'(weight_sum);
-          if (rates[t] < 100 && real'(offered[t]) < expect_share[t]) begin
+          if ((rates[t] < 100 || t != 0) && real'(offered[t]) < expect_share[t]) begin
             expect_share[t] = real'(offered[t]);
             fixed_share[t] = 1'b1;
             left -= real'(offered[t]);
@@ -830,6 +910,90 @@ module tb_imd_report;
     drain_and_check({name, ", after"});
   endtask
 
+  // COLLECTION RATE
+  // The first lanes offer a report of their own tenant whenever they can
+  // and the others stay idle. A lane can be taken every second cycle, so one
+  // lane alone is collected at one take every two cycles and two or more
+  // lanes at one take per cycle.
+  localparam int unsigned RateWindow = 2000;
+
+  task automatic lane_rate(int unsigned busy_lanes);
+    int unsigned takes_start[NumL];
+    int unsigned got;
+    int unsigned markers_before;
+    real         rate;
+
+    drain_and_check($sformatf("%0d busy lanes, before", busy_lanes));
+    draining = 1'b1;
+    for (int unsigned t = 0; t < busy_lanes; t++) begin
+      host.cfg[t].rpt_quantum = 8'd8;
+      host.cfg[t].ring_log2   = 4'd10;
+      host.cfg[t].trunc       = 1'b0;
+    end
+    for (int unsigned l = 0; l < NumL; l++) begin
+      lanes[l].fixed        = 1'b1;
+      lanes[l].fixed_tenant = (l < busy_lanes) ? l : 0;
+      lanes[l].fixed_rate   = (l < busy_lanes) ? 100 : 0;
+      lanes[l].fixed_count  = 0;
+    end
+    repeat (200) step();
+
+    for (int unsigned l = 0; l < NumL; l++) takes_start[l] = takes_of_lane[l];
+    markers_before = marker_takes;
+    repeat (RateWindow) step();
+    got = 0;
+    for (int unsigned l = 0; l < NumL; l++) got += takes_of_lane[l] - takes_start[l];
+    rate = real'(got) / real'(RateWindow);
+    $display("%0d busy lanes: %0d takes (%0d markers) in %0d cycles, %0.3f per cycle", busy_lanes,
+             got, marker_takes - markers_before, RateWindow, rate);
+    if (busy_lanes == 1 && (2 * got + 4 < RateWindow || 2 * got > RateWindow + 2)) begin
+      fail($sformatf("one lane alone: %0d takes in %0d cycles, expected one every two cycles", got,
+                     RateWindow));
+    end
+    if (busy_lanes > 1 && got + 4 < RateWindow) begin
+      fail($sformatf("%0d busy lanes: %0d takes in %0d cycles, expected one per cycle", busy_lanes,
+                     got, RateWindow));
+    end
+
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].fixed = 1'b0;
+    drain_and_check($sformatf("%0d busy lanes, after", busy_lanes));
+  endtask
+
+  // RESET WITH AN OFFER STANDING
+  // Lane 0 offers one report of tenant 1 while the tenant has nothing queued
+  // or outstanding, and the tenant is reset lead cycles after the offer
+  // first stands. The take must refuse it in the reset cycle and the cycle
+  // after, and a take in the cycle before the reset is not queued.
+  task automatic reset_with_offer(int unsigned lead);
+    lane_rpt_t r;
+    drain_and_check($sformatf("reset %0d cycles after an offer, before", lead));
+    draining = 1'b1;
+    for (int unsigned l = 0; l < NumL; l++) begin
+      lanes[l].fixed      = 1'b1;
+      lanes[l].fixed_rate = 0;
+    end
+    lanes[0].fixed_tenant = 1;
+    r        = '0;
+    r.kind   = RptEntry;
+    r.tenant = tenant_t'(1);
+    r.rec    = rec_t'(500);
+    r.rule   = rule_t'(20'hABCDE);
+    r.offset = 32'(lead);
+    lanes[0].ctx_q[0].push_back(r);
+    r           = '0;
+    r.kind      = RptMarker;
+    r.tenant    = tenant_t'(1);
+    r.rec       = rec_t'(500);
+    r.n_reports = count_t'(1);
+    r.status    = StOk;
+    lanes[0].ctx_q[0].push_back(r);
+    repeat (lead) step();
+    force_reset[1] = 1'b1;
+    repeat (20) step();
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].fixed = 1'b0;
+    drain_and_check($sformatf("reset %0d cycles after an offer", lead));
+  endtask
+
   int unsigned others_before;
   int unsigned others_after;
 
@@ -838,6 +1002,12 @@ module tb_imd_report;
     for (int unsigned l = 0; l < NumL; l++) lanes[l] = new(l, host);
     rst_ni        = 1'b0;
     tenant_reset  = '0;
+    held_seen     = '{default: '0};
+    drop_seen     = '{default: '0};
+    took_last     = '{default: 1'b0};
+    takes_of_lane = '{default: 0};
+    reset_seen    = '{default: '0};
+    force_reset   = '0;
     err_pct       = 0;
     dma_ready_pct = 80;
     gen_rate      = 30;
@@ -918,6 +1088,17 @@ module tb_imd_report;
       fairness("unequal weights", '{4, 8, 12, 0, 0}, '{100, 100, 100, 0, 0});
       fairness("others at a low rate", '{4, 8, 8, 0, 0}, '{100, 30, 30, 0, 0});
     end
+
+    // a tenant alone on one lane against one on every other lane
+    fairness("one lane against the rest", '{8, 8, 0, 0, 0}, '{100, 100, 0, 0, 0}, 1);
+    fairness("one lane against the rest, unequal", '{4, 12, 0, 0, 0}, '{100, 100, 0, 0, 0}, 1);
+
+    // collection rate of one lane alone and of two lanes
+    lane_rate(1);
+    lane_rate(2);
+
+    // a reset with nothing pending while a report of the tenant is on offer
+    for (int unsigned lead = 0; lead < 3; lead++) reset_with_offer(lead);
     dma_ready_pct = 80;
 
     // reset in mid-traffic
