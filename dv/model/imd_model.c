@@ -20,6 +20,7 @@
 #define STATE_THRESHOLD 1024
 #define ROOT_LINE 1
 #define UNREC_MAX 4095
+#define RGEN_MASK 0xff
 
 #define KIND_HEADER 4
 #define IMAGE_MAGIC 0x494D4431u
@@ -47,6 +48,7 @@ typedef struct {
   int unrec;
   int stopped;
   int gen;
+  int rgen;  // resets seen at admission, as stamped on segments
   int open_flows;
   int rec_held;
   int bridge_refused;  // no piece record for a bridge piece
@@ -302,8 +304,22 @@ void imd_model_reset_tenant(int tenant) {
   }
   t->stopped = 0;
   t->gen++;
+  t->rgen = (t->rgen + 1) & RGEN_MASK;
   t->open_flows = 0;
   t->seq = 0;
+}
+
+int imd_model_rgen(int tenant) { return m.tenant[tenant].rgen; }
+
+// A report not written before the reset is never written after it, so the
+// record moves it to dropped and flags itself for software.
+int imd_model_reset_record(int tenant, int rgen, int total, int written, int *dropped) {
+  if ((rgen & RGEN_MASK) == m.tenant[tenant].rgen) {
+    *dropped = -1;
+    return 0;
+  }
+  *dropped = written < total ? total - written : 0;
+  return IMD_FLAG_RESET;
 }
 
 int imd_model_slot_state(int tenant, int slot) { return m.tenant[tenant].slot[slot].state; }
@@ -476,6 +492,7 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   tenant_t *t = &m.tenant[tenant];
   flow_t *f = &m.flow[flow];
   o->seq = t->seq;
+  o->rgen = t->rgen;
   t->seq = (t->seq + 1) & 0xffff;
   t->cnt_segs++;
 

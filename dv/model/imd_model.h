@@ -47,7 +47,8 @@ enum {
   IMD_FLAG_GAP = 1 << 2,
   IMD_FLAG_TRUNC = 1 << 3,
   IMD_FLAG_RING_ERR = 1 << 4,
-  IMD_FLAG_MIGRATE = 1 << 5
+  IMD_FLAG_MIGRATE = 1 << 5,
+  IMD_FLAG_RESET = 1 << 6
 };
 
 #define IMD_MAX_TENANTS 64
@@ -82,6 +83,7 @@ typedef struct {
   int old_vld;
   uint32_t seg_off;
   int instance;     // counts the opens of the flow
+  int rgen;         // tenant resets before the segment, modulo 256
   int n_reports;
   imd_report_t *reports;
   uint32_t reads;   // node and list lines the segment's pieces read
@@ -118,6 +120,15 @@ int imd_model_stopped(int tenant);
 
 // Segments of the tenant taken from the stream
 uint32_t imd_model_segments(int tenant);
+
+// Tenant resets so far, modulo 256, as stamped on the tenant's next segment
+int imd_model_rgen(int tenant);
+
+// Record of a segment admitted at generation rgen and emitted now, of whose
+// total reports `written` reached the ring before any later reset. Returns
+// the reset flag of the record and sets *dropped to the reports it counts
+// as dropped for the reset, or to -1 when no reset came after admission.
+int imd_model_reset_record(int tenant, int rgen, int total, int written, int *dropped);
 
 // SEGMENTS
 // keep_beat is the first beat with an unpacked TKEEP and nobuf_beat the beat

@@ -295,6 +295,8 @@ void imd_ref_report_order(int index, int *piece, int *rank) {
 
 int imd_ref_pieces(void) { return outcome->pieces; }
 
+int imd_ref_rgen(void) { return outcome->rgen; }
+
 int imd_ref_naive_count(void) { return naive_count; }
 
 void imd_ref_naive_report(int index, int *rule, int *offset) {

@@ -263,6 +263,7 @@ module imd_tb_cover
   cp_apb_error: cover property (@(posedge clk_i) apb_done && apb_rsp_i.pslverr);
   cp_flag_ring_err: cover property (@(posedge clk_i) rec_vld && rec0.flags[FlagRingErr]);
   cp_flag_gap: cover property (@(posedge clk_i) rec_vld && rec0.flags[FlagGap]);
+  cp_flag_reset: cover property (@(posedge clk_i) rec_vld && rec0.flags[imd_tb_pkg::FlagResetBit] && rec1.n_drops != 0);
   cp_stopped_irq: cover property (@(posedge clk_i) apb_rd && apb_req_i.paddr == RegIrqStatus &&
                                                     apb_rsp_i.prdata[IrqStopped]);
 

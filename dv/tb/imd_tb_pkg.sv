@@ -40,6 +40,9 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_ref_piece_reads(int index);
   import "DPI-C" function void imd_ref_report_order(int index, output int piece, output int rank);
   import "DPI-C" function int imd_ref_pieces();
+  import "DPI-C" function int imd_ref_rgen();
+  import "DPI-C" function int imd_model_reset_record(int tenant, int rgen, int total, int written,
+                                                      output int dropped);
   import "DPI-C" function void imd_model_bridge_grant(int tenant, int grant);
   import "DPI-C" function int imd_ref_set_paths(int set, int on);
   import "DPI-C" function int imd_ref_naive_count();
@@ -85,6 +88,9 @@ package imd_tb_pkg;
   localparam int CntStatus0 = 'h40;
   localparam int CntLoads = 'h98;
   localparam int CntLoadErrs = 'hA0;
+  // Record flag of a segment admitted before a tenant reset whose record
+  // leaves after it
+  localparam int FlagResetBit = 6;
   localparam logic [7:0] FlagsPredicted = 8'(1 << FlagOpen | 1 << FlagClose | 1 << FlagGap | 1 << FlagMigrate);
   localparam int RmLines = ImdCfg.NumBanks * 512;
   localparam int SegLimit = ImdCfg.MaxSegBytes;
@@ -99,6 +105,7 @@ package imd_tb_pkg;
   longint blk_returned[64];  // blocks back in the free list, per tenant
   longint piece_returned[64];  // piece records back from the scheduler, per tenant
   int ctx_held[64];  // contexts dispatched and not yet released, per tenant
+  int ctx_lane_held[64][16];  // the same per lane
   longint ctx_busy_sum;  // busy contexts of all lanes, summed over cycles
   bit release_next;  // reset ends at the next edge, ports act in the first cycle after it
   bit check_reset_ports;  // port levels while in reset, checked by the reset test
@@ -126,6 +133,13 @@ package imd_tb_pkg;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  // Lanes on which the tenant holds a context
+  function automatic int lanes_held(int tenant);
+    int n = 0;
+    for (int l = 0; l < ImdCfg.NumLanes; l++) if (ctx_lane_held[tenant][l] > 0) n++;
+    return n;
   endfunction
 
   typedef class imd_record;
@@ -171,6 +185,7 @@ package imd_tb_pkg;
     int blocks;       // admission charged to the tenant while the record is open
     int pieces;
     int resets;       // tenant resets before the segment
+    int rgen;         // the same modulo 256, from the model
     bit skip_head;    // head counted from before a tenant reset
     int seen_written = -1;  // the record's fields once it has left
     int seen_dropped = -1;
@@ -318,6 +333,7 @@ package imd_tb_pkg;
     bit err;
     bit [127:0] data[$];
     longint aw_cycle;
+    longint aw_take;   // cycle of the AW handshake
     longint w_cycle;   // cycle the AW and every W beat had been taken
   endclass
 
@@ -351,6 +367,7 @@ package imd_tb_pkg;
 
     axi_ax_t aw_q[$];
     longint aw_cycle_q[$];
+    longint aw_take_q[$];
     longint aw_valid_since = -1;  // cycle the waiting AW was raised
     axi_w_t w_q[$];
     imd_burst b_q[$];
@@ -375,6 +392,7 @@ package imd_tb_pkg;
     function void clear();
       aw_q.delete();
       aw_cycle_q.delete();
+      aw_take_q.delete();
       aw_valid_since = -1;
       w_q.delete();
       b_q.delete();
@@ -428,6 +446,7 @@ package imd_tb_pkg;
         b.addr = aw.addr;
         b.beats = int'(aw.len) + 1;
         b.aw_cycle = aw_cycle_q.pop_front();
+        b.aw_take = aw_take_q.pop_front();
         b.w_cycle = cycle;
         b.err = take_error(wr_err_lo, wr_err_hi, wr_err_count, aw.addr);
         for (int i = 0; i < b.beats; i++) begin
@@ -481,6 +500,7 @@ package imd_tb_pkg;
           check_ax(req.aw, 1);
           aw_q.push_back(req.aw);
           aw_cycle_q.push_back(aw_valid_since);
+          aw_take_q.push_back(cycle);
           aw_valid_since = -1;
           wr_out++;
           wr_bursts++;
@@ -584,6 +604,9 @@ package imd_tb_pkg;
     cpl_req_t req_d;
     bit ready_d;
     bit seen_edge;     // the first edge applies the asynchronous reset
+    longint cycle;     // counted as the AXI slave counts
+    longint shown = -1;  // cycle beat 0 of the waiting record was first seen valid
+    longint presented[$];  // the same for each record put
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -593,11 +616,13 @@ package imd_tb_pkg;
       forever begin
         cpl_req_t req;
         @(posedge vif.clk);
+        cycle++;
         req = vif.cpl_req;
         if (!vif.rst_n) begin
           if (check_reset_ports && req.tvalid && seen_edge) tb_error("completion: TVALID high in reset");
           seen_edge = 1;
           have_beat0 = 0;
+          shown = -1;
           req_d = '0;
           ready_d = 0;
           vif.cpl_rsp.tready <= release_next;
@@ -605,6 +630,7 @@ package imd_tb_pkg;
         end
         if (req_d.tvalid && !ready_d && (!req.tvalid || req.tdata != req_d.tdata || req.tlast != req_d.tlast))
           tb_error("completion: beat changed before TREADY");
+        if (req.tvalid && !have_beat0 && shown < 0) shown = cycle;
         if (req.tvalid && vif.cpl_rsp.tready) begin
           if (!have_beat0) begin
             if (req.tlast) tb_error("completion: TLAST on beat 0");
@@ -612,6 +638,8 @@ package imd_tb_pkg;
             have_beat0 = 1;
           end else begin
             if (!req.tlast) tb_error("completion: no TLAST on beat 1");
+            presented.push_back(shown);
+            shown = -1;
             records.put({req.tdata, beat0});
             have_beat0 = 0;
           end
@@ -640,23 +668,50 @@ package imd_tb_pkg;
     endfunction
   endclass
 
+  // Ring entry of a burst answered while a tenant reset ran or after it
+  typedef struct {
+    longint aw_valid;  // AWVALID rose
+    longint aw_take;   // AW handshake
+    longint b;         // B handshake
+    bit     ok;        // the burst's own response was OKAY
+    bit     failed;    // an earlier burst of the tenant had failed
+  } old_entry_t;
+
+  // Record of a segment of before a tenant reset that left while the
+  // reset ran, whose check waits for the reset edge
+  typedef struct {
+    imd_record  r;
+    cpl_beat0_t b0;
+    cpl_beat1_t b1;
+    longint     presented;
+  } deferred_t;
+
   // SCOREBOARD
   class imd_scoreboard;
     imd_record expected[64][$];
     int exp_report[bit [87:0]];     // model reports not yet seen, value is the sequence number
     int naive_report[bit [87:0]];
     bit seen_report[bit [87:0]];
-    bit [87:0] seq_keys[bit [21:0]][$];
-    int seq_written[bit [21:0]];
-    int seq_last_pos[bit [21:0]];
+    bit [87:0] seq_keys[bit [29:0]][$];
+    int seq_written[bit [29:0]];
+    int seq_last_pos[bit [29:0]];
+    old_entry_t seq_old[bit [29:0]][$];  // entries of bursts answered from a tenant reset on
     int key_piece[bit [87:0]];      // piece and scan-order rank of each model report
     int key_rank[bit [87:0]];
     int key_pos[bit [87:0]];        // ring position of each written report
-    int resets[64];
+    int resets[64];                 // tenant resets issued
+    bit reset_open[64];             // between the command write and its end
+    longint reset_edges[64][$];     // AXI cycle of the edge at which each reset took effect
+    deferred_t deferred[64][$];     // records of before a running reset, checked at its end
+    int ambiguous_issue[64];        // entries of bursts whose AW handshake met the reset edge
+    int written_after_edge[64];     // entries written by a response that came after the reset edge
+    int reset_records[64];          // records with FlagReset
+    longint reset_dropped[64];      // reports those records count as dropped
+    imd_ring old_ring[64];          // ring as it stood before the last reset
     int list_errors;
     longint partial_lists[64];      // outputs written in part
     int ok_after_err[64];           // OKAY bursts after a failed one
-    imd_record rec_info[bit [21:0]];
+    imd_record rec_info[bit [29:0]];
     imd_ring ring[64];
     int records;
     int reports;
@@ -678,7 +733,10 @@ package imd_tb_pkg;
     longint status_count[64][10];
 
     function new();
-      for (int t = 0; t < 64; t++) ring[t] = new();
+      for (int t = 0; t < 64; t++) begin
+        ring[t] = new();
+        old_ring[t] = ring[t];
+      end
     endfunction
 
     // A re-opened flow starts again at offset 0, so the open count is part of the key
@@ -686,15 +744,37 @@ package imd_tb_pkg;
       return {6'(tenant), 14'(flow), 16'(opens), 20'(rule), 32'(offset)};
     endfunction
 
-    function bit [21:0] seq_key(int tenant, int seq);
-      return {6'(tenant), 16'(seq)};
+    // Sequence numbers restart at every tenant reset, so the key also holds
+    // the resets before the segment.
+    function bit [29:0] seq_key(int tenant, int seq, int gen);
+      return {8'(gen), 6'(tenant), 16'(seq)};
+    endfunction
+
+    function bit [29:0] rec_key(imd_record r);
+      return seq_key(r.tenant, r.seq, r.resets);
+    endfunction
+
+    // Resets of the tenant that had taken effect before the given AXI cycle
+    function int gen_at(int t, longint axi_cycle);
+      int n = 0;
+      foreach (reset_edges[t][i]) if (reset_edges[t][i] < axi_cycle) n++;
+      return n;
     endfunction
 
     function void clear();
       for (int t = 0; t < 64; t++) begin
         expected[t].delete();
         ring[t] = new();
+        old_ring[t] = ring[t];
+        reset_edges[t].delete();
+        deferred[t].delete();
       end
+      seq_old.delete();
+      reset_open = '{default: 0};
+      ambiguous_issue = '{default: 0};
+      written_after_edge = '{default: 0};
+      reset_records = '{default: 0};
+      reset_dropped = '{default: 0};
       exp_report.delete();
       naive_report.delete();
       seen_report.delete();
@@ -725,7 +805,9 @@ package imd_tb_pkg;
     // Expected outcome of a segment just given to the model
     function void expect_segment(imd_record r);
       int rule, offset;
-      bit [21:0] sk = seq_key(r.tenant, r.seq);
+      bit [29:0] sk;
+      r.resets = resets[r.tenant];
+      sk = rec_key(r);
       expected[r.tenant].push_back(r);
       rec_info[sk] = r;
       out_records[r.tenant]++;
@@ -734,7 +816,6 @@ package imd_tb_pkg;
       seq_written[sk] = 0;
       seq_last_pos[sk] = -1;
       pending++;
-      r.resets = resets[r.tenant];
       for (int i = 0; i < r.n_reports; i++) begin
         bit [87:0] k;
         int piece, rank;
@@ -759,16 +840,25 @@ package imd_tb_pkg;
       return -1;
     endfunction
 
-    // A ring burst acknowledged by the host memory
+    // A ring burst acknowledged by the host memory. A burst raised before a
+    // tenant reset took effect belongs to the ring as it was before that
+    // reset. Once the reset has begun, its entries are kept with their
+    // cycles, and the records they belong to are judged at the reset edge.
     function void ring_burst(imd_burst b, longint now);
       int t = ring_of(b.addr);
+      int gen;
       imd_ring rg;
       if (t < 0) begin
         tb_error($sformatf("ring: write to 0x%0x outside every ring", b.addr));
         return;
       end
-      rg = ring[t];
+      gen = gen_at(t, b.aw_cycle);
       last_progress = now;
+      if (gen < resets[t]) begin
+        old_burst(t, b, now, gen);
+        return;
+      end
+      rg = ring[t];
       if (rg.disabled) tb_error($sformatf("ring: tenant %0d written while its ring is disabled", t));
       if (rg.err && b.aw_cycle > rg.err_cycle)
         tb_error($sformatf("ring: tenant %0d written %0d cycles after its ring error", t, b.aw_cycle - rg.err_cycle));
@@ -785,22 +875,62 @@ package imd_tb_pkg;
           tb_error($sformatf("ring: tenant %0d entry %0d written at 0x%0x, head position is 0x%0x", t, rg.head, b.addr + 16 * i, want));
         if (rg.head - rg.tail >= rg.size())
           tb_error($sformatf("ring: tenant %0d entry %0d written without credit (tail %0d, size %0d)", t, rg.head, rg.tail, rg.size()));
-        ring_entry(t, e, rg.head);
+        ring_entry(t, e, rg.head, gen, 0, '{default: 0});
         rg.head++;
       end
     endfunction
 
-    function void ring_entry(int t, bit [127:0] e, int pos);
+    // A burst of before a reset answered after the reset began. Its
+    // positions follow the ring of before the reset up to a failed burst.
+    function void old_burst(int t, imd_burst b, longint now, int gen);
+      imd_ring rg = old_ring[t];
+      old_entry_t info;
+      info.aw_valid = b.aw_cycle;
+      info.aw_take = b.aw_take;
+      info.b = now;
+      info.ok = !b.err;
+      info.failed = rg.err;
+      if (b.err && !rg.err) rg.err_cycle = now;
+      for (int i = 0; i < b.beats; i++) begin
+        int pos = rg.head + i;
+        if (!rg.err && b.addr + 16 * i != rg.base + 16 * (pos % rg.size()))
+          tb_error($sformatf("ring: tenant %0d entry %0d of before reset %0d written at 0x%0x, head position is 0x%0x", t,
+                             pos, gen + 1, b.addr + 16 * i, rg.base + 16 * (pos % rg.size())));
+        ring_entry(t, b.data[i], pos, gen, 1, info);
+      end
+      if (!rg.err && !b.err) rg.head += b.beats;
+      if (b.err) rg.err = 1;
+    endfunction
+
+    // A report of a segment from before a tenant reset, found in a burst of
+    // a later generation
+    function bit stale_entry(int t, int gen, int flow, int rule, int offset, int seq, int pos);
+      for (int g = gen - 1; g >= 0; g--) begin
+        bit [29:0] sk = seq_key(t, seq, g);
+        bit [87:0] k;
+        if (!rec_info.exists(sk)) continue;
+        k = key(t, flow, rec_info[sk].opens, rule, offset);
+        if (!exp_report.exists(k) && !naive_report.exists(k)) continue;
+        tb_error($sformatf("ring: tenant %0d entry %0d, rule %0d offset %0d seq %0d of a segment of before tenant reset %0d, in a burst raised after that reset took effect",
+                           t, pos, rule, offset, seq, g + 1));
+        forget(k);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function void ring_entry(int t, bit [127:0] e, int pos, int gen, bit old, old_entry_t info);
       int rule = int'(e[19:0]);
       int flow = int'(e[45:32]);
       int offset = int'(e[95:64]);
       int seq = int'(e[111:96]);
-      bit [21:0] sk = seq_key(t, seq);
+      bit [29:0] sk = seq_key(t, seq, gen);
       int opens = rec_info.exists(sk) ? rec_info[sk].opens : -1;
       bit [87:0] k = key(t, flow, opens, rule, offset);
       reports++;
       if (e[31:20] != 0 || e[63:46] != 0 || e[127:112] != 0)
         tb_error($sformatf("ring: tenant %0d entry %0d has reserved bits set", t, pos));
+      if (gen > 0 && !exp_report.exists(k) && stale_entry(t, gen, flow, rule, offset, seq, pos)) return;
       if (seen_report.exists(k)) begin
         tb_error($sformatf("invariant: tenant %0d flow %0d rule %0d offset %0d reported twice", t, flow, rule, offset));
         return;
@@ -823,7 +953,8 @@ package imd_tb_pkg;
         if (r.flow != flow || int'(32'(offset - r.seg_off)) < 0 || 32'(offset - r.seg_off) >= r.len)
           tb_error($sformatf("order: report offset %0d of seq %0d lies outside its segment [%0d, %0d) of flow %0d",
                              offset, seq, r.seg_off, r.seg_off + r.len, r.flow));
-        seq_written[sk]++;
+        if (old) seq_old[sk].push_back(info);
+        else seq_written[sk]++;
         seq_last_pos[sk] = pos;
         key_pos[k] = pos;
       end
@@ -831,7 +962,7 @@ package imd_tb_pkg;
 
     // An expected segment that the design refused for lack of room
     function void discard(imd_record r);
-      bit [21:0] sk = seq_key(r.tenant, r.seq);
+      bit [29:0] sk = rec_key(r);
       foreach (seq_keys[sk][i]) forget(seq_keys[sk][i]);
       seq_keys.delete(sk);
       pending--;
@@ -843,12 +974,11 @@ package imd_tb_pkg;
     endfunction
 
     // A completion record from the stream
-    function void record(bit [127:0] raw, longint now, output imd_record r);
+    function void record(bit [127:0] raw, longint now, longint presented, output imd_record r);
       cpl_beat0_t b0 = raw[63:0];
       cpl_beat1_t b1 = raw[127:64];
       int t = int'(b0.tenant);
-      bit [21:0] sk;
-      int written, model_total, head_gap, acked_gap;
+      bit [29:0] sk;
       string id;
       r = null;
       records++;
@@ -875,6 +1005,7 @@ package imd_tb_pkg;
       r.seen_written = int'(b1.n_reports);
       r.seen_dropped = int'(b1.n_drops);
       r.seen_flags = int'(b0.flags);
+      sk = rec_key(r);
       if (loose[t]) begin
         r.unrec = int'(b0.unrec);
         if (int'(b0.status) == StNoBuffer && r.status == StOk) begin
@@ -882,8 +1013,8 @@ package imd_tb_pkg;
           r.n_reports = 0;
           r.reads = 0;
           loose_refused[t]++;
-          foreach (seq_keys[seq_key(t, r.seq)][i]) forget(seq_keys[seq_key(t, r.seq)][i]);
-          seq_keys[seq_key(t, r.seq)].delete();
+          foreach (seq_keys[sk][i]) forget(seq_keys[sk][i]);
+          seq_keys[sk].delete();
         end
       end
       pending--;
@@ -905,11 +1036,64 @@ package imd_tb_pkg;
       if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
       if ((b0.flags & FlagsPredicted) != r.flags)
         tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap/migrate 0x%02x", id, b0.flags, r.flags));
-      if (b0.flags[7:6] != 0) tb_error($sformatf("record %s: reserved flags 0x%02x", id, b0.flags));
+      if (b0.flags[7]) tb_error($sformatf("record %s: reserved flags 0x%02x", id, b0.flags));
 
-      sk = seq_key(t, r.seq);
-      written = seq_written[sk];
-      model_total = r.n_reports;
+      // A record of a segment of before a reset that is still running is
+      // judged once the reset edge is known.
+      if (r.resets != resets[t] && reset_open[t]) begin
+        deferred_t d;
+        d.r = r;
+        d.b0 = b0;
+        d.b1 = b1;
+        d.presented = presented;
+        deferred[t].push_back(d);
+        return;
+      end
+      record_check(r, b0, b1, presented);
+    endfunction
+
+    // Fields of a record that depend on its reports, and the reset rule. A
+    // record of a segment of before a reset carries FlagReset exactly when
+    // its beat 0 was first presented after the reset edge. Its written
+    // count then holds the reports of ring bursts issued before the edge
+    // and counted as written, and the rest are dropped.
+    function void record_check(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, longint presented);
+      int t = r.tenant;
+      bit [29:0] sk = rec_key(r);
+      bit stale = r.resets != resets[t];
+      bit flagged = b0.flags[FlagResetBit];
+      bit after_edge = 0;
+      longint reset_at = -1;
+      int written = seq_written[sk];
+      int issued = 0;      // counted written, AW handshake before the reset_at
+      int undecided = 0;   // counted written, AWVALID before the reset_at and its handshake at it or after
+      imd_ring rg = stale ? old_ring[t] : ring[t];
+      string id = $sformatf("tenant %0d seq %0d flow %0d", t, b0.seq, b0.flow);
+
+      if (stale) begin
+        reset_at = reset_edges[t][r.resets];
+        after_edge = presented > reset_at;
+        foreach (seq_old[sk][i]) begin
+          old_entry_t e = seq_old[sk][i];
+          bit counted = e.b <= reset_at ? e.ok && !e.failed : e.ok;
+          if (!counted) continue;
+          if (e.b > reset_at) written_after_edge[t]++;
+          if (!after_edge) begin
+            if (e.b > presented) tb_error($sformatf("record %s: presented in cycle %0d before its entry answered in cycle %0d", id, presented, e.b));
+            written++;
+          end else if (e.aw_take < reset_at) issued++;
+          else begin
+            undecided++;
+            ambiguous_issue[t]++;
+          end
+        end
+      end
+      if (flagged && !stale)
+        tb_error($sformatf("record %s: FlagReset on a segment of after the last tenant reset", id));
+      if (stale && flagged != after_edge)
+        tb_error($sformatf("record %s: FlagReset %0d, beat 0 first presented in cycle %0d and the reset edge in cycle %0d",
+                           id, flagged, presented, reset_at));
+
       drops[t] += b1.n_drops;
       reports_written[t] += b1.n_reports;
       unrec[t] += b0.unrec;
@@ -918,17 +1102,37 @@ package imd_tb_pkg;
       if (r.exact) model_reports[t] += r.n_reports;
       else inexact[t] = 1;
       model_reads[t] += r.reads;
+      if (stale && after_edge) reset_record(r, b0, b1, sk, id, written + issued, undecided);
+      else normal_record(r, b0, b1, sk, id, written, rg, stale);
+
+      // reports of the segment that the design dropped legitimately
+      foreach (seq_keys[sk][i]) begin
+        bit [87:0] k = seq_keys[sk][i];
+        if (exp_report.exists(k)) begin
+          if (r.exact && !rg.err && !rg.disabled && !rg.trunc && !(stale && after_edge))
+            tb_error($sformatf("record %s: left before report rule %0d offset %0d was written", id, k[51:32], k[31:0]));
+        end
+        forget(k);
+      end
+      seq_keys.delete(sk);
+      imd_model_retire(t, r.slot, r.slot_vld, r.old_slot, r.old_vld);
+    endfunction
+
+    function void normal_record(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, bit [29:0] sk, string id, int written,
+                                imd_ring rg, bit stale);
+      int model_total = r.n_reports;
+      int head_gap, acked_gap;
       if (int'(b1.n_reports) != written)
         tb_error($sformatf("record %s: %0d reports and %0d drops counted, %0d written to the ring before the record, model %0d",
                            id, b1.n_reports, b1.n_drops, written, r.n_reports));
       if (!r.exact) begin
         if (written > model_total) tb_error($sformatf("record %s: %0d reports written, model allows %0d", id, written, model_total));
-      end else if (ring[t].err || ring[t].disabled) begin
+      end else if (rg.err || rg.disabled) begin
         if (int'(b1.n_reports) + int'(b1.n_drops) != model_total)
           tb_error($sformatf("record %s: %0d written + %0d dropped, model %0d", id, b1.n_reports, b1.n_drops, model_total));
-        if (ring[t].err && written < model_total && !b0.flags[FlagRingErr])
+        if (rg.err && written < model_total && !b0.flags[FlagRingErr])
           tb_error($sformatf("record %s: %0d of %0d reports lost to a ring error without FlagRingErr", id, model_total - written, model_total));
-      end else if (ring[t].trunc) begin
+      end else if (rg.trunc) begin
         if (int'(b1.n_reports) + int'(b1.n_drops) != model_total)
           tb_error($sformatf("record %s: %0d written + %0d dropped, model %0d", id, b1.n_reports, b1.n_drops, model_total));
         if (b0.flags[FlagTrunc] != (b1.n_drops != 0)) tb_error($sformatf("record %s: FlagTrunc %0d with %0d drops", id, b0.flags[FlagTrunc], b1.n_drops));
@@ -937,29 +1141,46 @@ package imd_tb_pkg;
         if (b1.n_drops != 0) tb_error($sformatf("record %s: %0d drops in stall mode", id, b1.n_drops));
         if (b0.flags[FlagTrunc] || b0.flags[FlagRingErr]) tb_error($sformatf("record %s: flags 0x%02x", id, b0.flags));
       end
-      if (b0.flags[FlagRingErr] && !ring[t].err) tb_error($sformatf("record %s: FlagRingErr without a ring error", id));
-      if (r.exact && !ring[t].err && r.resets == resets[t]) list_check(sk, id);
+      if (b0.flags[FlagRingErr] && !rg.err) tb_error($sformatf("record %s: FlagRingErr without a ring error", id));
+      if (r.exact && !rg.err && !stale) list_check(sk, id);
 
       // head covers the segment's entries and no more than were written
-      if (!ring[t].err && !ring[t].disabled && !r.skip_head) begin
+      if (!rg.err && !rg.disabled && !r.skip_head) begin
         head_gap = int'(signed'(16'(b1.head - 16'(seq_last_pos[sk] + 1))));
-        acked_gap = int'(signed'(16'(16'(ring[t].head) - b1.head)));
+        acked_gap = int'(signed'(16'(16'(rg.head) - b1.head)));
         if (written > 0 && head_gap < 0)
           tb_error($sformatf("record %s: head %0d before its last entry %0d", id, b1.head, seq_last_pos[sk]));
-        if (acked_gap < 0) tb_error($sformatf("record %s: head %0d ahead of the %0d entries written", id, b1.head, ring[t].head));
+        if (acked_gap < 0) tb_error($sformatf("record %s: head %0d ahead of the %0d entries written", id, b1.head, rg.head));
       end
+    endfunction
 
-      // reports of the segment that the design dropped legitimately
-      foreach (seq_keys[sk][i]) begin
-        bit [87:0] k = seq_keys[sk][i];
-        if (exp_report.exists(k)) begin
-          if (r.exact && !ring[t].err && !ring[t].disabled && !ring[t].trunc)
-            tb_error($sformatf("record %s: left before report rule %0d offset %0d was written", id, k[51:32], k[31:0]));
-        end
-        forget(k);
-      end
-      seq_keys.delete(sk);
-      imd_model_retire(t, r.slot, r.slot_vld, r.old_slot, r.old_vld);
+    // Record with FlagReset: written are the reports of bursts issued before
+    // the edge, and those of a burst whose AW handshake came at the edge or
+    // after it may be counted either way.
+    function void reset_record(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, bit [29:0] sk, string id, int issued,
+                               int undecided);
+      int t = r.tenant;
+      int dropped;
+      int flag = imd_model_reset_record(t, r.rgen, r.n_reports, int'(b1.n_reports), dropped);
+      reset_records[t]++;
+      reset_dropped[t] += b1.n_drops;
+      if (flag != (1 << FlagResetBit))
+        tb_error($sformatf("record %s: FlagReset, but the model has no reset after generation %0d", id, r.rgen));
+      if (int'(b1.n_reports) < issued || int'(b1.n_reports) > issued + undecided)
+        tb_error($sformatf("record %s: FlagReset with %0d reports written, %0d went out in bursts issued before the reset edge%s",
+                           id, b1.n_reports, issued,
+                           undecided ? $sformatf(" and %0d in bursts raised before it and taken at it or after", undecided) : ""));
+      if (r.exact && int'(b1.n_drops) != dropped)
+        tb_error($sformatf("record %s: FlagReset with %0d written and %0d dropped, the model has %0d reports, so %0d dropped",
+                           id, b1.n_reports, b1.n_drops, r.n_reports, dropped));
+      if (!r.exact && int'(b1.n_reports) + int'(b1.n_drops) > r.n_reports)
+        tb_error($sformatf("record %s: FlagReset with %0d written and %0d dropped, the model allows %0d", id, b1.n_reports,
+                           b1.n_drops, r.n_reports));
+      if (b1.head != 0) tb_error($sformatf("record %s: FlagReset with head %0d, not 0", id, b1.head));
+      if (b0.flags[FlagRingErr]) tb_error($sformatf("record %s: FlagReset with FlagRingErr", id));
+      if (b0.flags[FlagTrunc] && !old_ring[t].trunc)
+        tb_error($sformatf("record %s: FlagTrunc on a stall-mode tenant's record dropped by a reset", id));
+      if (r.exact && !old_ring[t].err && !old_ring[t].trunc && !old_ring[t].disabled) piece_prefix_check(sk, id);
     endfunction
 
     function void forget(bit [87:0] k);
@@ -977,7 +1198,7 @@ package imd_tb_pkg;
     // The written reports of one piece are in scan order in the ring, and
     // those of one output (one end offset of a piece) are a prefix of its
     // list, whatever a hold dropped.
-    function void list_check(bit [21:0] sk, string id);
+    function void list_check(bit [29:0] sk, string id);
       bit [87:0] keys[$] = seq_keys[sk];
       int last_pos[int];
       bit dropped[bit [63:0]];
@@ -1002,6 +1223,49 @@ package imd_tb_pkg;
         last_pos[piece] = key_pos[k];
       end
       foreach (written_n[o]) if (written_n[o] > 0 && dropped.exists(o)) partial_lists[sk[21:16]]++;
+    endfunction
+
+    // In stall mode a reset cuts each piece in scan order: the reports
+    // that reached the ring are the first ones of the piece.
+    function void piece_prefix_check(bit [29:0] sk, string id);
+      bit [87:0] keys[$] = seq_keys[sk];
+      bit cut[int];
+      keys.sort() with (key_rank[item]);
+      foreach (keys[i]) begin
+        bit [87:0] k = keys[i];
+        int piece = key_piece[k];
+        if (!key_pos.exists(k)) cut[piece] = 1;
+        else if (cut.exists(piece))
+          list_error($sformatf("record %s: rule %0d at offset %0d of piece %0d written after an earlier report of the piece was dropped by the reset",
+                               id, k[51:32], k[31:0], piece));
+      end
+    endfunction
+
+    // A tenant reset from the command write on. The ring starts again from
+    // head 0, and bursts raised before the reset edge are checked against
+    // the ring as it was.
+    function void reset_begin(int t);
+      imd_ring fresh = new();
+      fresh.base = ring[t].base;
+      fresh.log2 = ring[t].log2;
+      fresh.trunc = ring[t].trunc;
+      fresh.disabled = ring[t].disabled;
+      fresh.drain = ring[t].drain;
+      old_ring[t] = ring[t];
+      ring[t] = fresh;
+      imd_model_reset_tenant(t);
+      resets[t]++;
+      reset_open[t] = 1;
+    endfunction
+
+    // The edge at which the reset took effect, in AXI cycles
+    function void reset_end(int t, longint reset_at);
+      reset_open[t] = 0;
+      reset_edges[t].push_back(reset_at);
+      while (deferred[t].size() > 0) begin
+        deferred_t d = deferred[t].pop_front();
+        record_check(d.r, d.b0, d.b1, d.presented);
+      end
     endfunction
 
     function void final_check();
@@ -1120,7 +1384,7 @@ package imd_tb_pkg;
       imd_record r;
       forever begin
         cpl.records.get(raw);
-        sb.record(raw, cycle, r);
+        sb.record(raw, cycle, cpl.presented.pop_front(), r);
       end
     endtask
 
@@ -1153,6 +1417,7 @@ package imd_tb_pkg;
       vif.rst_n <= 1'b0;
       while (seg.queue.try_get(s)) ;
       while (cpl.records.try_get(raw)) ;
+      cpl.presented.delete();
       sb.clear();
       imd_ref_init(Tenants, ImdCfg.NumFlows, ImdCfg.NumRecords, RmLines, SegLimit);
       imd_model_epoch_width(TbCfg.EpochW);
@@ -1292,16 +1557,45 @@ package imd_tb_pkg;
       slot_command(CmdDrain, t, slot, imd_model_drain(t, slot), "drain");
     endtask
 
+    // The reset takes effect two edges before irq_o rises on the
+    // command-done cause, so the cause is cleared and enabled alone while the
+    // command runs, and the enables are given back after it.
     task tenant_reset(int t);
-      int result;
-      imd_model_reset_tenant(t);
-      command({15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset}, result);
-      if (result != CmdOk) tb_error($sformatf("reset tenant %0d: result %0d", t, result));
-      sb.ring[t].head = 0;
-      sb.ring[t].tail = 0;
-      sb.ring[t].err = 0;
-      sb.resets[t]++;
+      logic [31:0] enables, data;
+      int polls = 0;
+      apb.read(RegIrqEnable, enables);
+      apb.write(RegIrqEnable, 32'h0);
+      apb.write(RegIrqStatus, 32'h1);
+      apb.write(RegIrqEnable, 32'h1);
+      sb.reset_begin(t);
+      apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
+      wait_reset_edge(t);
+      do begin
+        apb.read(RegCmdStatus, data);
+        if (++polls > 1000) tb_error("reset: RegCmdStatus busy after irq_o rose");
+      end while (data[0] && polls <= 1000);
+      if (data[7:4] != CmdOk) tb_error($sformatf("reset tenant %0d: result %0d", t, data[7:4]));
+      apb.write(RegIrqEnable, enables);
       apb.write(apb.treg(t, RegTRingTail), 0);
+    endtask
+
+    // The inner fork keeps disable fork away from the environment's own
+    // threads, which are children of the caller as well.
+    task wait_reset_edge(int t);
+      fork
+        begin
+          fork
+            @(posedge vif.irq);
+            begin
+              repeat (20000) @(posedge vif.clk);
+              tb_error("tenant reset: irq_o never rose on the command-done cause");
+              finish();
+            end
+          join_any
+          disable fork;
+        end
+      join
+      sb.reset_end(t, axi.cycle - 2);
     endtask
 
     // PATTERN SETS
@@ -1388,6 +1682,7 @@ package imd_tb_pkg;
           r.alt_status = StNoBuffer;
         if (mismatch != 0) tb_error($sformatf("naive: model and naive matcher differ on tenant %0d seq %0d", s.tenant, r.seq));
         r.reads = imd_ref_reads();
+        r.rgen = imd_ref_rgen();
         if (r.status == StOk && len > 0) r.piece_reads = piece_reads(len, r.flags[FlagMigrate]);
         // only a migrating segment takes a record for its bridge piece
         r.pieces = r.status == StOk ? imd_ref_pieces() : r.pieces - (len >= 64);
@@ -1465,9 +1760,15 @@ package imd_tb_pkg;
       apb.read_counter(t, CntReads, value);
       if (!sb.inexact[t] && value != sb.model_reads[t])
         tb_error($sformatf("counter: tenant %0d reads %0d, the model's walk reads %0d lines", t, value, sb.model_reads[t]));
+      // Entries a reset dropped from the queue had entered it
       apb.read_counter(t, CntReports, value);
-      if (!sb.ring[t].trunc && !sb.ring[t].err && !sb.ring[t].disabled && value != sb.reports_written[t])
-        tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode", t, value, sb.reports_written[t]));
+      if (!sb.ring[t].trunc && !sb.ring[t].err && !sb.ring[t].disabled && !sb.old_ring[t].err) begin
+        if (sb.reset_records[t] == 0 && value != sb.reports_written[t])
+          tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode", t, value, sb.reports_written[t]));
+        if (sb.reset_records[t] != 0 && (value < sb.reports_written[t] || value > sb.reports_written[t] + sb.reset_dropped[t]))
+          tb_error($sformatf("counter: tenant %0d reports entered %0d, %0d written in stall mode and %0d dropped by resets",
+                             t, value, sb.reports_written[t], sb.reset_dropped[t]));
+      end
     endtask
 
     task wait_done();
@@ -1597,9 +1898,14 @@ module imd_tb_ctx_mon
     automatic longint busy = 0;
     for (int l = 0; l < Cfg.NumLanes; l++) begin
       busy += longint'(lane_busy_i[l]);
-      if (disp_valid_i[l] === 1'b1 && disp_ready_i[l] === 1'b1) imd_tb_pkg::ctx_held[disp_i[l].piece.tenant]++;
-      if (charge_valid_i[l] === 1'b1 && charge_ready_i[l] === 1'b1 && charge_i[l].ctx_free)
+      if (disp_valid_i[l] === 1'b1 && disp_ready_i[l] === 1'b1) begin
+        imd_tb_pkg::ctx_held[disp_i[l].piece.tenant]++;
+        imd_tb_pkg::ctx_lane_held[disp_i[l].piece.tenant][l]++;
+      end
+      if (charge_valid_i[l] === 1'b1 && charge_ready_i[l] === 1'b1 && charge_i[l].ctx_free) begin
         imd_tb_pkg::ctx_held[charge_i[l].tenant]--;
+        imd_tb_pkg::ctx_lane_held[charge_i[l].tenant][l]--;
+      end
     end
     imd_tb_pkg::ctx_busy_sum += busy;
   end

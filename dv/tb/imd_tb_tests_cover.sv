@@ -56,22 +56,55 @@
     endtask
   endclass
 
-  // TENANT RESET WHILE ITS REPORTS WAIT ON A FULL RING
-  // Tenant 0 stalls on a full ring that software leaves alone, tenant 1
-  // keeps write bursts waiting on slow B responses, and the reset of tenant 0
-  // ends with a segment, an APB read, a B response and a ready completion
-  // sink in the first cycle after irq_o rises. Tenant 0 has no burst in
-  // flight, so no entry lands after its head returns to zero.
+  // TENANT RESET WHILE ITS PIECES RUN ON EVERY LANE
+  // Tenants 0 to 2 scan long segments that match about one byte in four.
+  // Tenant 0 is reset twice, first while its reports flow into a ring with
+  // credit, then while it is held on a full ring with its contexts stopped.
+  // Tenant 2 truncates and is reset on a full ring. Each reset comes with
+  // the tenant's pieces on every lane, and the tenant's next segments take
+  // the sequence numbers of segments still in flight. The first reset ends
+  // with a segment, an APB read, a B response and a ready completion sink
+  // in the first cycle after irq_o rises.
   class test_tenant_reset extends imd_top_test;
-    imd_segment sent[$];  // every segment of tenant 0
+    int next_flow[3] = '{1, 1, 1};
+    int senders;     // threads still sending
+    int sending[3];  // the same per tenant
+    bit in_send[3];  // a thread inside env.send, which may wait for budget
+    bit hold[3];     // threads wait before their next segment
+    bit stop[3];     // and end there
 
     function new(imd_env env);
       super.new(env);
     endfunction
 
-    task send0(imd_segment s);
-      env.send(s);
-      sent.push_back(s);
+    function imd_segment long_segment(int t, bit open);
+      imd_segment s = env.make(t, 100 * t + next_flow[t], open, 0, rand_range(1000, 1500), 4);
+      if (!open) next_flow[t]++;
+      return s;
+    endfunction
+
+    // Flows of two segments each, sent from a thread of their own
+    task burst_of(int t, int flows);
+      senders++;
+      sending[t]++;
+      stop[t] = 0;
+      fork
+        begin
+          for (int i = 0; i < 2 * flows; i++) begin
+            while (hold[t] && !stop[t]) @(posedge env.vif.clk);
+            if (stop[t]) break;
+            in_send[t] = 1;
+            env.send(long_segment(t, i % 2 == 0));
+            in_send[t] = 0;
+          end
+          senders--;
+          sending[t]--;
+        end
+      join_none
+    endtask
+
+    task wait_senders();
+      while (senders > 0) @(posedge env.vif.clk);
     endtask
 
     // Present the oldest waiting B response now, ahead of its due cycle,
@@ -95,49 +128,88 @@
                env.axi.cycle - env.axi.b_q[0].w_cycle, env.axi.b_due[0]);
     endtask
 
-    task reset_at_end(int t);
-      logic [31:0] data;
-      imd_segment s = env.make(t, 9, 1, 0, 48, 2);
-
-      // Reports still queued at the reset are dropped, so the records in
-      // flight keep only the sum of written and dropped reports, checked at
-      // the end. Their heads count from before the reset, so their head
-      // check is skipped.
-      foreach (env.sb.expected[t][i]) begin
-        env.sb.expected[t][i].exact = 0;
-        env.sb.expected[t][i].skip_head = 1;
+    // Wait until the tenant holds a context on every lane, with its ring
+    // full when asked, and every segment sent so far is on the stream. The
+    // tenant's sender is held back for that and ends there, so that no
+    // segment of it is sent while the reset runs.
+    task wait_spread(int t, bit full);
+      int waited = 0;
+      imd_ring rg = env.sb.ring[t];
+      while (waited < 60000) begin
+        while ((lanes_held(t) < ImdCfg.NumLanes || (full && rg.head - rg.tail < rg.size())) && waited++ < 60000)
+          @(posedge env.vif.clk);
+        hold[t] = 1;
+        while ((in_send[t] || senders > sending[t] || env.seg.pending() > 0) && waited++ < 60000)
+          @(posedge env.vif.clk);
+        if (lanes_held(t) == ImdCfg.NumLanes && (!full || rg.head - rg.tail == rg.size())) break;
+        hold[t] = 0;
+        @(posedge env.vif.clk);
       end
+      stop[t] = 1;
+      hold[t] = 0;
+      if (lanes_held(t) < ImdCfg.NumLanes || (full && rg.head - rg.tail < rg.size()))
+        tb_error($sformatf("tenant reset: tenant %0d holds contexts on %0d of %0d lanes, ring %0d of %0d full, when the reset comes",
+                           t, lanes_held(t), ImdCfg.NumLanes, rg.head - rg.tail, rg.size()));
+    endtask
+
+    // Sequence numbers of the tenant's records still out
+    function void outstanding(int t, ref bit seqs[int]);
+      seqs.delete();
+      foreach (env.sb.expected[t][i]) seqs[env.sb.expected[t][i].seq] = 1;
+    endfunction
+
+    // The new segments' numbers restart at 0 and meet those in flight
+    task after_reset(int t, bit in_flight[int], imd_segment first = null);
+      int met = 0;
+      int seqs[$];
+      if (first != null && first.rec != null) seqs.push_back(first.rec.seq);
+      for (int i = 0; i < 6; i++) begin
+        imd_segment s = long_segment(t, i % 2 == 0);
+        env.send(s);
+        if (s.rec != null) seqs.push_back(s.rec.seq);
+      end
+      if (seqs.size() == 0 || seqs[0] != 0) tb_error($sformatf("tenant reset: tenant %0d's first segment after the reset has seq %0d, not 0",
+                                                              t, seqs.size() ? seqs[0] : -1));
+      foreach (seqs[i]) if (in_flight.exists(seqs[i])) met++;
+      $display("tenant reset: tenant %0d had %0d records out at the reset, %0d of its next %0d segments take their numbers",
+               t, in_flight.size(), met, seqs.size());
+      if (met == 0) tb_error($sformatf("tenant reset: no new segment of tenant %0d meets a sequence number in flight", t));
+    endtask
+
+    function void report_phase(int t, string what, int flagged_before, longint dropped_before);
+      int flagged = env.sb.reset_records[t] - flagged_before;
+      longint dropped = env.sb.reset_dropped[t] - dropped_before;
+      $display("tenant reset: %s, tenant %0d: %0d records with FlagReset, %0d reports they count as dropped", what, t,
+               flagged, dropped);
+      if (flagged == 0 || dropped == 0)
+        tb_error($sformatf("tenant reset: %s left %0d records with FlagReset and %0d reports dropped, the reset met no report in flight",
+                           what, flagged, dropped));
+    endfunction
+
+    // Reset of tenant t, whose end is where irq_o rises, and the accesses
+    // of the first cycle after it
+    task reset_at_end(int t, output imd_segment first);
+      logic [31:0] data;
+      first = env.make(t, 100 * t + 90, 1, 0, 48, 2);
       env.seg.gap_pct = 0;
       env.seg.seg_gap_max = 0;
       env.cpl.ready_pct = 100;
       env.apb.write(RegIrqStatus, 32'hF);
       env.apb.write(RegIrqEnable, 32'h1);
-      imd_model_reset_tenant(t);
+      env.sb.reset_begin(t);
       env.apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
-      // The inner fork keeps disable fork away from the environment's own
-      // threads, which are children of this process as well.
-      fork
-        begin
-          fork
-            @(posedge env.vif.irq);
-            begin
-              env.idle(20000);
-              tb_error("tenant reset: irq_o never rose on the command-done cause");
-              env.finish();
-            end
-          join_any
-          disable fork;
-        end
-      join
-      env.sb.ring[t].head = 0;
-      env.sb.ring[t].tail = 0;
+      env.wait_reset_edge(t);
 
-      // first cycle after the end
+      // The tenant's older segments still hold blocks and records, so the
+      // first one after the reset is sent past the testbench's own budget.
+      // It fits in the shared pools.
+      env.throttle = 0;
       fork
         if (!$test$plusargs("NO_EARLY_B")) present_b();
-        send0(s);
+        env.send(first);
         env.apb.read(RegCmdStatus, data);
       join
+      env.throttle = 1;
       if (data[0] || data[7:4] != CmdOk) tb_error($sformatf("tenant reset: RegCmdStatus 0x%0x when irq_o rose", data));
       env.apb.write(RegIrqStatus, 32'h1);
       env.apb.write(RegIrqEnable, 32'h0);
@@ -148,62 +220,84 @@
     endtask
 
     task body();
-      imd_tenant_cfg c = new();
-      int other;
-      int waited = 0;
-      int model_total = 0;
+      imd_tenant_cfg c[3];
+      bit in_flight[int];
+      imd_segment first;
+      int flagged;
+      longint dropped;
       bring_up();
-      set = env.new_set();
-      env.add_pattern(set, "a", 91);
-      env.add_pattern(set, "ab", 92);
-      env.build(set);
-      other = random_set(20, 62);
-      c.ring_log2 = 4;
-      tenant(0, set, c);
-      tenant(1, other);
+      set = fixed_set('{"ab", "ba", "cd", "dc", "bcd", "abcd"}, 91);
+      env.watchdog_cycles = 100000;
+      foreach (c[t]) begin
+        c[t] = new();
+        c[t].ctx_min = 4;
+        c[t].ctx_max = 24;
+        c[t].blk_floor = t == 0 ? 128 : 32;
+        c[t].blk_cap = 200;
+        c[t].piece_floor = t == 0 ? 48 : 32;
+        c[t].piece_cap = 200;
+        c[t].ring_log2 = t == 0 ? 6 : 10;
+      end
+      c[2].trunc = 1;
+      c[2].ring_log2 = 4;
+      tenant(0, set, c[0]);
+      tenant(1, random_set(20, 62), c[1]);
+      tenant(2, set, c[2]);
 
-      // Pieces in flight at the reset still write their later reports, with
-      // the sequence numbers of before the reset. Sixteen segments ahead keep
-      // those numbers apart from the eleven that follow the reset.
-      for (int i = 0; i < 16; i++) send0(env.make(0, 2, i == 0, 0, 8, 2));
-      env.wait_done();
-      env.sb.ring[0].drain = 0;
-
-      // tenant 0 fills its ring and holds the rest of its reports
-      for (int i = 0; i < 4; i++) send0(env.make(0, 1, i == 0, 0, 120, 2));
-      while (env.sb.ring[0].head < 16 && waited++ < 20000) @(posedge env.vif.clk);
-      env.idle(300);
-      if (env.sb.expected[0].size() == 0) tb_error("tenant reset: tenant 0 has no segment in flight");
-      else if (env.sb.expected[0][0].seq < 11)
-        tb_error($sformatf("tenant reset: seq %0d in flight at the reset would meet the numbers after it", env.sb.expected[0][0].seq));
-
-      // tenant 1 writes reports whose B responses wait
+      // Tenant 0's reports flow when the reset comes, and other tenants'
+      // B responses wait, so one can be presented in the first cycle after
+      burst_of(1, 3);
+      burst_of(2, 3);
+      burst_of(0, 12);
+      wait_spread(0, 0);
       env.axi.b_lat_min = 300;
       env.axi.b_lat_max = 600;
-      for (int i = 0; i < 12; i++) env.send(env.make(1, 18 + i % 3, i < 3, 0, rand_range(300, 600)));
-      waited = 0;
-      while ((env.axi.b_q.size() == 0 || env.seg.pending() > 0) && waited++ < 20000) @(posedge env.vif.clk);
-
-      reset_at_end(0);
-
-      // tenant 0 drains its ring from head 0 once its earlier records left
+      env.idle(200);
+      outstanding(0, in_flight);
+      if (env.sb.ring[0].head == 0) tb_error("tenant reset: tenant 0 wrote no report before the reset");
+      flagged = env.sb.reset_records[0];
+      dropped = env.sb.reset_dropped[0];
+      reset_at_end(0, first);
       env.axi.b_lat_min = 1;
       env.axi.b_lat_max = 20;
-      env.sb.ring[0].drain = 1;
-      waited = 0;
-      while (env.sb.expected[0].size() > 0 && env.sb.expected[0][0] != sent[$].rec && waited++ < 50000)
-        @(posedge env.vif.clk);
-      for (int i = 0; i < 20; i++) begin
-        imd_segment s = env.make(i % 2, 9 + 16 * (i % 2), i == 1, 0, rand_range(1, 300));
-        if (i % 2 == 0) send0(s);
-        else env.send(s);
-      end
+      after_reset(0, in_flight, first);
+      wait_senders();
       env.wait_done();
-      foreach (sent[i]) if (sent[i].rec != null) model_total += sent[i].rec.n_reports;
-      if (env.sb.reports_written[0] + env.sb.drops[0] != model_total)
-        tb_error($sformatf("tenant reset: tenant 0 wrote %0d and dropped %0d reports, model %0d",
-                           env.sb.reports_written[0], env.sb.drops[0], model_total));
+      report_phase(0, "reports flowing", flagged, dropped);
 
+      // Tenant 0 held on a full ring, its contexts stopped at their outputs
+      env.sb.ring[0].drain = 0;
+      burst_of(1, 2);
+      burst_of(0, 12);
+      wait_spread(0, 1);
+      env.idle(300);
+      outstanding(0, in_flight);
+      flagged = env.sb.reset_records[0];
+      dropped = env.sb.reset_dropped[0];
+      env.tenant_reset(0);
+      env.sb.ring[0].drain = 1;
+      after_reset(0, in_flight);
+      wait_senders();
+      env.wait_done();
+      report_phase(0, "held on a full ring", flagged, dropped);
+
+      // Tenant 2 truncates on a full ring
+      env.sb.ring[2].drain = 0;
+      burst_of(1, 2);
+      burst_of(2, 12);
+      wait_spread(2, 1);
+      env.idle(300);
+      outstanding(2, in_flight);
+      flagged = env.sb.reset_records[2];
+      dropped = env.sb.reset_dropped[2];
+      env.tenant_reset(2);
+      env.sb.ring[2].drain = 1;
+      after_reset(2, in_flight);
+      wait_senders();
+      env.wait_done();
+      report_phase(2, "truncating on a full ring", flagged, dropped);
+      env.idle(100);
+      for (int t = 0; t < 3; t++) env.check_counters(t);
     endtask
   endclass
 

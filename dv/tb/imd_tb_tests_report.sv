@@ -558,7 +558,6 @@
       longint written0, dropped0, written1, dropped1;
       longint sb_written, sb_dropped;
       int waited = 0;
-      int result;
       longint reads;
       bring_up();
       set = fixed_set('{"a"}, 501);
@@ -602,21 +601,8 @@
       sb_written = env.sb.reports_written[0];
       sb_dropped = env.sb.drops[0];
 
-      // The scoreboard checks only the sums of C and D, and not their
-      // heads, which count from before the reset. Their exact split is
-      // checked below.
-      cs.rec.exact = 0;
-      d.rec.exact = 0;
-      cs.rec.skip_head = 1;
-      d.rec.skip_head = 1;
       if (env.sb.expected[1].size() == 0) tb_error("tenant reset drops: tenant 1 has no segment in flight at the reset");
-      imd_model_reset_tenant(0);
-      env.command({15'h0, 1'b0, 2'h0, 6'(0), 5'h0, CmdReset}, result);
-      if (result != CmdOk) tb_error($sformatf("tenant reset drops: tenant reset result %0d", result));
-      env.sb.ring[0].head = 0;
-      env.sb.ring[0].tail = 0;
-      env.sb.resets[0]++;
-      env.apb.write(env.apb.treg(0, RegTRingTail), 0);
+      env.tenant_reset(0);
       while (env.sb.expected[0].size() > 0 && waited++ < 20000) @(posedge env.vif.clk);
       if (env.sb.expected[0].size() > 0) tb_error("tenant reset drops: the records of C and D never left");
       env.sb.ring[0].drain = 1;
@@ -656,8 +642,8 @@
       if (s.rec.seen_written != 0 || s.rec.seen_dropped != s.rec.n_reports)
         tb_error($sformatf("tenant reset drops: record of %s with %0d written and %0d dropped, 0 and %0d expected", name,
                            s.rec.seen_written, s.rec.seen_dropped, s.rec.n_reports));
-      if (s.rec.seen_flags[FlagRingErr] || s.rec.seen_flags[FlagTrunc])
-        tb_error($sformatf("tenant reset drops: record of %s with flags 0x%02x, no ring error or truncation", name,
-                           s.rec.seen_flags));
+      if (s.rec.seen_flags[FlagRingErr] || s.rec.seen_flags[FlagTrunc] || !s.rec.seen_flags[FlagResetBit])
+        tb_error($sformatf("tenant reset drops: record of %s with flags 0x%02x, FlagReset and no ring error or truncation expected",
+                           name, s.rec.seen_flags));
     endfunction
   endclass
