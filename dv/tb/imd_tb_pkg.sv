@@ -153,6 +153,7 @@ package imd_tb_pkg;
     byte unsigned data[$];
     bit bad_keep;  // send the last beat with an unpacked TKEEP
     imd_record rec;  // expected record, null when none
+    bit first_taken;  // the first beat has been taken
 
     function new(int tenant, int flow, bit open, bit close);
       this.tenant = tenant;
@@ -257,6 +258,7 @@ package imd_tb_pkg;
             return;
           end
         end while (!(vif.seg_rsp.tready && vif.rst_n));
+        seg.first_taken = 1;
       end
       if (seg.rec != null) seg.rec.last_beat = $time;
       if (seg.tenant < 64) tenant_bytes[seg.tenant] += len;

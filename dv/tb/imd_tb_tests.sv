@@ -1458,6 +1458,86 @@ package imd_tb_tests_pkg;
     endtask
   endclass
 
+  // A HELD TENANT ON EVERY LANE BESIDE A FREE ONE
+  // Tenant 0 matches on every byte and is held on a 16-entry ring that
+  // software leaves alone, with stopped contexts on every lane. Tenant 1
+  // sends the same segments twice on new flows, first alone and then beside
+  // the held tenant. Each record of the second run must leave within twice
+  // the slowest of the first plus 1,000 cycles, and so must the run.
+  class test_stall_shared extends imd_top_test;
+    imd_segment proto[$];
+
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    // One run of tenant 1's segments on flows from first_flow, with its
+    // slowest record after the last beat and its length, in cycles
+    task run_free(int first_flow, output longint worst, output longint span);
+      imd_segment sent[$];
+      longint start = env.cycle;
+      foreach (proto[i]) begin
+        imd_segment s = new(1, first_flow + i % 6, i < 6, 0);
+        s.data = proto[i].data;
+        env.send(s);
+        sent.push_back(s);
+      end
+      env.wait_tenant(1);
+      span = env.cycle - start;
+      worst = 0;
+      foreach (sent[i])
+        if (sent[i].rec != null && (sent[i].rec.done - sent[i].rec.last_beat) / 10 > worst)
+          worst = (sent[i].rec.done - sent[i].rec.last_beat) / 10;
+    endtask
+
+    task body();
+      imd_tenant_cfg c[2];
+      longint worst_alone, span_alone, worst_shared, span_shared;
+      int waited = 0;
+      int free_set;
+      bring_up();
+      set = fixed_set('{"a"}, 231);
+      free_set = fixed_set('{"ab", "ba", "cd", "dc"}, 232);
+      foreach (c[t]) begin
+        c[t] = new();
+        c[t].ctx_min = 4;
+        c[t].ctx_max = 24;
+        c[t].blk_floor = 80;
+        c[t].blk_cap = 160;
+        c[t].piece_floor = 48;
+        c[t].piece_cap = 96;
+      end
+      c[0].ring_log2 = 4;
+      c[1].ring_log2 = 12;
+      tenant(0, set, c[0]);
+      tenant(1, free_set, c[1]);
+      for (int i = 0; i < 24; i++) proto.push_back(env.make(1, 0, 0, 0, rand_range(200, 600), 4));
+      run_free(10, worst_alone, span_alone);
+
+      // tenant 0 stops on every lane
+      env.sb.ring[0].drain = 0;
+      for (int i = 0; i < 8; i++) env.send(env.make(0, 1 + i, 1, 0, 600, 1));
+      while ((lanes_held(0) < ImdCfg.NumLanes || env.sb.ring[0].head < 16 || env.seg.pending() > 0) && waited++ < 40000)
+        @(posedge env.vif.clk);
+      env.idle(500);
+      if (lanes_held(0) < ImdCfg.NumLanes || env.sb.ring[0].head != 16)
+        tb_error($sformatf("stall shared: tenant 0 holds contexts on %0d of %0d lanes with %0d of 16 entries written",
+                           lanes_held(0), ImdCfg.NumLanes, env.sb.ring[0].head));
+      run_free(20, worst_shared, span_shared);
+      $display("stall shared: tenant 1 alone, slowest record %0d cycles, run %0d cycles; beside the held tenant on %0d lanes, %0d and %0d",
+               worst_alone, span_alone, lanes_held(0), worst_shared, span_shared);
+      if (worst_shared > 2 * worst_alone + 1000 || span_shared > 2 * span_alone + 1000)
+        tb_error($sformatf("stall shared: tenant 1's slowest record took %0d cycles and its run %0d beside the held tenant, bound %0d and %0d",
+                           worst_shared, span_shared, 2 * worst_alone + 1000, 2 * span_alone + 1000));
+      if (env.sb.ring[0].head != 16 || env.sb.expected[0].size() == 0)
+        tb_error("stall shared: tenant 0 was not held throughout");
+      env.sb.ring[0].drain = 1;
+      env.wait_done();
+      if (env.sb.drops[0] != 0 || env.sb.drops[1] != 0) tb_error("stall shared: reports dropped in stall mode");
+      for (int t = 0; t < 2; t++) env.check_counters(t);
+    endtask
+  endclass
+
   // ONE TENANT OVERLOADS BLOCKS AND RECORDS, THE OTHERS STAY IN THEIR FLOORS
   class test_overload extends imd_top_test;
     function new(imd_env env);
@@ -1713,6 +1793,7 @@ package imd_tb_tests_pkg;
       "migrate_err": begin test_migrate_err t = new(env); test = t; end
       "trunc": begin test_trunc t = new(env); test = t; end
       "stall_many": begin test_stall_many t = new(env); test = t; end
+      "stall_shared": begin test_stall_shared t = new(env); test = t; end
       "overload": begin test_overload t = new(env); test = t; end
       "path": begin test_path t = new(env); test = t; end
       "counters": begin test_counters t = new(env); test = t; end
@@ -1725,6 +1806,7 @@ package imd_tb_tests_pkg;
       "refusals": begin test_refusals t = new(env); test = t; end
       "stall_flood": begin test_stall_flood t = new(env); test = t; end
       "trunc_lists": begin test_trunc_lists t = new(env); test = t; end
+      "trunc_in_flight": begin test_trunc_in_flight t = new(env); test = t; end
       "ring_fail": begin test_ring_fail t = new(env); test = t; end
       "ring_fail_mid": begin test_ring_fail_mid t = new(env); test = t; end
       "bridge_pieces": begin test_bridge_pieces t = new(env); test = t; end

@@ -66,12 +66,14 @@
   // with a segment, an APB read, a B response and a ready completion sink
   // in the first cycle after irq_o rises.
   class test_tenant_reset extends imd_top_test;
-    int next_flow[3] = '{1, 1, 1};
+    int next_flow[4] = '{1, 1, 1, 1};
     int senders;     // threads still sending
-    int sending[3];  // the same per tenant
-    bit in_send[3];  // a thread inside env.send, which may wait for budget
-    bit hold[3];     // threads wait before their next segment
-    bit stop[3];     // and end there
+    int sending[4];  // the same per tenant
+    bit in_send[4];  // a thread inside env.send, which may wait for budget
+    bit hold[4];     // threads wait before their next segment
+    bit stop[4];     // and end there
+    bit sparse[4];   // text with a four-report output every 40 bytes or so
+    imd_segment last_sent[4];
 
     function new(imd_env env);
       super.new(env);
@@ -79,6 +81,9 @@
 
     function imd_segment long_segment(int t, bit open);
       imd_segment s = env.make(t, 100 * t + next_flow[t], open, 0, rand_range(1000, 1500), 4);
+      string word = "abcd";
+      if (sparse[t])
+        foreach (s.data[i]) s.data[i] = i % 40 < 36 || i + 4 > s.data.size() ? 8'("e" + $urandom % 20) : word[i % 40 - 36];
       if (!open) next_flow[t]++;
       return s;
     endfunction
@@ -94,7 +99,8 @@
             while (hold[t] && !stop[t]) @(posedge env.vif.clk);
             if (stop[t]) break;
             in_send[t] = 1;
-            env.send(long_segment(t, i % 2 == 0));
+            last_sent[t] = long_segment(t, i % 2 == 0);
+            env.send(last_sent[t]);
             in_send[t] = 0;
           end
           senders--;
@@ -129,25 +135,27 @@
     endtask
 
     // Wait until the tenant holds a context on every lane, with its ring
-    // full when asked, and every segment sent so far is on the stream. The
-    // tenant's sender is held back for that and ends there, so that no
-    // segment of it is sent while the reset runs.
-    task wait_spread(int t, bit full);
+    // full when asked, and the first beat of its every segment is taken.
+    // The tenant's sender is held back for that and ends there, so that no
+    // segment of it is sent while the reset runs. The first reset also
+    // waits for the other senders and an empty stream.
+    task wait_spread(int t, bit full, int lanes = ImdCfg.NumLanes, bit alone = 0);
       int waited = 0;
       imd_ring rg = env.sb.ring[t];
       while (waited < 60000) begin
-        while ((lanes_held(t) < ImdCfg.NumLanes || (full && rg.head - rg.tail < rg.size())) && waited++ < 60000)
+        while ((lanes_held(t) < lanes || (full && rg.head - rg.tail < rg.size())) && waited++ < 60000)
           @(posedge env.vif.clk);
         hold[t] = 1;
-        while ((in_send[t] || senders > sending[t] || env.seg.pending() > 0) && waited++ < 60000)
+        while ((in_send[t] || (last_sent[t] != null && !last_sent[t].first_taken) ||
+                (alone && (senders > sending[t] || env.seg.pending() > 0))) && waited++ < 60000)
           @(posedge env.vif.clk);
-        if (lanes_held(t) == ImdCfg.NumLanes && (!full || rg.head - rg.tail == rg.size())) break;
+        if (lanes_held(t) >= lanes && (!full || rg.head - rg.tail == rg.size())) break;
         hold[t] = 0;
         @(posedge env.vif.clk);
       end
       stop[t] = 1;
       hold[t] = 0;
-      if (lanes_held(t) < ImdCfg.NumLanes || (full && rg.head - rg.tail < rg.size()))
+      if (lanes_held(t) < lanes || (full && rg.head - rg.tail < rg.size()))
         tb_error($sformatf("tenant reset: tenant %0d holds contexts on %0d of %0d lanes, ring %0d of %0d full, when the reset comes",
                            t, lanes_held(t), ImdCfg.NumLanes, rg.head - rg.tail, rg.size()));
     endtask
@@ -158,22 +166,77 @@
       foreach (env.sb.expected[t][i]) seqs[env.sb.expected[t][i].seq] = 1;
     endfunction
 
-    // The new segments' numbers restart at 0 and meet those in flight
+    // The new segments' numbers restart at 0 and meet those in flight. A
+    // truncating tenant's first one has a few reports against a ring with
+    // credit, so the hold of the reset must not drop them.
     task after_reset(int t, bit in_flight[int], imd_segment first = null);
       int met = 0;
       int seqs[$];
+      bit opened = 0;
+      imd_segment few = null;
+      if (first == null && env.sb.ring[t].trunc) begin
+        few = env.text(t, 100 * t + 80 + env.sb.resets[t], 1, 0, "xxabxxbaxxcdxxdcxx");
+        first = few;
+        env.send(few);
+      end
       if (first != null && first.rec != null) seqs.push_back(first.rec.seq);
-      for (int i = 0; i < 6; i++) begin
+      for (int i = 0; i < 4; i++) begin
         imd_segment s = long_segment(t, i % 2 == 0);
         env.send(s);
         if (s.rec != null) seqs.push_back(s.rec.seq);
       end
+
+      // short segments up to the last number in flight
+      foreach (in_flight[q])
+        while (seqs.size() > 0 && seqs[$] < q) begin
+          imd_segment s = env.make(t, 100 * t + 70, !opened, 0, rand_range(1, 200), 4);
+          opened = 1;
+          env.send(s);
+          if (s.rec == null) break;
+          seqs.push_back(s.rec.seq);
+        end
       if (seqs.size() == 0 || seqs[0] != 0) tb_error($sformatf("tenant reset: tenant %0d's first segment after the reset has seq %0d, not 0",
                                                               t, seqs.size() ? seqs[0] : -1));
       foreach (seqs[i]) if (in_flight.exists(seqs[i])) met++;
       $display("tenant reset: tenant %0d had %0d records out at the reset, %0d of its next %0d segments take their numbers",
                t, in_flight.size(), met, seqs.size());
       if (met == 0) tb_error($sformatf("tenant reset: no new segment of tenant %0d meets a sequence number in flight", t));
+      if (few != null) begin
+        while (few.rec != null && few.rec.seen_dropped < 0) @(posedge env.vif.clk);
+        if (few.rec != null && (few.rec.seen_dropped != 0 || few.rec.seen_flags[FlagTrunc]))
+          tb_error($sformatf("tenant reset: tenant %0d's first segment after the reset dropped %0d of %0d reports with flags 0x%02x, with its ring empty",
+                             t, few.rec.seen_dropped, few.rec.n_reports, few.rec.seen_flags));
+      end
+    endtask
+
+    // A segment whose first beat is taken before the reset and its last
+    // after it is a segment of before the reset in every respect
+    task straddle(int t);
+      imd_segment s = long_segment(t, 1);
+      int flagged = env.sb.reset_records[t];
+      bit in_flight[int];
+      int waited = 0;
+      env.wait_done();
+      s.data = {s.data, s.data};
+      s.data = s.data[0:1999];
+      env.seg.gap_pct = 60;
+      env.send(s);
+      while (!s.first_taken && waited++ < 20000) @(posedge env.vif.clk);
+      outstanding(t, in_flight);
+      env.tenant_reset(t);
+      while (env.seg.pending() > 0) @(posedge env.vif.clk);
+      env.seg.gap_pct = 20;
+      // The edge is counted in AXI cycles, whose edge n comes at 10 n - 5
+      if (s.rec != null && s.rec.last_beat <= 10 * env.sb.reset_edges[t][$] - 5)
+        tb_error($sformatf("tenant reset: the straddling segment's last beat came at %0t, before the reset edge in cycle %0d",
+                           s.rec.last_beat, env.sb.reset_edges[t][$]));
+      after_reset(t, in_flight);
+      env.wait_done();
+      if (s.rec != null && !s.rec.seen_flags[FlagResetBit])
+        tb_error($sformatf("tenant reset: the segment of tenant %0d whose beats straddle the reset left without FlagReset", t));
+      $display("tenant reset: straddling segment of %0d bytes, %0d reports, record with %0d written and %0d dropped", s.data.size(),
+               s.rec == null ? -1 : s.rec.n_reports, s.rec == null ? -1 : s.rec.seen_written,
+               s.rec == null ? -1 : s.rec.seen_dropped);
     endtask
 
     function void report_phase(int t, string what, int flagged_before, longint dropped_before);
@@ -219,6 +282,69 @@
       env.cpl.ready_pct = 70;
     endtask
 
+    // Tenant 3 sends a burst at once when it has one report queued, so its
+    // queue and bursts are mostly empty, and its contexts sit inside outputs
+    // of four reports. It is reset six times at random points.
+    task quiet_resets();
+      imd_tenant_cfg c = new();
+      bit in_flight[int];
+      int quiet = fixed_set('{"d", "cd", "bcd", "abcd"}, 131);
+      int flagged = env.sb.reset_records[3];
+      longint dropped = env.sb.reset_dropped[3];
+      c.rpt_quantum = 1;
+      c.ring_log2 = 10;
+      c.ctx_min = 4;
+      c.ctx_max = 16;
+      c.blk_floor = 32;
+      c.piece_floor = 32;
+      sparse[3] = 1;
+      tenant(3, quiet, c);
+      for (int n = 0; n < 6; n++) begin
+        burst_of(3, 6);
+        env.idle(rand_range(300, 1500));
+        wait_spread(3, 0, 2);
+        env.idle(rand_range(0, 40));
+        outstanding(3, in_flight);
+        env.tenant_reset(3);
+      end
+      after_reset(3, in_flight);
+      wait_senders();
+      env.wait_done();
+      report_phase(3, "six resets with the queue mostly idle", flagged, dropped);
+    endtask
+
+    // A ring error on tenant 1 with slow B responses, so that bursts issued
+    // before the failed one's response are still out at the reset. Those
+    // answered after the reset edge count by their own response.
+    task error_then_reset();
+      bit in_flight[int];
+      int flagged = env.sb.reset_records[1];
+      longint dropped = env.sb.reset_dropped[1];
+      int waited = 0;
+      int late_before = env.sb.written_after_edge[1];
+      env.axi.b_lat_min = 150;
+      env.axi.b_lat_max = 300;
+      burst_of(1, 3);
+      wait_spread(1, 0, 1);
+      env.axi.wr_err_lo = env.sb.ring[1].base;
+      env.axi.wr_err_hi = env.sb.ring[1].base + 16 * env.sb.ring[1].size();
+      env.axi.wr_err_count = 1;
+      while (!env.sb.ring[1].err && waited++ < 40000) @(posedge env.vif.clk);
+      if (!env.sb.ring[1].err) tb_error("tenant reset: the injected ring error of tenant 1 was never used");
+      outstanding(1, in_flight);
+      env.tenant_reset(1);
+      env.axi.b_lat_min = 1;
+      env.axi.b_lat_max = 20;
+      after_reset(1, in_flight);
+      wait_senders();
+      env.wait_done();
+      report_phase(1, "a ring error, then a reset with bursts out", flagged, dropped);
+      $display("tenant reset: tenant 1 had %0d entries answered OKAY after the reset edge, counted written",
+               env.sb.written_after_edge[1] - late_before);
+      if (env.sb.written_after_edge[1] == late_before)
+        tb_error("tenant reset: no burst of tenant 1 issued before the reset was answered OKAY after it");
+    endtask
+
     task body();
       imd_tenant_cfg c[3];
       bit in_flight[int];
@@ -226,13 +352,16 @@
       int flagged;
       longint dropped;
       bring_up();
+      env.blk_shared = 32;
+      env.piece_shared = 96;
+      env.global_setup();
       set = fixed_set('{"ab", "ba", "cd", "dc", "bcd", "abcd"}, 91);
       env.watchdog_cycles = 100000;
       foreach (c[t]) begin
         c[t] = new();
         c[t].ctx_min = 4;
         c[t].ctx_max = 24;
-        c[t].blk_floor = t == 0 ? 128 : 32;
+        c[t].blk_floor = t == 1 ? 32 : 80;
         c[t].blk_cap = 200;
         c[t].piece_floor = t == 0 ? 48 : 32;
         c[t].piece_cap = 200;
@@ -246,10 +375,10 @@
 
       // Tenant 0's reports flow when the reset comes, and other tenants'
       // B responses wait, so one can be presented in the first cycle after
-      burst_of(1, 3);
-      burst_of(2, 3);
+      burst_of(1, 1);
+      burst_of(2, 1);
       burst_of(0, 12);
-      wait_spread(0, 0);
+      wait_spread(0, 0, ImdCfg.NumLanes, 1);
       env.axi.b_lat_min = 300;
       env.axi.b_lat_max = 600;
       env.idle(200);
@@ -296,8 +425,11 @@
       wait_senders();
       env.wait_done();
       report_phase(2, "truncating on a full ring", flagged, dropped);
+      quiet_resets();
+      straddle(3);
+      error_then_reset();
       env.idle(100);
-      for (int t = 0; t < 3; t++) env.check_counters(t);
+      for (int t = 0; t < 4; t++) env.check_counters(t);
     endtask
   endclass
 

@@ -152,6 +152,71 @@
     endtask
   endclass
 
+  // TRUNCATION WHILE EVERY LANE OFFERS
+  // The truncating tenant of top_trunc_lists on 16 flows, so that its
+  // contexts on every lane are inside lists of up to 24 IDs when a hold
+  // begins, beside a stalling tenant and a free tenant on the same lanes.
+  class test_trunc_in_flight extends test_trunc_lists;
+    longint spread_held;  // cycles held on a full ring with contexts on every lane
+
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      imd_tenant_cfg c[3];
+      string patterns[] = new[24];
+      string a = "";
+      bit done;
+      bring_up();
+      foreach (patterns[i]) begin
+        a = {a, "a"};
+        patterns[i] = a;
+      end
+      set = fixed_set(patterns, 351);
+      env.watchdog_cycles = 100000;
+      foreach (c[t]) begin
+        c[t] = new();
+        c[t].ctx_min = 4;
+        c[t].ctx_max = 20;
+        c[t].blk_floor = 48;
+        c[t].piece_floor = 32;
+      end
+      c[0].trunc = 1;
+      c[0].ring_log2 = 4;
+      c[1].ring_log2 = 12;
+      tenant(0, set, c[0]);
+      tenant(1, set, c[1]);
+      tenant(2, random_set(20, 352), c[2]);
+      env.drain_delay_max = 600;
+      fork
+        while (!done) begin
+          imd_ring rg = env.sb.ring[0];
+          @(posedge env.vif.clk);
+          if (lanes_held(0) == ImdCfg.NumLanes && rg.head - rg.tail == rg.size()) spread_held++;
+        end
+      join_none
+      fork
+        for (int i = 0; i < 12; i++) env.send(runs(1, 20 + i % 4, i < 4, rand_range(20, 120)));
+        for (int i = 0; i < 20; i++) env.send(env.make(2, 40 + i % 4, i < 4, 0, rand_range(1, 400)));
+      join_none
+      for (int i = 0; i < 32; i++) env.send(runs(0, 1 + i % 16, i < 16, rand_range(60, 200)));
+      env.wait_done();
+      env.idle(100);
+      done = 1;
+
+      $display("trunc: tenant 0 %0d of %0d reports dropped, %0d lists cut inside, %0d cycles held with contexts on every lane; tenant 1 %0d reports written",
+               env.sb.drops[0], env.sb.model_reports[0], env.sb.partial_lists[0], spread_held, env.sb.reports_written[1]);
+      if (env.sb.drops[0] == 0) tb_error("trunc: no report was dropped, truncation was never reached");
+      if (env.sb.partial_lists[0] == 0) tb_error("trunc: no list was cut inside, every hold began between lists");
+      if (spread_held == 0) tb_error("trunc: tenant 0 was never held with contexts on every lane");
+      if (env.sb.drops[1] != 0 || env.sb.reports_written[1] != env.sb.model_reports[1])
+        tb_error($sformatf("trunc: the stalling tenant wrote %0d of %0d reports", env.sb.reports_written[1],
+                           env.sb.model_reports[1]));
+      for (int t = 0; t < 3; t++) env.check_counters(t);
+    endtask
+  endclass
+
   // FAILED AND DISABLED RINGS BESIDE TENANTS WITHIN THEIR SHARES
   // Tenant 0's ring fails on its first burst and tenant 1's is disabled.
   // Both match four IDs on every byte, so their drops outrun the one

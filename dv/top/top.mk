@@ -68,6 +68,7 @@ $(eval $(call toptest,top_epoch_wrap,top_build_narrow,28,+TEST=epoch_wrap))
 # Report path, admission, path-compressed nodes, counters and interrupts
 $(eval $(call toptest,top_trunc,top_build_small,31,+TEST=trunc))
 $(eval $(call toptest,top_stall_many,top_build_small,32,+TEST=stall_many))
+$(eval $(call toptest,top_stall_shared,top_build_small,61,+TEST=stall_shared))
 $(eval $(call toptest,top_overload,top_build_small,33,+TEST=overload))
 $(eval $(call toptest,top_path,top_build_small,34,+TEST=path))
 $(eval $(call toptest,top_path_loops,top_build_small,37,+TEST=path_loops))
@@ -124,6 +125,7 @@ $(eval $(call toptest,top_latency_adversary,top_build_full,47,+TEST=perf +PERF=l
 # pieces of migrating segments only
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: dv/tb/imd_tb_tests_report.sv
 $(eval $(call toptest,top_trunc_lists,top_build_small,38,+TEST=trunc_lists))
+$(eval $(call toptest,top_trunc_in_flight,top_build_small,62,+TEST=trunc_in_flight))
 $(eval $(call toptest,top_ring_fail,top_build_small,39,+TEST=ring_fail))
 $(eval $(call toptest,top_ring_fail_mid,top_build_small,40,+TEST=ring_fail_mid))
 $(eval $(call toptest,top_bridge_pieces,top_build_small,29,+TEST=bridge_pieces))
