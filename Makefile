@@ -50,8 +50,10 @@ endif
 # Every test fragment appends to TESTS and defines its build and run rules
 # with the vtest macro: name, top module, source list, extra Verilator
 # arguments, seed, run arguments. Tests with the same top, sources and
-# arguments share one build.
+# arguments share one build. A fragment adds the long and repeated forms of
+# its tests to LONG_TESTS, which make test-long runs and make test leaves out.
 TESTS :=
+LONG_TESTS :=
 define vbuild
 $(BUILD)/$(1)/V$(2): $(3) $(wildcard rtl/*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
@@ -85,7 +87,7 @@ endef
 include $(sort $(wildcard dv/*/*.mk dv/unit/*/*.mk syn/*.mk))
 include syn/pnr/pnr.mk
 
-.PHONY: all lint test elab model clean $(addprefix test-,$(TESTS))
+.PHONY: all lint test test-long elab model clean $(addprefix test-,$(TESTS))
 all: lint test elab
 
 $(BUILD):
@@ -104,21 +106,37 @@ elab: | $(BUILD)
 	$(YOSYS) -q -l $(BUILD)/elab_full.log -c syn/elab.tcl -- $(RTL_FULL) imd_top
 
 # TESTS
-# Tests named in dv/known_failures.txt run and are reported, but do not fail
-# the target. Every other test must pass.
+# make test runs the CI set, every test outside LONG_TESTS. Tests named in
+# dv/known_failures.txt run and are reported, but do not fail the target.
+# Every other test must pass.
+CI_TESTS := $(filter-out $(LONG_TESTS),$(TESTS))
+ifneq ($(filter-out $(TESTS),$(LONG_TESTS)),)
+$(error LONG_TESTS names tests that do not exist: $(filter-out $(TESTS),$(LONG_TESTS)))
+endif
+
 # The longest runs are started first, and with them the builds they need,
 # then the tests that the planted faults run against, so that make mutants
 # can start its rows beside the rest.
-SLOW_TESTS  := $(filter top_latency%,$(TESTS)) $(filter top_two_images top_%_long top_head_wrap,$(TESTS)) \
-  $(filter top_isolation% top_full_smoke% top_throughput% matcher_throughput%,$(TESTS))
-FIRST_TESTS := $(SLOW_TESTS) $(filter $(MUTANT_TESTS),$(TESTS))
-test: $(addprefix $(BUILD)/,$(addsuffix /result,$(FIRST_TESTS) $(filter-out $(FIRST_TESTS),$(TESTS))))
-	@fail=0; for t in $(TESTS); do r=$$(cat $(BUILD)/$$t/result); \
+SLOW_TESTS  := $(filter top_latency top_head_wrap top_two_images top_isolation_reads top_throughput \
+  top_full_smoke top_long%,$(CI_TESTS))
+FIRST_TESTS := $(SLOW_TESTS) $(filter $(MUTANT_TESTS),$(CI_TESTS))
+
+define judge
+	@fail=0; for t in $(1); do r=$$(cat $(BUILD)/$$t/result); \
 	  known=$$(grep -E "^$$t( |$$)" dv/known_failures.txt || true); \
 	  if [ "$$r" = pass ]; then echo "PASS  $$t"; \
 	  elif [ -n "$$known" ]; then echo "KNOWN $$t: $$r"; \
 	  else echo "FAIL  $$t: $$r"; fail=1; fi; done; \
-	  [ $$fail -eq 0 ] || { echo "make test: failures"; exit 1; }
+	  [ $$fail -eq 0 ] || { echo "make $(2): failures"; exit 1; }
+endef
+
+test: $(addprefix $(BUILD)/,$(addsuffix /result,$(FIRST_TESTS) $(filter-out $(FIRST_TESTS),$(CI_TESTS))))
+	$(call judge,$(CI_TESTS),test)
+
+# The long set runs outside CI, the longest first
+LONG_FIRST := $(filter top_isolation%_long top_latency% top_throughput% top_isolation% matcher_throughput%,$(LONG_TESTS))
+test-long: $(addprefix $(BUILD)/,$(addsuffix /result,$(LONG_FIRST) $(filter-out $(LONG_FIRST),$(LONG_TESTS))))
+	$(call judge,$(LONG_TESTS),test-long)
 
 $(foreach t,$(TESTS),$(eval test-$(t): $(BUILD)/$(t)/result))
 

@@ -112,7 +112,8 @@ What passes between units
 Scan loop
 ---------
 
-Each lane holds twelve contexts. A context makes at most one rule-memory read
+Each lane holds twelve contexts, and a piece dispatched to the lane takes its
+lowest-numbered free context. A context makes at most one rule-memory read
 per pass of an eight-stage loop.
 
 .. list-table::

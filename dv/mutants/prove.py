@@ -3,6 +3,7 @@
 import argparse
 import json
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -43,14 +44,14 @@ STRATEGIES = {
 # and proves with PDR that their outputs agree in every cycle after a reset
 # in the first cycle. RAM contents start free and independent.
 MITER = """\
-read_slang {defines} -f {gold}/rtl/imd.f --top {top}
+read_slang {defines} {gold_sources} {gold_extra} --top {top}
 prep -top {top}
 chformal -remove
 memory_map
 opt_clean
 rename {top} gold
 design -stash gold
-read_slang {defines} -f {gate}/rtl/imd.f --top {top}
+read_slang {defines} {gate_sources} {gate_extra} --top {top}
 prep -top {top}
 chformal -remove
 memory_map
@@ -116,9 +117,35 @@ def run_limited(cmd, cwd, timeout):
         return None, (out or "") + f"\ntime-out after {timeout} s\n"
 
 
-def prove_from_reset(work, options, gold, gate, top, timeout):
+def sources(tree, files):
+    """The tree's whole file list, or only the named files."""
+    if not files:
+        return f"-f {tree}/rtl/imd.f"
+    return " ".join(os.path.join(tree, f) for f in files)
+
+
+def narrow(tree, setting):
+    """Sets a localparam to a smaller value in one copy: FILE:NAME=VALUE."""
+    path, assignment = setting.split(":", 1)
+    name, value = assignment.split("=", 1)
+    full = os.path.join(tree, path)
+    with open(full) as f:
+        text = f.read()
+    pattern = re.compile(rf"(localparam\b[^;=]*\b{re.escape(name)}\s*=\s*)[^;,]+")
+    text, hits = pattern.subn(lambda m: m.group(1) + value, text)
+    if hits != 1:
+        return f"{name} found {hits} times in {path}"
+    with open(full, "w") as f:
+        f.write(text)
+    return None
+
+
+def prove_from_reset(work, options, gold, gate, top, extra, files, timeout):
     with open(os.path.join(work, "miter.ys"), "w") as f:
-        f.write(MITER.format(defines=options, gold=gold, gate=gate, top=top))
+        f.write(MITER.format(defines=options, gold=gold, gate=gate, top=top,
+                             gold_sources=sources(gold, files), gate_sources=sources(gate, files),
+                             gold_extra=" ".join(os.path.join(gold, e) for e in extra),
+                             gate_extra=" ".join(os.path.join(gate, e) for e in extra)))
     status, text = run_limited(["yosys", "-q", "-s", "miter.ys"], work, timeout)
     if status != 0:
         return False, text
@@ -149,6 +176,10 @@ def main():
                         help="keep unpacked arrays as registers, which drops a write past the end as the LRM asks")
     parser.add_argument("--extra", action="append", default=[],
                         help="more source files, relative to the tree")
+    parser.add_argument("--files", action="append", default=[],
+                        help="sources to read instead of rtl/imd.f, relative to the tree (reset strategy)")
+    parser.add_argument("--narrow", action="append", default=[],
+                        help="FILE:NAME=VALUE, a localparam set to a smaller value in both copies")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
     args = parser.parse_args()
 
@@ -161,6 +192,8 @@ def main():
             os.makedirs(tree)
             copy_tree(tree)
         error = plant(gate, row)
+        for setting in args.narrow:
+            error = error or narrow(gold, setting) or narrow(gate, setting)
         if error:
             print(f"{args.id}: {error}")
             return 1
@@ -182,12 +215,12 @@ def main():
             options += " --no-implicit-memories"
         log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
         if args.strategy == "reset":
-            proved, text = prove_from_reset(work, options, gold, gate, args.top, args.timeout)
+            proved, text = prove_from_reset(work, options, gold, gate, args.top, args.extra, args.files, args.timeout)
             with open(log, "w") as f:
                 f.write(text)
+            settings = [f", {p}" for p in args.param] + [f", {n.split(':', 1)[1]}" for n in args.narrow]
             print(f"{args.id}: {'equivalent from reset' if proved else 'not proved'} ({args.top}, "
-                  f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
-                  f"log {log}")
+                  f"{'reduced' if args.small else 'full'} configuration{''.join(settings)}), log {log}")
             return 0 if proved else 1
 
         config = os.path.join(work, "mutant.eqy")

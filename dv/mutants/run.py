@@ -149,6 +149,21 @@ def run_one(row, settings):
 
 # FASTEST KILLING TEST
 test_builds = {}
+ci_tests = set()
+
+
+def read_make_database():
+    """Build folder of every test, and the tests of make test."""
+    if test_builds:
+        return
+    out = subprocess.run(["make", "-C", ROOT, "-pn", "BUILD=build"], capture_output=True, text=True,
+                         env=make_env(None)).stdout
+    for match in re.finditer(r"^build/(\w+)/result: build/(\S+)/V\w+$", out, re.M):
+        test_builds[match.group(1)] = match.group(2)
+    match = re.search(r"^CI_TESTS := (.*)$", out, re.M)
+    if not match or not test_builds:
+        sys.exit("mutants: make -pn gave no test list")
+    ci_tests.update(match.group(1).split())
 
 
 def unit_folder(test):
@@ -161,19 +176,16 @@ def unit_folder(test):
 
 
 def candidates(test, known, wide):
-    """The other tests that run on the row's test's build, and with wide
-    every test of its unit bench folder."""
-    if not test_builds:
-        out = subprocess.run(["make", "-C", ROOT, "-pn", "BUILD=build"], capture_output=True, text=True,
-                             env=make_env(None)).stdout
-        for match in re.finditer(r"^build/(\w+)/result: build/(\S+)/V\w+$", out, re.M):
-            test_builds[match.group(1)] = match.group(2)
+    """The other tests of make test that run on the row's test's build, and
+    with wide every such test of its unit bench folder. A row runs in CI
+    against its killer, so a test of make test-long is never named."""
+    read_make_database()
     build = test_builds.get(test)
     names = {n for n, b in test_builds.items() if b == build}
     folder = unit_folder(test) if wide else None
     if folder:
         names |= {n for n in test_builds if unit_folder(n) == folder}
-    return sorted(n for n in names if n != test and n not in known)
+    return sorted(n for n in names if n != test and n not in known and n in ci_tests)
 
 
 baseline_locks = {}
@@ -286,6 +298,13 @@ def main():
     if args.list_tests:
         print(" ".join(sorted({r["test"] for r in picked})))
         return 0
+
+    # Every row runs in CI, so its test must be one of make test
+    read_make_database()
+    outside = sorted({r["test"] for r in picked if r["test"] not in ci_tests})
+    if outside:
+        print(f"mutants: tests outside make test: {' '.join(outside)}")
+        return 1
     if not picked:
         print("mutants: no rows selected")
         return 1

@@ -1,5 +1,5 @@
 # TOP-LEVEL TESTS
-# Every top-level test runs on one of two shared builds of the testbench,
+# Every top-level test runs on one of three shared builds of the testbench,
 # so the design is compiled once per configuration.
 TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
   dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_cover.sv dv/tb/imd_tb_top.sv \
@@ -24,13 +24,13 @@ define toptest
 $(eval $(call vrun,$(1),$(2),Vimd_tb_top,$(if $(5),$(5),600),$(3),$(4)))
 endef
 
-$(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
-$(eval $(call topbuild,top_build_full,$(RTL_FULL)))
-$(eval $(call topbuild,top_build_narrow,$(RTL_SMALL),+define+IMD_TB_NARROW))
-# Full size with the arrays over the flop limit tiled from RAM macro models
+# The full-size build tiles the arrays over the flop limit from the RAM macro
+# models, as the layout does
 MACRO_MODELS := dv/macros/fakeram_models.sv
-$(eval $(call topbuild,top_build_full_macros,$(RTL_FULL),+define+IMD_FAKERAM $(MACRO_MODELS)))
-$(BUILD)/top_build_full_macros/Vimd_tb_top: $(MACRO_MODELS)
+$(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
+$(eval $(call topbuild,top_build_full,$(RTL_FULL),+define+IMD_FAKERAM $(MACRO_MODELS)))
+$(eval $(call topbuild,top_build_narrow,$(RTL_SMALL),+define+IMD_TB_NARROW))
+$(BUILD)/top_build_full/Vimd_tb_top: $(MACRO_MODELS)
 
 $(eval $(call toptest,top_single,top_build_small,1,+TEST=single))
 $(eval $(call toptest,top_interleave,top_build_small,2,+TEST=interleave))
@@ -53,7 +53,6 @@ $(eval $(call toptest,top_random_1,top_build_small,101,+TEST=random))
 $(eval $(call toptest,top_random_2,top_build_small,202,+TEST=random))
 $(eval $(call toptest,top_random_3,top_build_small,303,+TEST=random))
 $(eval $(call toptest,top_full_smoke,top_build_full,17,+TEST=full_smoke))
-$(eval $(call toptest,top_full_smoke_macros,top_build_full_macros,17,+TEST=full_smoke))
 
 # Image update
 $(eval $(call toptest,top_swap,top_build_small,21,+TEST=swap))
@@ -105,7 +104,6 @@ $(eval $(call toptest,top_throughput,top_build_full,41,+TEST=perf +PERF=throughp
 # Segments of 64 to 256 bytes
 $(eval $(call toptest,top_throughput_short,top_build_full,41,+TEST=perf +PERF=throughput +SEG_MIN=64 +SEG_MAX=256))
 $(eval $(call toptest,top_isolation_reads,top_build_full,42,+TEST=perf +PERF=isolation +ADVERSARY=reads))
-$(eval $(call toptest,top_isolation_reads_macros,top_build_full_macros,42,+TEST=perf +PERF=isolation +ADVERSARY=reads))
 $(eval $(call toptest,top_isolation_reads_unequal,top_build_full,43,+TEST=perf +PERF=isolation +ADVERSARY=reads +UNEQUAL))
 $(eval $(call toptest,top_isolation_matches,top_build_full,44,+TEST=perf +PERF=isolation +ADVERSARY=matches))
 $(eval $(call toptest,top_isolation_matches_unequal,top_build_full,45,+TEST=perf +PERF=isolation +ADVERSARY=matches +UNEQUAL))
@@ -130,3 +128,18 @@ $(eval $(call toptest,top_bridge_pieces,top_build_small,29,+TEST=bridge_pieces))
 $(eval $(call toptest,top_latency_ring_fail,top_build_full,48,+TEST=latency_ring_fail,1200))
 # Reports dropped in bulk by a tenant reset, with exact counts
 $(eval $(call toptest,top_tenant_reset_drops,top_build_small,58,+TEST=tenant_reset_drops))
+
+# LONG SET
+# Outside CI: the extra seeds of the random test, the further forms of each
+# performance measurement, and a full-size run of several minutes. make test
+# measures throughput, isolation and latency once each at full size
+# (top_throughput, top_isolation_reads, top_latency).
+LONG_TESTS += top_random_2 top_random_3
+LONG_TESTS += top_throughput_short
+LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_matches_unequal \
+  top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
+LONG_TESTS += top_latency_adversary top_latency_ring_fail
+# Two full-size images in one tenant. Swaps with flows stopped inside
+# patterns, and both slots of a tenant live at once, run in make test on the
+# reduced build (top_swap, top_swap_image, top_two_live).
+LONG_TESTS += top_two_images

@@ -5,3 +5,6 @@ $(eval $(call vtest,cpl_unit,tb_imd_cpl,$(CPL_TB_SRC),,1,))
 $(eval $(call vtest,cpl_unit_seed2,tb_imd_cpl,$(CPL_TB_SRC),,2,))
 $(eval $(call vtest,cpl_unit_full,tb_imd_cpl,$(CPL_TB_SRC),+define+TB_FULL,3,))
 $(eval $(call vtest,cpl_unit_seed4,tb_imd_cpl,$(CPL_TB_SRC),,4,))
+
+# Extra seeds, outside CI
+LONG_TESTS += cpl_unit_seed2 cpl_unit_seed4

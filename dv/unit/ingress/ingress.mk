@@ -10,3 +10,6 @@ $(eval $(call vtest,ingress_full,tb_ingress,$(INGRESS_SRC),,3,))
 $(eval $(call vtest,ingress_return_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,4,+mode=return))
 $(eval $(call vtest,ingress_return_full,tb_ingress,$(INGRESS_SRC),,5,+mode=return))
 $(eval $(call vtest,ingress_overload_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,6,+mode=overload))
+
+# Extra seed, outside CI
+LONG_TESTS += ingress_small_seed2

@@ -39,3 +39,8 @@ $(eval $(call vtest,matcher_throughput_short,tb_matcher,$(MATCHER_SRC),,28,+mode
 $(eval $(call vtest,image_budget,tb_image_budget,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_budget.sv $(MATCHER_C),,20,))
 $(eval $(call vtest,image_walk,tb_image_walk,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_walk.sv $(MATCHER_C),,33,))
 $(eval $(call vtest,image_limits,tb_image_limits,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_limits.sv $(MATCHER_C),,34,))
+
+# The throughput runs are the only tests of the full-size matcher build. The
+# whole-block throughput is measured in CI by top_throughput, and the matcher
+# function by the reduced runs above, so they run outside CI.
+LONG_TESTS += matcher_throughput matcher_throughput_min2 matcher_throughput_short

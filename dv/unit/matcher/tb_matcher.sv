@@ -463,10 +463,31 @@ module tb_matcher;
   int        disp_lane = -1;
   piece_item disp_piece;
 
+  // A piece takes the lowest free context of its lane. The free contexts
+  // come from the probes, and the contexts that took a piece are checked on
+  // the lane's rule-memory requests.
+  localparam logic [2:0] PhaseFree = 3'd0;
+  bit ctx_taken[Lanes][Cfg.NumCtx];
+
+  task automatic track_contexts();
+    for (int l = 0; l < Lanes; l++)
+      for (int c = 0; c < Cfg.NumCtx; c++)
+        if (probe_phase[l][c] == PhaseFree) ctx_taken[l][c] = 0;
+  endtask
+
+  task automatic take_context(int lane);
+    int lowest = -1;
+    for (int c = Cfg.NumCtx - 1; c >= 0; c--) if (probe_phase[lane][c] == PhaseFree) lowest = c;
+    if (lowest < 0) log.fail($sformatf("lane %0d takes a piece with no free context", lane));
+    else ctx_taken[lane][lowest] = 1;
+  endtask
+
   task automatic drive_dispatch();
+    track_contexts();
     if (disp_lane >= 0 && disp_valid[disp_lane] && disp_ready[disp_lane]) begin
       piece_item p = disp_piece;
       p.lane = disp_lane;
+      take_context(disp_lane);
       if (sb.by_rec.exists(int'(p.piece.rec))) log.fail($sformatf("record %0d dispatched twice", p.piece.rec));
       sb.by_rec[int'(p.piece.rec)] = p;
       segbuf.hold(p);
@@ -666,6 +687,9 @@ module tb_matcher;
           log.fail($sformatf("lane %0d: read for tenant %0d", l, r.tenant));
           continue;
         end
+        if (!ctx_taken[l][r.ctx])
+          log.fail($sformatf("lane %0d: context %0d reads, but no piece went to it as the lowest free context",
+                             l, r.ctx));
         t = tenants[r.tenant];
         if (int'(r.base) != t.base || int'(r.limit) != t.limit)
           log.fail($sformatf("lane %0d: tenant %0d reads with region %0d+%0d, its region is %0d+%0d",
