@@ -64,14 +64,17 @@ BUILT_$(1) := 1
 endef
 
 # Run rule shared by every test: name, build folder, simulation binary,
-# wall-clock limit in seconds, seed, run arguments. A test passes when it
-# exits 0, prints TEST PASSED and prints no error. RUN_LIMIT lowers every
-# wall-clock limit, and each run writes its wall-clock time to seconds.
+# time limit in seconds, seed, run arguments. A test passes when it exits 0,
+# prints TEST PASSED and prints no error. RUN_LIMIT replaces every time
+# limit, and each run writes its wall-clock time to seconds.
+# The limit counts CPU seconds, so that a loaded or smaller machine does not
+# end a run that is still working, and a wall-clock limit of four times as
+# much ends a run that waits without using the CPU.
 define vrun
 $(BUILD)/$(1)/result: $(BUILD)/$(2)/$(3)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && rm -f coverage.dat && begin=$$$$(date +%s%3N) && \
-	  timeout $(or $(RUN_LIMIT),$(4)) ../$(2)/$(3) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) > run.log 2>&1; \
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && limit=$(or $(RUN_LIMIT),$(4)) && begin=$$$$(date +%s%3N) && \
+	  ( ulimit -t $$$$limit && exec timeout $$$$(( 4 * limit )) ../$(2)/$(3) $(VRUN_FLAGS) +verilator+seed+$(5) $(6) ) > run.log 2>&1; \
 	  rc=$$$$?; ms=$$$$(( $$$$(date +%s%3N) - begin )); printf '%d.%03d\n' $$$$(( ms / 1000 )) $$$$(( ms % 1000 )) > seconds; if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
 	  then echo pass > result; else echo "fail (exit $$$$rc)" > result; fi
 	@echo "$(1): $$$$(cat $(BUILD)/$(1)/result)"

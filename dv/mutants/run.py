@@ -102,9 +102,10 @@ def classify(build, test, status, timeout, make_out):
     if result == "pass":
         return "survived", "", seconds
 
-    # The bench run is wrapped in timeout(1), whose exit status is 124
-    if "exit 124" in result or "exit 137" in result:
-        return "timeout", "bench run hit its wall-clock limit", seconds
+    # The bench run ends with SIGXCPU at its CPU limit (152) and with
+    # timeout(1) at its wall-clock limit (124, or 137 after SIGKILL)
+    if any(f"exit {code}" in result for code in (124, 137, 152)):
+        return "timeout", "bench run hit its time limit", seconds
     return "killed", first_failure(os.path.join(test_dir, "run.log")), seconds
 
 
@@ -274,7 +275,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="rows planted at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="JOBS of each row's make")
     parser.add_argument("--coverage", default="1", help="COVERAGE of each row's make")
-    parser.add_argument("--timeout", type=int, default=600, help="wall clock per mutant, seconds")
+    # A row's bench run has its own time limit, so this wall-clock limit on
+    # the copy, build and run of a row only ends a stuck row. It is no kill
+    # either way, and a loaded machine builds a top-level row slowly.
+    parser.add_argument("--timeout", type=int, default=3600, help="wall clock per mutant, seconds")
     parser.add_argument("--baseline", help="build directory holding unmutated results")
     parser.add_argument("--wait", type=int, default=0,
                         help="seconds to wait for the unmutated results, which another make writes")
