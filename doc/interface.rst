@@ -1225,20 +1225,20 @@ Records across a tenant reset
 
 A tenant reset takes effect at the end of one clock cycle, the third before
 the first cycle in which ``irq_o`` is high for the end of the command (with
-``RegIrqEnable`` bit 0 set and the cause clear). A segment whose first beat is
-taken in or before that cycle is a segment of before the reset, and it keeps
-its sequence number. One whose first beat is taken in a later cycle is a
+``RegIrqEnable`` bit 0 set and the cause clear). Ingress numbers a segment in
+the cycle after its first beat is taken, so a segment whose first beat is
+taken before that cycle is a segment of before the reset and keeps its
+sequence number. One whose first beat is taken in that cycle or later is a
 segment of after the reset, and its numbers start at 0. Ingress takes the
-tenant's generation with the sequence number at the first beat, and every
-piece of the segment, its bridge piece and its record carry that value. A
-segment whose beats straddle the reset is therefore of before the reset in
-every respect.
+tenant's generation together with the sequence number, and every piece of the
+segment, its bridge piece and its record carry that value. A segment whose
+beats straddle the reset is therefore of before the reset in every respect.
 
 The record of a segment of before the reset carries ``FlagReset`` when its
-beat 0 is first presented (TVALID high) in a cycle after the reset took
-effect. A record presented earlier leaves unchanged, even if TREADY holds it
-longer, and its reports were all written or dropped before the reset. A record
-with ``FlagReset`` differs from the others in three fields:
+beat 0 is first presented (TVALID high) in a cycle after the one in which the
+reset takes effect. A record presented earlier leaves unchanged, even if
+TREADY holds it longer, and its reports were all written or dropped before the
+reset. A record with ``FlagReset`` differs from the others in three fields:
 
 - Its written count holds the reports of its segment that went out in ring
   bursts issued before the reset and counted as written, whether their
