@@ -113,7 +113,7 @@ Scan loop
 ---------
 
 Each lane holds twelve contexts. A context makes at most one rule-memory read
-per pass of an eight-stage loop.
+per pass of a nine-stage loop.
 
 .. list-table::
    :header-rows: 1
@@ -122,40 +122,61 @@ per pass of an eight-stage loop.
      - Stage
      - Work
    * - t
-     - REQ
-     - the lane offers up to four ready contexts, oldest first and at most one per bank half, first request-grant-accept iteration
+     - SEL
+     - the lane picks up to four ready contexts, oldest first and at most one per bank half, into its request register
    * - t+1
+     - REQ
+     - first request-grant-accept iteration
+   * - t+2
      - ARB
      - second iteration, grants, region check, macro address registered
-   * - t+2
+   * - t+3
      - MEM
      - macro read
-   * - t+3, t+4
+   * - t+4, t+5
      - RSP1, RSP2
      - response crossbar back to the lane
-   * - t+5
+   * - t+6
      - RANK1
      - node decode, partial popcounts of the node bitmap and the cached root bitmap, chain-byte compare
-   * - t+6
+   * - t+7
      - RANK2
      - rank sums, child address, first stop on a chain, failure handling, depth checks, output detection
-   * - t+7
+   * - t+8
      - NEXT
      - next address and candidate preparation
 
 A context is never in two stages at once, so the loop needs no hazard logic
-between contexts and never stalls. A context denied in ARB is offered again
-in the REQ two cycles later. The root of the image is cached per context, so
-a failure to the root costs no second read and a step at the root costs no
-read.
+between contexts and never stalls. The grant of an offer reaches the lane at
+the end of ARB, and a denied context is offered again in the SEL three cycles
+after its last one. The root of the image is cached per context, so a failure
+to the root costs no second read and a step at the root costs no read.
+
+The lane's requests cross to the crossbar from a register. With the choice of
+candidates and the first iteration in one cycle, the path from the context
+state through the candidate choice to the crossbar's accept and lane-done
+registers missed 2.222 ns by 228.2 ps in the linked block (``make synth``).
+The register adds SEL to the loop, which had eight stages before, so the
+loop is one stage longer than the specification's eight. The rule memory
+still sees an offer, its grant two cycles later and its data five cycles
+later at its ports, so only the lane's own pipeline changed.
+
+We kept twelve contexts per lane. At full load nine of them are in the loop,
+and the other three are waiting or are offers whose grant has not come back.
+The rule-memory bench models the lane with this loop (a granted context
+offered again nine cycles later, a denied one three cycles later) and gives
+14.36 node reads per cycle on uniform random lines with 192 contexts
+(``make test-rulemem_full``), against 15.30 with the eight-stage loop.
 
 A context on a path-compressed node keeps the path line in a per-lane cache
 of one line per context, written in RANK1 of the pass that read it and read
 in RSP2. Its passes along the chain make no read and take the RANK1 slot of
 a cycle whose offers won no grant, as root steps do. A context that has
-waited three cycles for such a slot holds back the lane's offers for one
-cycle, and waiting contexts take the slot oldest first, so a chain walk
-cannot be starved by the contexts that read.
+waited three cycles for such a slot holds back the lane's offers in SEL for
+one cycle, which leaves free the RANK1 slot of the grant that cycle would
+have had. Waiting contexts take the slot oldest first, so a chain walk cannot
+be starved by the contexts that read. Offers are held back at most once in
+four cycles.
 
 We compare four chain bytes per pass. RANK1 selects the chain byte at each
 compared position out of 42, compares it and starts one root-bitmap rank per
@@ -225,7 +246,7 @@ The lane is split by function into these modules.
    * - ``imd_lane_ctx``
      - context state and its update from dispatch, pass results and the output walker
    * - ``imd_lane_issue``
-     - candidate selection in REQ, age order, grants and denials, passes without a read
+     - candidate selection in SEL, request register, age order, grants and denials, passes without a read
    * - ``imd_lane_window``
      - byte windows, chunk fetches, block releases
    * - ``imd_lane_step``
@@ -324,6 +345,59 @@ Memories
    * - piece records, segment records
      - 1,024 entries each
      - wrappers
+
+The rule memory is read through a request crossbar with two
+request-grant-accept iterations over its 32 bank halves, the first in REQ
+and the second in ARB. Each half keeps a round-robin pointer over the lanes.
+
+- In each iteration a half grants the first lane at or after its pointer
+  that offers a candidate on it. The second iteration is left to the halves
+  and lanes that the first did not match.
+- A lane takes its oldest granted candidate.
+- A half's pointer moves one past its first-iteration grantee when that lane
+  takes the grant. The update is made from ARB, one offer late, to keep it
+  off the REQ path.
+- One lane at a time is the priority lane, and the priority passes to the
+  next lane every eight cycles. In the first iteration the half of the
+  priority lane's candidate 0 (its oldest) grants that lane ahead of its
+  pointer, and the lane takes the grant because it is its oldest. A load
+  write hold still keeps the half from granting.
+
+The priority lane is there because the pointer rule alone has no bound with
+three or more lanes. When lane A offers half 1 as its oldest candidate and
+half 0 as its second, and lanes B and C offer half 0, both halves grant A in
+the first iteration and A takes half 1. The pointer of half 0 stays on A,
+and the second iteration gives half 0 to B in every cycle, so C waits for
+ever.
+
+The bound comes from the lane's offers and from the load writes.
+
+- A lane offers its oldest waiting context as candidate 0 in every SEL in
+  which the context has no open offer, except in a cycle whose offers are
+  held back for a root pass. The denial of an offer is known three cycles
+  after its SEL, and offers are held back at most once in four cycles, so
+  the context is offered at least once in every four cycles until granted.
+- A load write holds its half for one cycle, and two holds are at least 20
+  cycles apart.
+- An eight-cycle priority period of the lane therefore holds at least two
+  offers of the context, at most one of them meets a hold, and the other is
+  granted.
+- The next priority period of the lane begins at most 8 x (NumLanes - 1) + 1
+  cycles after the first offer, and the grant comes at most seven cycles
+  into it.
+
+A context offered as candidate 0 at least once in every four cycles is
+therefore granted within 8 x NumLanes cycles of the first of those offers:
+128 cycles at 16 lanes, 32 at the four lanes of the reduced configuration
+and 24 at three. The lane's oldest waiting context always meets that
+condition. Waiting contexts become the oldest in turn, because the age order
+is the order in which they became ready, so a context with k older waiting
+contexts in its lane is granted within (k + 1) x 8 x NumLanes cycles, at
+most 1,536 cycles at full size. ``grant_wait_bounded`` in ``imd_xbar``
+checks the first bound for every lane and context.
+
+The priority lane changes at most one first-iteration grant per cycle, and
+only into a grant that is taken.
 
 Flow control
 ------------
