@@ -113,7 +113,7 @@ Scan loop
 ---------
 
 Each lane holds twelve contexts. A context makes at most one rule-memory read
-per pass of a nine-stage loop.
+per pass of an eight-stage loop.
 
 .. list-table::
    :header-rows: 1
@@ -122,61 +122,68 @@ per pass of a nine-stage loop.
      - Stage
      - Work
    * - t
-     - SEL
-     - the lane picks up to four ready contexts, oldest first and at most one per bank half, into its request register
-   * - t+1
      - REQ
-     - first request-grant-accept iteration
-   * - t+2
+     - first request-grant-accept iteration on the lane's registered requests
+   * - t+1
      - ARB
      - second iteration, grants, region check, macro address registered
-   * - t+3
+   * - t+2
      - MEM
      - macro read
-   * - t+4, t+5
+   * - t+3, t+4
      - RSP1, RSP2
      - response crossbar back to the lane
-   * - t+6
+   * - t+5
      - RANK1
      - node decode, partial popcounts of the node bitmap and the cached root bitmap, chain-byte compare
-   * - t+7
+   * - t+6
      - RANK2
      - rank sums, child address, first stop on a chain, failure handling, depth checks, output detection
-   * - t+8
+   * - t+7
      - NEXT
-     - next address and candidate preparation
+     - next address, and the lane's choice of candidates for the next REQ
 
 A context is never in two stages at once, so the loop needs no hazard logic
-between contexts and never stalls. The grant of an offer reaches the lane at
-the end of ARB, and a denied context is offered again in the SEL three cycles
-after its last one. The root of the image is cached per context, so a failure
-to the root costs no second read and a step at the root costs no read.
+between contexts and never stalls. The root of the image is cached per
+context, so a failure to the root costs no second read and a step at the
+root costs no read.
 
-The lane's requests cross to the crossbar from a register. With the choice of
-candidates and the first iteration in one cycle, the path from the context
-state through the candidate choice to the crossbar's accept and lane-done
-registers missed 2.222 ns by 228.2 ps in the linked block (``make synth``).
-The register adds SEL to the loop, which had eight stages before, so the
-loop is one stage longer than the specification's eight. The rule memory
+The lane chooses its candidates one cycle ahead of REQ and registers them,
+and the crossbar starts from that register. With the choice and the first
+iteration in one cycle, the path from the context state through the choice
+to the crossbar's accept and lane-done registers missed 2.222 ns by
+228.2 ps in the linked block (``make synth``). Each cycle the lane picks up
+to four contexts, oldest first and at most one per bank half, from those
+that are ready and the one in NEXT. A pass whose result is a read offers
+that read from NEXT, which keeps the loop at eight stages. The rule memory
 still sees an offer, its grant two cycles later and its data five cycles
-later at its ports, so only the lane's own pipeline changed.
+later at its ports.
 
-We kept twelve contexts per lane. At full load nine of them are in the loop,
-and the other three are waiting or are offers whose grant has not come back.
+Some reads wait one cycle more than before.
+
+- A denied context is offered again in the REQ three cycles after its last
+  one, because its grant reaches the lane at the end of ARB and the next
+  choice is registered.
+- A pass that moves into the next 32-byte chunk does not offer from NEXT,
+  because the window only knows that the chunk of the context's current
+  byte is present. Such a context, and one that gets a read from the output
+  walker or from a dispatch, is offered one cycle after it becomes ready.
+
 The rule-memory bench models the lane with this loop (a granted context
-offered again nine cycles later, a denied one three cycles later) and gives
-14.36 node reads per cycle on uniform random lines with 192 contexts
-(``make test-rulemem_full``), against 15.30 with the eight-stage loop.
+offered again eight cycles later, a denied one three cycles later) and gives
+14.74 node reads per cycle on uniform random lines with 192 contexts
+(``make test-rulemem_full``), against 15.30 with denials offered again after
+two cycles.
 
 A context on a path-compressed node keeps the path line in a per-lane cache
 of one line per context, written in RANK1 of the pass that read it and read
 in RSP2. Its passes along the chain make no read and take the RANK1 slot of
 a cycle whose offers won no grant, as root steps do. A context that has
-waited three cycles for such a slot holds back the lane's offers in SEL for
-one cycle, which leaves free the RANK1 slot of the grant that cycle would
-have had. Waiting contexts take the slot oldest first, so a chain walk cannot
-be starved by the contexts that read. Offers are held back at most once in
-four cycles.
+waited three cycles for such a slot holds back the lane's choice of
+candidates for one cycle, which leaves free the RANK1 slot of the grant
+those candidates would have had. Waiting contexts take the slot oldest
+first, so a chain walk cannot be starved by the contexts that read. Offers
+are held back at most once in four cycles.
 
 We compare four chain bytes per pass. RANK1 selects the chain byte at each
 compared position out of 42, compares it and starts one root-bitmap rank per
@@ -244,9 +251,9 @@ The lane is split by function into these modules.
    * - ``imd_lane``
      - dispatch, RSP1 and RSP2, path-line cache, malformed-image output
    * - ``imd_lane_ctx``
-     - context state and its update from dispatch, pass results and the output walker
+     - context state and its update from dispatch, pass results and the output walker, offers from NEXT
    * - ``imd_lane_issue``
-     - candidate selection in SEL, request register, age order, grants and denials, passes without a read
+     - candidate choice, request register, age order, grants and denials, passes without a read
    * - ``imd_lane_window``
      - byte windows, chunk fetches, block releases
    * - ``imd_lane_step``
@@ -372,29 +379,40 @@ ever.
 
 The bound comes from the lane's offers and from the load writes.
 
-- A lane offers its oldest waiting context as candidate 0 in every SEL in
+- A lane makes its oldest waiting context candidate 0 in every choice in
   which the context has no open offer, except in a cycle whose offers are
-  held back for a root pass. The denial of an offer is known three cycles
-  after its SEL, and offers are held back at most once in four cycles, so
-  the context is offered at least once in every four cycles until granted.
+  held back for a root pass. A denied context is offered again three cycles
+  after its last offer, and offers are held back at most once in four
+  cycles, so the context is offered at least once in every four cycles
+  until granted.
 - A load write holds its half for one cycle, and two holds are at least 20
-  cycles apart.
-- An eight-cycle priority period of the lane therefore holds at least two
-  offers of the context, at most one of them meets a hold, and the other is
-  granted.
-- The next priority period of the lane begins at most 8 x (NumLanes - 1) + 1
-  cycles after the first offer, and the grant comes at most seven cycles
-  into it.
+  cycles apart, so two offers at most four cycles apart never both meet
+  one.
+- A priority period of the lane that begins after the first offer therefore
+  holds at least two offers of the context. At most one of them meets a
+  hold, and the other is granted.
+- The period that contains the first offer can miss it. When the first offer
+  falls in the last four cycles of the period and meets a hold, the next
+  offer comes after the period ends. The lane's next period then begins at
+  most 8 x NumLanes - 4 cycles after the first offer. A first offer outside
+  the lane's periods is followed by a period within 8 x (NumLanes - 1)
+  cycles. The grant comes at most seven cycles into that period.
 
-A context offered as candidate 0 at least once in every four cycles is
-therefore granted within 8 x NumLanes cycles of the first of those offers:
-128 cycles at 16 lanes, 32 at the four lanes of the reduced configuration
-and 24 at three. The lane's oldest waiting context always meets that
-condition. Waiting contexts become the oldest in turn, because the age order
-is the order in which they became ready, so a context with k older waiting
-contexts in its lane is granted within (k + 1) x 8 x NumLanes cycles, at
-most 1,536 cycles at full size. ``grant_wait_bounded`` in ``imd_xbar``
-checks the first bound for every lane and context.
+We measure the wait from the REQ cycle of the first offer to the REQ cycle of
+the offer that is granted, and the grant reaches the lane two cycles later. A
+context offered as candidate 0 at least once in every four cycles is
+therefore granted within 8 x NumLanes + 3 cycles of the first of those
+offers: 131 cycles at 16 lanes, 35 at the four lanes of the reduced
+configuration and 27 at three. The lane's oldest waiting context always
+meets that condition. Waiting contexts become the oldest in turn, because
+the age order is the order in which they became ready, so a context with k
+older waiting contexts in its lane is granted within (k + 1) x (8 x NumLanes
++ 3) cycles, at most 1,572 cycles at full size. ``grant_wait_bounded`` in
+``imd_xbar`` checks the first bound for every lane and context, and
+``make formal`` proves it at 2, 3 and 4 lanes by k-induction
+(``xbar_grant2`` to ``xbar_grant4``). The schedule above runs as the
+directed test ``rulemem_starve`` (``rulemem_starve_full`` at 16 lanes),
+whose own watchdog fails a context that waits past the bound.
 
 The priority lane changes at most one first-iteration grant per cycle, and
 only into a grant that is taken.

@@ -834,7 +834,7 @@ Walk
 
 A context walks its piece from its start state, one byte at a time on a
 bitmap node and several bytes per pass on a path node. Every pass of the
-nine-stage loop either reads one line or runs without a read.
+eight-stage loop either reads one line or runs without a read.
 
 On a bitmap node the lane looks up the byte. A set bitmap bit leads to the
 child, which is read. A miss at the root keeps the root and costs no read. A
@@ -1775,7 +1775,7 @@ Ordering
    * - lane reads and load writes on one bank half
      - reads first, a load write reaches its half at most 18 cycles after it is taken
    * - lanes on one bank half
-     - round robin across lanes with a priority lane that changes every 8 cycles, one read per half per cycle, a lane's oldest waiting read granted within 8 x NumLanes cycles
+     - round robin across lanes with a priority lane that changes every 8 cycles, one read per half per cycle, a lane's oldest waiting read granted within 8 x NumLanes + 3 cycles of its first offer
    * - ingress writes and lane fetches on one buffer bank
      - they take turns, a write waits at most 1 cycle and a fetch at most 2 x NumLanes - 1 cycles
    * - record indices

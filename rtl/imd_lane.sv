@@ -60,10 +60,8 @@ module imd_lane import imd_pkg::*; #(
   lane_step_e step_q[NumCtx];
   line_t line_q[NumCtx];
   logic [DepthW-1:0] exp_q[NumCtx];
-  logic [HalfW-1:0] half_q[NumCtx];
   logic [NumCtx-1:0] list_q;
   line_t list_line_q[NumCtx];
-  logic [HalfW-1:0] list_half_q[NumCtx];
   len_t pos_q[NumCtx];
   logic [PosW-1:0] cpos_q[NumCtx];
   line_t st_line_q[NumCtx];
@@ -193,6 +191,7 @@ module imd_lane import imd_pkg::*; #(
   logic  [NumCtx-1:0] ready;
   logic  [NumCtx-1:0] root_ready;
   logic  [NumCtx-1:0] enter;
+  logic  [NumCtx-1:0] next_ready;
   logic  [NumCtx-1:0] offer;
   logic  [NumCtx-1:0] denied;
   logic  [ HalfW-1:0] issue_half  [NumCtx];
@@ -208,8 +207,6 @@ module imd_lane import imd_pkg::*; #(
           !((step_q[c] == StepRootLoad) && (disp_q[c].piece.start.line != line_t'(RootLine)));
       ready[c] = (ctx_ready[c] || denied[c]) && (!needs_byte || byte_ok[c]);
       root_ready[c] = ctx_root[c] && (byte_ok[c] || (pos_q[c] == ctx_last[c]));
-      issue_half[c] = list_q[c] ? list_half_q[c] : half_q[c];
-      issue_line[c] = list_q[c] ? list_line_q[c] : line_q[c];
     end
   end
 
@@ -221,6 +218,7 @@ module imd_lane import imd_pkg::*; #(
       .ready_i      (ready),
       .root_ready_i (root_ready),
       .enter_i      (enter),
+      .next_ready_i (next_ready),
       .half_i       (issue_half),
       .line_i       (issue_line),
       .base_i       (ctx_base),
@@ -527,6 +525,7 @@ module imd_lane import imd_pkg::*; #(
       .next_i        (next_q),
       .next_half_i   (next_half),
       .line_bad_i    (line_bad),
+      .byte_ok_i     (byte_ok),
       .root_load_i   (root_load),
       .root_bm_i     (node.bitmap),
       .root_child_i  (node.child),
@@ -542,6 +541,9 @@ module imd_lane import imd_pkg::*; #(
       .disp_o        (disp_q),
       .free_o        (ctx_free),
       .ready_o       (ctx_ready),
+      .next_ready_o  (next_ready),
+      .offer_line_o  (issue_line),
+      .offer_half_o  (issue_half),
       .root_o        (ctx_root),
       .flight_o      (ctx_flight),
       .end_o         (ctx_end),
@@ -550,10 +552,8 @@ module imd_lane import imd_pkg::*; #(
       .step_o        (step_q),
       .line_o        (line_q),
       .exp_o         (exp_q),
-      .half_o        (half_q),
       .list_o        (list_q),
       .list_line_o   (list_line_q),
-      .list_half_o   (list_half_q),
       .pos_o         (pos_q),
       .cpos_o        (cpos_q),
       .st_line_o     (st_line_q),

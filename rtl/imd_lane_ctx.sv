@@ -19,6 +19,7 @@ module imd_lane_ctx
     // verilator lint_on UNUSEDSIGNAL
     input logic [HalfW-1:0] next_half_i,
     input logic line_bad_i,  // list line of the pass is malformed
+    input logic [NumCtx-1:0] byte_ok_i,  // the chunk of the next byte is in the window
     // root line in RANK1
     input logic [NumCtx-1:0] root_load_i,
     input logic [255:0] root_bm_i,
@@ -37,7 +38,10 @@ module imd_lane_ctx
     // context state
     output dispatch_t disp_o[NumCtx],
     output logic [NumCtx-1:0] free_o,
-    output logic [NumCtx-1:0] ready_o,  // phase with a read to offer
+    output logic [NumCtx-1:0] ready_o,  // a read to offer, from its phase or from NEXT
+    output logic [NumCtx-1:0] next_ready_o,  // leaves NEXT with a read to offer
+    output line_t offer_line_o[NumCtx],
+    output logic [HalfW-1:0] offer_half_o[NumCtx],
     output logic [NumCtx-1:0] root_o,  // phase with a pass without a read
     output logic [NumCtx-1:0] flight_o,
     output logic [NumCtx-1:0] end_o,
@@ -46,10 +50,8 @@ module imd_lane_ctx
     output lane_step_e step_o[NumCtx],
     output line_t line_o[NumCtx],
     output logic [DepthW-1:0] exp_o[NumCtx],
-    output logic [HalfW-1:0] half_o[NumCtx],
     output logic [NumCtx-1:0] list_o,
     output line_t list_line_o[NumCtx],
-    output logic [HalfW-1:0] list_half_o[NumCtx],
     output len_t pos_o[NumCtx],
     output logic [PosW-1:0] cpos_o[NumCtx],
     output line_t st_line_o[NumCtx],
@@ -98,12 +100,37 @@ module imd_lane_ctx
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
       free_o[c]         = (phase_q[c] == CtxFree);
-      ready_o[c]        = (phase_q[c] == CtxReady);
+      ready_o[c]        = (phase_q[c] == CtxReady) || next_ready_o[c];
       root_o[c]         = (phase_q[c] == CtxRoot);
       flight_o[c]       = (phase_q[c] == CtxFlight);
       end_o[c]          = (phase_q[c] == CtxEnd);
       ow_read_take_o[c] = (phase_q[c] == CtxOut) && ow_read_i[c];
       next_here[c]      = next_i.valid && (32'(next_i.ctx) == c);
+    end
+  end
+
+  // OFFER FROM NEXT
+  // A pass that leaves its context with a read is offered in NEXT, so a
+  // granted read comes round again in eight cycles. Its byte is known to be
+  // ready only when the pass stays in the chunk of the byte it started on,
+  // and any other pass becomes ready one cycle later.
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      logic same_chunk;
+      same_chunk = (6'(pos_q[c][4:0]) + 6'(next_i.pos_add)) < 6'd32;
+      next_ready_o[c] = next_here[c] && !next_i.list && !next_i.output_hit &&
+          !(next_i.bad || next_i.stopped) && (phase_of(next_i.step) == CtxReady) && byte_ok_i[c] &&
+          same_chunk;
+      if (next_ready_o[c]) begin
+        offer_line_o[c] = next_i.line;
+        offer_half_o[c] = next_half_i;
+      end else if (list_q[c]) begin
+        offer_line_o[c] = list_line_q[c];
+        offer_half_o[c] = list_half_q[c];
+      end else begin
+        offer_line_o[c] = line_q[c];
+        offer_half_o[c] = half_q[c];
+      end
     end
   end
 
@@ -194,6 +221,8 @@ module imd_lane_ctx
               status_q[c] <= StImageErr;
             end else if (next_i.output_hit) begin
               phase_q[c] <= CtxOut;
+            end else if (offer_i[c]) begin
+              phase_q[c] <= CtxOffered;
             end else begin
               phase_q[c] <= phase_of(next_i.step);
             end
@@ -254,9 +283,7 @@ module imd_lane_ctx
       step_o[c]       = step_q[c];
       line_o[c]       = line_q[c];
       exp_o[c]        = exp_q[c];
-      half_o[c]       = half_q[c];
       list_line_o[c]  = list_line_q[c];
-      list_half_o[c]  = list_half_q[c];
       pos_o[c]        = pos_q[c];
       cpos_o[c]       = cpos_q[c];
       st_line_o[c]    = st_line_q[c];
@@ -277,6 +304,9 @@ module imd_lane_ctx
 
   start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (start_i & ~free_o) == '0);
+
+  offer_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (offer_i & ~ready_o & ~denied_i) == '0);
 `endif
 
 endmodule

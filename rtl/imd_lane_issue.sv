@@ -11,6 +11,7 @@ module imd_lane_issue
     input logic [NumCtx-1:0] ready_i,  // has a read to offer
     input logic [NumCtx-1:0] root_ready_i,  // at the root, needs a pass without a read
     input logic [NumCtx-1:0] enter_i,  // joins the age order as the youngest
+    input logic [NumCtx-1:0] next_ready_i,  // offered from NEXT, already the youngest
     input logic [HalfW-1:0] half_i[NumCtx],
     input line_t line_i[NumCtx],
     input line_t base_i[NumCtx],
@@ -19,7 +20,7 @@ module imd_lane_issue
     output rm_req_t rm_req_o[CandPerLane],
     input logic [CandPerLane-1:0] rm_gnt_i,
     output logic [NumCtx-1:0] offer_o,
-    output logic [NumCtx-1:0] denied_o,  // offered two cycles ago and not granted
+    output logic [NumCtx-1:0] denied_o,  // offered three cycles ago and not granted
     output logic pass_valid_o,  // reaches RANK1 three cycles later
     output ctx_t pass_ctx_o,
     output logic pass_inject_o
@@ -29,6 +30,7 @@ module imd_lane_issue
   localparam int unsigned RootWaitMax = 3;
 
   logic [     NumCtx-1:0] older_q       [     NumCtx];  // older_q[i][j]: i became ready before j
+  logic [     NumCtx-1:0] older         [     NumCtx];  // as seen by this cycle's offers
   logic [     NumCtx-1:0] blocked;
   logic [     NumCtx-1:0] eligible;
   logic [      RankW-1:0] rank          [     NumCtx];
@@ -42,18 +44,31 @@ module imd_lane_issue
   ctx_t                   slot_ctx_q1   [CandPerLane];
   logic [CandPerLane-1:0] slot_valid_q2;
   ctx_t                   slot_ctx_q2   [CandPerLane];
+  logic [CandPerLane-1:0] slot_valid_q3;
+  ctx_t                   slot_ctx_q3   [CandPerLane];
   logic [     NumCtx-1:0] pick_q1       [CandPerLane];
-  logic [     NumCtx-1:0] pick_q2       [CandPerLane];  // one-hot, for the denial
+  logic [     NumCtx-1:0] pick_q2       [CandPerLane];
+  logic [     NumCtx-1:0] pick_q3       [CandPerLane];  // one-hot, for the denial
   logic [CandPerLane-1:0] granted;
 
   // ELIGIBILITY
-  // A context yields to an older ready context on the same bank half, so at
-  // most one candidate per half is offered.
+  // A context offered from NEXT enters the age order at the end of the
+  // cycle, but is already the youngest for its first offer. A context yields
+  // to an older ready context on the same bank half, so at most one candidate
+  // per half is offered.
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      for (int unsigned j = 0; j < NumCtx; j++) begin
+        older[i][j] = (older_q[i][j] && !next_ready_i[i]) || (next_ready_i[j] && (i != j));
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < NumCtx; i++) begin
       blocked[i] = 1'b0;
       for (int unsigned j = 0; j < NumCtx; j++) begin
-        if (ready_i[j] && older_q[j][i] && (half_i[j] == half_i[i])) begin
+        if (ready_i[j] && older[j][i] && (half_i[j] == half_i[i])) begin
           blocked[i] = 1'b1;
         end
       end
@@ -65,7 +80,7 @@ module imd_lane_issue
     for (int unsigned i = 0; i < NumCtx; i++) begin
       rank[i] = '0;
       for (int unsigned j = 0; j < NumCtx; j++) begin
-        rank[i] = rank[i] + RankW'(eligible[j] && older_q[j][i]);
+        rank[i] = rank[i] + RankW'(eligible[j] && older[j][i]);
       end
     end
   end
@@ -85,23 +100,42 @@ module imd_lane_issue
     end
   end
 
+  rm_req_t sel_req[CandPerLane];
+
   always_comb begin
     for (int unsigned k = 0; k < CandPerLane; k++) begin
       slot_valid[k] = |pick[k];
       slot_ctx[k]   = '0;
-      rm_req_o[k]   = '0;
+      sel_req[k]    = '0;
       for (int unsigned i = 0; i < NumCtx; i++) begin
         if (pick[k][i]) begin
-          slot_ctx[k]        = slot_ctx[k] | ctx_t'(i);
-          rm_req_o[k].line   = rm_req_o[k].line | line_i[i];
-          rm_req_o[k].base   = rm_req_o[k].base | base_i[i];
-          rm_req_o[k].limit  = rm_req_o[k].limit | limit_i[i];
-          rm_req_o[k].tenant = rm_req_o[k].tenant | tenant_i[i];
-          rm_req_o[k].half   = rm_req_o[k].half | RmHalfW'(half_i[i]);
+          slot_ctx[k]       = slot_ctx[k] | ctx_t'(i);
+          sel_req[k].line   = sel_req[k].line | line_i[i];
+          sel_req[k].base   = sel_req[k].base | base_i[i];
+          sel_req[k].limit  = sel_req[k].limit | limit_i[i];
+          sel_req[k].tenant = sel_req[k].tenant | tenant_i[i];
+          sel_req[k].half   = sel_req[k].half | RmHalfW'(half_i[i]);
         end
       end
-      rm_req_o[k].valid = slot_valid[k];
-      rm_req_o[k].ctx   = slot_ctx[k];
+      sel_req[k].valid = slot_valid[k];
+      sel_req[k].ctx   = slot_ctx[k];
+    end
+  end
+
+  // REQUEST REGISTER
+  // The requests leave the lane from flops, because the choice above and the
+  // crossbar's first iteration do not fit in one cycle. The valid bits are
+  // the first stage of the offer pipeline.
+  rm_req_t req_q[CandPerLane];
+
+  always_ff @(posedge clk_i) begin
+    req_q <= sel_req;
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < CandPerLane; k++) begin
+      rm_req_o[k]       = req_q[k];
+      rm_req_o[k].valid = slot_valid_q1[k];
     end
   end
 
@@ -110,30 +144,36 @@ module imd_lane_issue
     if (!rst_ni) begin
       slot_valid_q1 <= '0;
       slot_valid_q2 <= '0;
+      slot_valid_q3 <= '0;
       for (int unsigned k = 0; k < CandPerLane; k++) begin
         slot_ctx_q1[k] <= '0;
         slot_ctx_q2[k] <= '0;
+        slot_ctx_q3[k] <= '0;
         pick_q1[k]     <= '0;
         pick_q2[k]     <= '0;
+        pick_q3[k]     <= '0;
       end
     end else begin
       slot_valid_q1 <= slot_valid;
       slot_valid_q2 <= slot_valid_q1;
+      slot_valid_q3 <= slot_valid_q2;
       slot_ctx_q1   <= slot_ctx;
       slot_ctx_q2   <= slot_ctx_q1;
+      slot_ctx_q3   <= slot_ctx_q2;
       pick_q1       <= pick;
       pick_q2       <= pick_q1;
+      pick_q3       <= pick_q2;
     end
   end
 
-  assign granted = slot_valid_q2 & rm_gnt_i;
+  assign granted = slot_valid_q3 & rm_gnt_i;
 
   // The offer is kept one-hot as well, so the grant meets no context decode
   // on its way to the next offer.
   always_comb begin
     denied_o = '0;
     for (int unsigned k = 0; k < CandPerLane; k++) begin
-      denied_o = denied_o | (pick_q2[k] & {NumCtx{!rm_gnt_i[k]}});
+      denied_o = denied_o | (pick_q3[k] & {NumCtx{!rm_gnt_i[k]}});
     end
   end
 
@@ -161,7 +201,7 @@ module imd_lane_issue
     for (int unsigned k = 0; k < CandPerLane; k++) begin
       if (granted[k]) begin
         pass_valid_o = 1'b1;
-        pass_ctx_o   = slot_ctx_q2[k];
+        pass_ctx_o   = slot_ctx_q3[k];
       end
     end
     if (!pass_valid_o && (root_ready_i != '0)) begin
@@ -218,11 +258,26 @@ module imd_lane_issue
   else $error("imd_lane_issue: more than one grant in a cycle");
 
   grant_only_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (rm_gnt_i & ~slot_valid_q2) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rm_gnt_i & ~slot_valid_q3) == '0)
   else $error("imd_lane_issue: grant for a slot that was not offered");
 
   offered_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (offer_o & ~ready_i) == '0);
+
+  // The crossbar's grant bound counts on the oldest ready context being
+  // candidate 0 whenever offers are not held back.
+  for (genvar i = 0; i < NumCtx; i++) begin : g_ctx_sva
+    logic older_ready;
+    always_comb begin
+      older_ready = 1'b0;
+      for (int unsigned j = 0; j < NumCtx; j++) begin
+        older_ready = older_ready | (ready_i[j] && older[j][i]);
+      end
+    end
+    oldest_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(ready_i[i] && !older_ready && !suppress) || pick[0][i]);
+  end
 
   root_not_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_i & root_ready_i) == '0);

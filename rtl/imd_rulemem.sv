@@ -161,6 +161,21 @@ module imd_rulemem
   write_forced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(pend_q && (32'(wait_q) == WaitMax + 1)) || wr_go);
+  // The crossbar's grant bound needs two holds at least five cycles apart
+  logic [2:0] hold_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_gap_q <= 3'd5;
+    end else if (hold != '0) begin
+      hold_gap_q <= 3'd1;
+    end else if (hold_gap_q < 3'd5) begin
+      hold_gap_q <= hold_gap_q + 1'b1;
+    end
+  end
+
+  hold_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (hold == '0) || (hold_gap_q >= 3'd5));
   write_in_memory :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_take || (32'(wr_i.line) < MemLines))
   else $error("imd_rulemem: load write to line %0d past the memory", wr_i.line);

@@ -23,6 +23,8 @@ module imd_xbar
 
   localparam int unsigned NumCand = CandPerLane;
   localparam int unsigned MemLines = NumHalves << RowW;
+  localparam int unsigned PriorityCycles = 8;  // cycles each lane keeps the priority
+  localparam int unsigned PriorityW = $clog2(PriorityCycles);
 
   typedef logic [NumLanes-1:0] lanes_t;
   typedef logic [NumHalves-1:0] halves_t;
@@ -87,9 +89,29 @@ module imd_xbar
     end
   end
 
+  // PRIORITY LANE
+  // The lane holding the priority has its candidate 0 granted ahead of the
+  // pointers. The pointer rule alone lets a lane that declines a grant keep
+  // a half's pointer in place, and the priority gives every lane its turn.
+  lanes_t                 prio_lane_q;
+  logic   [PriorityW-1:0] prio_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_lane_q  <= lanes_t'(1);
+      prio_count_q <= '0;
+    end else begin
+      prio_count_q <= prio_count_q + 1'b1;
+      if (32'(prio_count_q) == PriorityCycles - 1) begin
+        prio_lane_q <= {prio_lane_q[NumLanes-2:0], prio_lane_q[NumLanes-1]};
+      end
+    end
+  end
+
   // REQ: ITERATION 1
   lanes_t  mask_q     [NumHalves];
   lanes_t  req_vec    [NumHalves];
+  lanes_t  prio_req   [NumHalves];
   lanes_t  grant1     [NumHalves];
   halves_t gnt_col1   [ NumLanes];
   cands_t  cand_gnt1  [ NumLanes];
@@ -103,8 +125,10 @@ module imd_xbar
         for (int unsigned c = 0; c < NumCand; c++) begin
           req_vec[h][l] = req_vec[h][l] | dec[l][c][h];
         end
+        prio_req[h][l] = prio_lane_q[l] && dec[l][0][h] && !hold_i[h];
       end
-      grant1[h] = rr_pick(req_vec[h] & {NumLanes{!hold_i[h]}}, mask_q[h]);
+      grant1[h] = (prio_req[h] != '0) ? prio_req[h] :
+          rr_pick(req_vec[h] & {NumLanes{!hold_i[h]}}, mask_q[h]);
     end
 
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -347,32 +371,86 @@ module imd_xbar
     end
   end
 
-  // Cycles a lane has offered and waited for a grant. With two lanes each
-  // half's pointer moves past the other lane at most twice before it reaches
-  // this one, and a write hold costs one more cycle. With three or more lanes
-  // no bound holds: a lane that wins a half in the first iteration but takes
-  // an older candidate elsewhere leaves that half's pointer in place, and the
-  // second iteration then serves the same lane ahead of the waiting one in
-  // every cycle. The check stays as a simulation watchdog at every size.
-  localparam int unsigned GrantWaitMax = 2 * NumHalves * (NumLanes - 1) + 2;
+  // A context that a lane offers as candidate 0 at least once in every
+  // OfferGap cycles is granted by the end of the first priority period of
+  // its lane that begins after its first offer, because a write hold can
+  // take only one of its two offers in that period. A first offer held in
+  // the last OfferGap cycles of a period leaves the next period
+  // PriorityCycles * NumLanes - OfferGap cycles away.
+  localparam int unsigned OfferGap = 4;
+  localparam int unsigned GrantWaitMax = PriorityCycles * (NumLanes + 1) - OfferGap - 1;
   localparam int unsigned GrantWaitW = $clog2(GrantWaitMax + 2);
+  localparam int unsigned GapW = $clog2(OfferGap + 1);
+
+  localparam int unsigned RoundCycles = PriorityCycles * NumLanes;
+  localparam int unsigned RoundW = $clog2(RoundCycles);
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_sva
-    logic [GrantWaitW-1:0] grant_wait_q;
+    // Cycles since the REQ cycle that began this lane's latest priority period
+    logic [RoundW-1:0] prio_age;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        grant_wait_q <= '0;
-      end else if ((valid1_q[l] == '0) || (accept[l] != '0)) begin
-        grant_wait_q <= '0;
-      end else if (32'(grant_wait_q) <= GrantWaitMax) begin
-        grant_wait_q <= grant_wait_q + 1'b1;
+    always_comb begin
+      prio_age = RoundW'(prio_count_q);
+      for (int unsigned k = 0; k < NumLanes; k++) begin
+        if (prio_lane_q[(l+k)%NumLanes]) begin
+          prio_age = RoundW'(prio_count_q) + RoundW'(k * PriorityCycles);
+        end
       end
     end
 
-    grant_wait_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(grant_wait_q) <= GrantWaitMax)
-    else $error("imd_xbar: lane %0d offered for %0d cycles without a grant", l, grant_wait_q);
+    for (genvar x = 0; x < Cfg.NumCtx; x++) begin : g_ctx_sva
+      logic                  offered;
+      logic                  granted;
+      logic                  open_q;  // offered as candidate 0, not yet granted
+      logic [      GapW-1:0] since_q;  // cycles since its last offer as candidate 0
+      logic [GrantWaitW-1:0] grant_wait_q;  // cycles since the first offer of the run
+
+      always_comb begin
+        offered = valid1_q[l][0] && (32'(ctx1_q[l][0]) == x);
+        granted = 1'b0;
+        for (int unsigned c = 0; c < NumCand; c++) begin
+          granted = granted | (accept[l][c] && (32'(ctx1_q[l][c]) == x));
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          open_q       <= 1'b0;
+          since_q      <= '0;
+          grant_wait_q <= '0;
+        end else if (granted) begin
+          open_q <= 1'b0;
+        end else if (offered) begin
+          open_q  <= 1'b1;
+          since_q <= GapW'(1);
+          if (open_q) begin
+            grant_wait_q <= (32'(grant_wait_q) > GrantWaitMax) ? grant_wait_q : grant_wait_q + 1'b1;
+          end else begin
+            grant_wait_q <= GrantWaitW'(1);
+          end
+        end else if (open_q && (32'(since_q) < OfferGap)) begin
+          since_q      <= since_q + 1'b1;
+          grant_wait_q <= (32'(grant_wait_q) > GrantWaitMax) ? grant_wait_q : grant_wait_q + 1'b1;
+        end else begin
+          open_q <= 1'b0;
+        end
+      end
+
+      grant_wait_bounded :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !open_q || (32'(grant_wait_q) <= GrantWaitMax))
+      else $error("imd_xbar: lane %0d ctx %0d waited %0d cycles for a grant", l, x, grant_wait_q);
+
+      // A run still open two cycles after the last cycle of a priority
+      // period began in that period's last OfferGap cycles or later, because
+      // the period held two offers of it and a hold can take only one.
+      grant_wait_period :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !open_q || ((32'(prio_age) > PriorityCycles)
+                    ? (32'(grant_wait_q) + OfferGap + 1 <= 32'(prio_age))
+                    : (32'(grant_wait_q) + OfferGap + 1 <= 32'(prio_age) + RoundCycles)));
+    end
+
     one_grant_per_lane :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (accept[l] & (accept[l] - 1'b1)) == '0);
     grant_only_offered :
@@ -397,6 +475,10 @@ module imd_xbar
       else $error("imd_xbar: lane %0d read outside its region", l);
     end
   end
+
+  priority_one_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (prio_lane_q != '0) && ((prio_lane_q & (prio_lane_q - 1'b1)) == '0));
 
   for (genvar h = 0; h < NumHalves; h++) begin : g_half_sva
     logic [31:0] takers;

@@ -9,7 +9,7 @@ smtbmc yices
 [script]
 read_slang --no-synthesis-define -D FORMAL imd_pkg.sv imd_ram_sp.sv imd_bank.sv imd_xbar.sv imd_xbar_rsp.sv imd_rulemem.sv imd_formal_rulemem.sv --top imd_formal_rulemem
 prep -top imd_formal_rulemem
-chformal -assert -remove c:*grant_wait_bounded
+chformal -assert -remove c:*grant_wait_bounded c:*grant_wait_period %u
 
 [files]
 rtl/imd_pkg.sv

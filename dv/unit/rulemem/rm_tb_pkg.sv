@@ -9,6 +9,9 @@ package rm_tb_pkg;
   localparam int Rows = 256;
   localparam int LoopCycles = 8;  // offer of a granted context to its next offer
   localparam int GrantDelay = 2;
+  localparam int OfferDelay = 1;  // lane request register, denial seen to the next offer
+  localparam int PriorityCycles = 8;  // cycles a lane keeps the crossbar's priority
+  localparam int OfferGap = 4;  // longest spacing of a waiting oldest context's offers
   localparam int RspDelay = 5;
   localparam int WriteGap = 19;  // longest wr_ready_o low time, see the notes
   localparam int WriteDelay = 19;  // take to the write's MEM cycle
@@ -30,7 +33,8 @@ package rm_tb_pkg;
     TrafficUniform,
     TrafficRegion,
     TrafficOneHalf,
-    TrafficHot
+    TrafficHot,
+    TrafficStarve
   } traffic_e;
 
   function automatic line_data_t random_line_data();
@@ -97,6 +101,7 @@ package rm_tb_pkg;
     int                       hot_tenant;  // -1 for none
     line_t                    hot_line;
     int                       target_half;
+    int                       starve_lanes;
 
     // reference and expectations
     line_data_t               ref_mem                    [      ];
@@ -120,6 +125,12 @@ package rm_tb_pkg;
     longint                   err_rsps;
     longint                   rsps_checked;
 
+    // grant bound of candidate 0: first and last offer of the current run
+    longint                   run_first                  [MaxLanes] [   NumCtx];
+    longint                   run_last                   [MaxLanes] [   NumCtx];
+    longint                   max_grant_wait             [MaxLanes];
+    longint                   lane_grants                [MaxLanes];
+
     function new(int lanes, int banks);
       num_lanes       = lanes;
       num_halves      = 2 * banks;
@@ -131,6 +142,7 @@ package rm_tb_pkg;
       hot_tenant      = -1;
       hot_line        = line_t'(RootLine);
       target_half     = 0;
+      starve_lanes    = 3;
       max_write_wait  = 0;
       max_write_delay = 0;
       writes_done     = 0;
@@ -141,6 +153,8 @@ package rm_tb_pkg;
           ctxs[l][c].ready_at = 0;
           ctxs[l][c].age      = 0;
           ctxs[l][c].offered  = 1'b0;
+          run_first[l][c]     = -1;
+          run_last[l][c]      = -1;
         end
         for (int c = 0; c < NumCand; c++) begin
           req[l][c] = '0;
@@ -174,10 +188,19 @@ package rm_tb_pkg;
         reads_tenant[t] = 0;
       end
       for (int l = 0; l < MaxLanes; l++) begin
+        max_grant_wait[l] = 0;
+        lane_grants[l]    = 0;
         for (int h = 0; h < MaxHalves; h++) begin
           lane_half[l][h] = 0;
         end
       end
+    endfunction
+
+    // A context offered as candidate 0 at least once in every OfferGap
+    // cycles is granted within PriorityCycles x NumLanes + 3 cycles of the
+    // first of those offers.
+    function int grant_bound();
+      return PriorityCycles * num_lanes + 3;
     endfunction
 
     // TRAFFIC
@@ -186,16 +209,26 @@ package rm_tb_pkg;
       for (int l = 0; l < num_lanes; l++) begin
         for (int c = 0; c < NumCtx; c++) begin
           ctxs[l][c].tenant = c / (NumCtx / count);
-          new_request(ctxs[l][c]);
+          new_request(ctxs[l][c], l, c);
         end
       end
     endfunction
 
-    function void new_request(rm_ctx ctx);
+    // Starvation schedule: lane 0 offers half 1 ahead of half 0, and lanes 1
+    // and up offer half 0 only. Contexts 0 to 8 of lane 0 read half 1, so one
+    // of them is ready in every cycle, and contexts 9 to 11 keep an offer on
+    // half 0 in every cycle across their denials.
+    function int starve_half(int lane, int ctx_idx);
+      return ((lane == 0) && (ctx_idx < LoopCycles)) ? 1 : 0;
+    endfunction
+
+    function void new_request(rm_ctx ctx, int lane, int ctx_idx);
       ctx.base  = '0;
       ctx.limit = line_t'(max_limit());
       if ((mode == TrafficHot) && (ctx.tenant == hot_tenant)) begin
         ctx.line = hot_line;
+      end else if (mode == TrafficStarve) begin
+        ctx.line = line_t'($urandom_range(0, Rows - 1) * num_halves + starve_half(lane, ctx_idx));
       end else if (mode == TrafficOneHalf) begin
         // rows 0 to 127, the upper rows take the load writes
         ctx.line = line_t'($urandom_range(0, Rows / 2 - 1) * num_halves + target_half);
@@ -239,6 +272,7 @@ package rm_tb_pkg;
     function void step();
       check_ram_log();
       take_grants();
+      watch_grant_wait();
       check_responses();
       drive_loads();
       make_offers();
@@ -272,11 +306,13 @@ package rm_tb_pkg;
           end
           ctx = ctxs[l][offer_ctx[slot][l][c]];
           ctx.offered = 1'b0;
+          ctx.ready_at = now + OfferDelay;
           if (gnt[l][c]) begin
             rsp_exp_t e;
             rm_req_t  r;
             bit       ok;
             int       abs_line;
+            check_grant_wait(l, offer_ctx[slot][l][c]);
             r        = offer_req[slot][l][c];
             ok       = in_region(r);
             abs_line = int'(r.base) + int'(r.line);
@@ -304,7 +340,34 @@ package rm_tb_pkg;
             end
             ctx.ready_at = now - GrantDelay + LoopCycles;
             ctx.age      = ctx.ready_at;
-            new_request(ctx);
+            new_request(ctx, l, offer_ctx[slot][l][c]);
+          end
+        end
+      end
+    endfunction
+
+    function void check_grant_wait(int lane, int ctx_idx);
+      longint waited;
+      lane_grants[lane]++;
+      if (run_first[lane][ctx_idx] < 0) begin
+        return;
+      end
+      waited = now - GrantDelay - run_first[lane][ctx_idx];
+      if (waited > max_grant_wait[lane]) begin
+        max_grant_wait[lane] = waited;
+      end
+      run_first[lane][ctx_idx] = -1;
+    endfunction
+
+    // Watchdog of the grant bound, so that a starved context fails the test
+    // at the bound instead of hanging it.
+    function void watch_grant_wait();
+      for (int l = 0; l < num_lanes; l++) begin
+        for (int c = 0; c < NumCtx; c++) begin
+          if ((run_first[l][c] >= 0) && (now - GrantDelay - run_first[l][c] > grant_bound())) begin
+            fail($sformatf("lane %0d ctx %0d offered first as candidate 0 in cycle %0d, no grant after %0d cycles",
+                           l, c, run_first[l][c], grant_bound()));
+            run_first[l][c] = -1;
           end
         end
       end
@@ -440,6 +503,9 @@ package rm_tb_pkg;
         int order[$];
         bit used[MaxHalves];
         int taken;
+        if ((mode == TrafficStarve) && (l >= starve_lanes)) begin
+          continue;
+        end
         for (int c = 0; c < NumCtx; c++) begin
           if (!ctxs[l][c].offered && (ctxs[l][c].ready_at <= now)) begin
             order.push_back(c);
@@ -450,7 +516,7 @@ package rm_tb_pkg;
           int v;
           v = order[i];
           j = i - 1;
-          while ((j >= 0) && (ctxs[l][order[j]].age > ctxs[l][v].age)) begin
+          while ((j >= 0) && later(l, order[j], v)) begin
             order[j+1] = order[j];
             j--;
           end
@@ -481,9 +547,24 @@ package rm_tb_pkg;
           offer_vld[slot][l][taken] = 1'b1;
           offer_req[slot][l][taken] = req[l][taken];
           ctx.offered = 1'b1;
+          if (taken == 0) begin
+            if ((run_first[l][order[i]] < 0) || (now - run_last[l][order[i]] > OfferGap)) begin
+              run_first[l][order[i]] = now;
+            end
+            run_last[l][order[i]] = now;
+          end
           taken++;
         end
       end
+    endfunction
+
+    // Offer order of the lane model, oldest first. In the starvation schedule
+    // lane 0 puts its half 1 contexts ahead of the rest, which no lane does.
+    function bit later(int lane, int a, int b);
+      if ((mode == TrafficStarve) && (lane == 0) && (starve_half(0, a) != starve_half(0, b))) begin
+        return starve_half(0, b) == 1;
+      end
+      return ctxs[lane][a].age > ctxs[lane][b].age;
     endfunction
 
     // REPORTS

@@ -5,3 +5,7 @@ RM_TB := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_bank.sv rtl/imd_xbar.sv rtl/im
 
 $(eval $(call vtest,rulemem_small,tb_rulemem,$(RM_TB),+define+IMD_SMALL,1,+window=8000))
 $(eval $(call vtest,rulemem_full,tb_rulemem,$(RM_TB),,1,+window=20000))
+
+# Starvation schedule of the crossbar, three lanes and all lanes
+$(eval $(call vtest,rulemem_starve,tb_rulemem,$(RM_TB),+define+IMD_SMALL,1,+test=starve +window=4000))
+$(eval $(call vtest,rulemem_starve_full,tb_rulemem,$(RM_TB),,1,+test=starve +window=4000 +starve_lanes=16))

@@ -37,6 +37,7 @@ module tb_rulemem;
 
   rm_env env;
   int    window;
+  int    starve_lanes = 3;
 
   always @(posedge clk) begin
     now <= now + 1;
@@ -218,11 +219,36 @@ module tb_rulemem;
     drain();
   endtask
 
+  // The schedule under which a half's pointer never moves: lane 0 wins
+  // half 0 in the first iteration but takes half 1, and the second iteration
+  // serves lane 1 ahead of lane 2 in every cycle. Every lane of the schedule
+  // must be granted, and the watchdog fails a context that waits past the
+  // grant bound.
+  task automatic starvation(int cycles);
+    env.mode = TrafficStarve;
+    env.set_tenants(1);
+    measure(cycles);
+    for (int l = 0; l < env.starve_lanes; l++) begin
+      $display("starvation: lane %0d %0d grants, longest wait of candidate 0 %0d cycles (bound %0d)",
+               l, env.lane_grants[l], env.max_grant_wait[l], env.grant_bound());
+      if (env.lane_grants[l] == 0) begin
+        env.fail($sformatf("lane %0d never granted in %0d cycles", l, cycles));
+      end
+    end
+    env.mode = TrafficUniform;
+    drain();
+  endtask
+
   // TEST
   initial begin
+    string test;
     if (!$value$plusargs("window=%d", window)) begin
       window = 20000;
     end
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "all";
+    end
+    void'($value$plusargs("starve_lanes=%d", starve_lanes));
     for (int l = 0; l < NumLanes; l++) begin
       for (int c = 0; c < CandPerLane; c++) begin
         req[l][c] = '0;
@@ -235,13 +261,18 @@ module tb_rulemem;
     rst_n = 1'b1;
 
     load_all();
-    uniform_throughput();
-    region_check();
-    one_half_with_loads();
-    hot_line(2);
-    hot_line(4);
-    // read everything once more, the lines written under load included
-    uniform_throughput();
+    if (test == "starve") begin
+      env.starve_lanes = starve_lanes;
+      starvation(window);
+    end else begin
+      uniform_throughput();
+      region_check();
+      one_half_with_loads();
+      hot_line(2);
+      hot_line(4);
+      // read everything once more, the lines written under load included
+      uniform_throughput();
+    end
 
     $display("responses checked: %0d, errors: %0d", env.rsps_checked, env.errors);
     if (env.errors == 0) begin
