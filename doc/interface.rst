@@ -1895,7 +1895,7 @@ Ordering
    * - lane reads and load writes on one bank half
      - reads first, a load write reaches its half at most 18 cycles after it is taken
    * - lanes on one bank half
-     - round robin across lanes, one read per half per cycle
+     - round robin across lanes with a priority lane that changes every 8 cycles, one read per half per cycle, a lane's oldest waiting read granted within 8 x NumLanes + 3 cycles of its first offer
    * - ingress writes and lane fetches on one buffer bank
      - they take turns, a write waits at most 1 cycle and a fetch at most 2 x NumLanes - 1 cycles
    * - record indices
