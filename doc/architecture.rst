@@ -406,14 +406,16 @@ Front end
   segment runs on the old image, and its flow tries again with its next
   segment. Each such header costs the stream two cycles, and only while its
   tenant has a draining image.
-- Every signal between ingress and the flow store leaves a flop, or a
-  decode of flops, of the unit that drives it, so no path runs from one unit
-  through the other and back within a cycle. The flow store's header ready
-  looks at the frame phase, the reset wait and its queue space, never at the
-  header valid. The grant register adds no cycle to the frame, because the
-  ask moves from the compute cycle to the read cycle, where the header op
-  already holds its tenant, so the store still takes one segment every four
-  cycles and the stream loses no more cycles than before.
+- Every signal from the flow store to ingress leaves a flop, or a decode of
+  flops, and so does every signal from ingress to the flow store except the
+  header valid (see below). No path therefore runs from one unit through the
+  other and back within a cycle. The flow store's header ready looks at the
+  frame phase, the reset wait and its queue space, never at the header
+  valid. The grant register adds no cycle to the frame, because the ask
+  moves from the compute cycle to the read cycle, where the header op
+  already holds its tenant. The store still takes one segment every four
+  cycles, and the stream still loses only the two cycles above, so ingress
+  keeps 16 bytes per cycle whenever no tenant has a draining image.
 
   .. list-table::
      :header-rows: 1
@@ -434,11 +436,16 @@ Front end
        - ``hdr_ready`` from the phase and queue space
        - offers the next header
 
-- Two paths from an input of ingress to one of its outputs remain. The hold
-  (``bridge_ask_next``) reaches TREADY through one gate, and the count
-  port's ready reaches ``hdr_valid`` in the cycle the last block count is
-  taken, because the header leaves with that count. Neither returns to the
-  unit it came from within the cycle.
+- A few paths still run from an input of ingress to one of its outputs, and
+  none of them returns to the unit it came from within the cycle:
+
+  - The hold (``bridge_ask_next``) reaches TREADY through one gate.
+  - The count port's ready reaches ``hdr_valid`` in the cycle the last block
+    count is taken, because the header leaves with that count.
+  - The beat checks reach ``alloc_take`` from the tenant configuration, the
+    stop bits and the free list's ``alloc_valid``. This is the worst path of
+    ingress alone under the flat port budget of the unit runs (``make
+    synth``, +82.0 ps).
 - Ingress takes one extra reference on block 0 of every segment of 64 bytes
   or more when it cuts the segment. A reference taken by the flow store would
   be too late, because scan piece 0 may end and release block 0 before it

@@ -1306,6 +1306,7 @@ module tb_ingress;
       env.run_until_idle(100000);
       if (env.observed.size() != 0) env.fail("segment without a header");
       $display("headers %0d, pieces %0d, ambiguous decisions %0d", env.n_hdrs, env.n_pieces, env.ambiguous);
+      $display("bridge pieces %0d, bridge records refused %0d", env.n_bridges, env.n_denied);
       if (env.errors == 0 && env.n_pieces > 20) $display("TEST PASSED");
       else $display("TEST FAILED with %0d errors", env.errors);
       $finish;
