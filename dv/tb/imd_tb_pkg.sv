@@ -91,6 +91,9 @@ package imd_tb_pkg;
   // Record flag of a segment admitted before a tenant reset whose record
   // leaves after it
   localparam int FlagResetBit = 6;
+  // Cycles after a tenant reset's edge in which a ring burst fixed before
+  // the edge may still raise AWVALID
+  localparam int IssueSlack = 8;
   localparam logic [7:0] FlagsPredicted = 8'(1 << FlagOpen | 1 << FlagClose | 1 << FlagGap | 1 << FlagMigrate);
   localparam int RmLines = ImdCfg.NumBanks * 512;
   localparam int SegLimit = ImdCfg.MaxSegBytes;
@@ -856,6 +859,11 @@ package imd_tb_pkg;
       end
       gen = gen_at(t, b.aw_cycle);
       last_progress = now;
+      // The report path fixes a burst before it raises AWVALID, so a burst
+      // raised a few cycles after the edge may still be one of before it.
+      if (gen > 0 && gen == resets[t] && b.aw_cycle <= reset_edges[t][gen - 1] + IssueSlack &&
+          old_content(t, b.data[0], gen))
+        gen--;
       if (gen < resets[t]) begin
         old_burst(t, b, now, gen);
         return;
@@ -902,6 +910,13 @@ package imd_tb_pkg;
       end
       if (!rg.err && !b.err) rg.head += b.beats;
       if (b.err) rg.err = 1;
+    endfunction
+
+    // The entry is a report of a segment of the generation before gen
+    function bit old_content(int t, bit [127:0] e, int gen);
+      bit [29:0] sk = seq_key(t, int'(e[111:96]), gen - 1);
+      if (!rec_info.exists(sk)) return 0;
+      return exp_report.exists(key(t, int'(e[45:32]), rec_info[sk].opens, int'(e[19:0]), int'(e[95:64])));
     endfunction
 
     // A report of a segment from before a tenant reset, found in a burst of

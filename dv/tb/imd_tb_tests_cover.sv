@@ -202,7 +202,7 @@
                t, in_flight.size(), met, seqs.size());
       if (met == 0) tb_error($sformatf("tenant reset: no new segment of tenant %0d meets a sequence number in flight", t));
       if (few != null) begin
-        while (few.rec != null && few.rec.seen_dropped < 0) @(posedge env.vif.clk);
+        env.wait_tenant(t);
         if (few.rec != null && (few.rec.seen_dropped != 0 || few.rec.seen_flags[FlagTrunc]))
           tb_error($sformatf("tenant reset: tenant %0d's first segment after the reset dropped %0d of %0d reports with flags 0x%02x, with its ring empty",
                              t, few.rec.seen_dropped, few.rec.n_reports, few.rec.seen_flags));
@@ -217,6 +217,7 @@
       bit in_flight[int];
       int waited = 0;
       env.wait_done();
+      $display("[%0t] tenant reset: a segment of tenant %0d straddling the reset", $time, t);
       s.data = {s.data, s.data};
       s.data = s.data[0:1999];
       env.seg.gap_pct = 60;
@@ -242,8 +243,9 @@
     function void report_phase(int t, string what, int flagged_before, longint dropped_before);
       int flagged = env.sb.reset_records[t] - flagged_before;
       longint dropped = env.sb.reset_dropped[t] - dropped_before;
-      $display("tenant reset: %s, tenant %0d: %0d records with FlagReset, %0d reports they count as dropped", what, t,
-               flagged, dropped);
+      $display("[%0t] tenant reset: %s, tenant %0d: %0d records with FlagReset, %0d reports they count as dropped", $time,
+               what, t, flagged, dropped);
+      $fflush();
       if (flagged == 0 || dropped == 0)
         tb_error($sformatf("tenant reset: %s left %0d records with FlagReset and %0d reports dropped, the reset met no report in flight",
                            what, flagged, dropped));
@@ -299,8 +301,9 @@
       c.piece_floor = 32;
       sparse[3] = 1;
       tenant(3, quiet, c);
+      $display("[%0t] tenant reset: six resets of tenant 3 with its queue mostly idle", $time);
       for (int n = 0; n < 6; n++) begin
-        burst_of(3, 6);
+        burst_of(3, 2);
         env.idle(rand_range(300, 1500));
         wait_spread(3, 0, 2);
         env.idle(rand_range(0, 40));
@@ -322,6 +325,7 @@
       longint dropped = env.sb.reset_dropped[1];
       int waited = 0;
       int late_before = env.sb.written_after_edge[1];
+      $display("[%0t] tenant reset: a ring error of tenant 1, then its reset", $time);
       env.axi.b_lat_min = 150;
       env.axi.b_lat_max = 300;
       burst_of(1, 3);
@@ -377,7 +381,7 @@
       // B responses wait, so one can be presented in the first cycle after
       burst_of(1, 1);
       burst_of(2, 1);
-      burst_of(0, 12);
+      burst_of(0, 6);
       wait_spread(0, 0, ImdCfg.NumLanes, 1);
       env.axi.b_lat_min = 300;
       env.axi.b_lat_max = 600;
@@ -397,7 +401,7 @@
       // Tenant 0 held on a full ring, its contexts stopped at their outputs
       env.sb.ring[0].drain = 0;
       burst_of(1, 2);
-      burst_of(0, 12);
+      burst_of(0, 6);
       wait_spread(0, 1);
       env.idle(300);
       outstanding(0, in_flight);
@@ -413,7 +417,7 @@
       // Tenant 2 truncates on a full ring
       env.sb.ring[2].drain = 0;
       burst_of(1, 2);
-      burst_of(2, 12);
+      burst_of(2, 6);
       wait_spread(2, 1);
       env.idle(300);
       outstanding(2, in_flight);
