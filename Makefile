@@ -120,8 +120,8 @@ endif
 # The longest runs are started first, and with them the builds they need,
 # then the tests that the planted faults run against, so that make mutants
 # can start its rows beside the rest.
-SLOW_TESTS  := $(filter top_latency top_head_wrap top_two_images top_isolation_reads top_throughput \
-  top_full_smoke top_long%,$(CI_TESTS))
+SLOW_TESTS  := $(filter top_latency top_head_wrap top_isolation_reads top_throughput top_full_smoke \
+  top_long%,$(CI_TESTS))
 FIRST_TESTS := $(SLOW_TESTS) $(filter $(MUTANT_TESTS),$(CI_TESTS))
 
 define judge

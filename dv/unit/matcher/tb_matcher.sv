@@ -466,7 +466,7 @@ module tb_matcher;
   // A piece takes the lowest free context of its lane. The free contexts
   // come from the probes, and the contexts that took a piece are checked on
   // the lane's rule-memory requests.
-  localparam logic [2:0] PhaseFree = 3'd0;
+  localparam logic [2:0] PhaseFree = 3'd0;  // CtxFree of imd_lane_ctx
   bit ctx_taken[Lanes][Cfg.NumCtx];
 
   task automatic track_contexts();
