@@ -9,6 +9,13 @@ foreach lib $::env(IMD_LIBS) {
 read_verilog $::env(IMD_NETLIST)
 link_design $top_name
 read_sdc $::env(IMD_SDC)
+if {[info exists ::env(IMD_BUDGET)] && $::env(IMD_BUDGET) ne ""} {
+  source [file join [file dirname [info script]] budget.tcl]
+  set bits [imd_port_budget $::env(IMD_BUDGET) [get_property [get_clocks clk] period]]
+  puts "port budgets $bits bits from $::env(IMD_BUDGET)"
+} else {
+  puts "port budgets none, every port at the defaults of $::env(IMD_SDC)"
+}
 set sta_recovery_removal_checks_enabled 0
 
 # SUMMARY

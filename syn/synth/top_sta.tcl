@@ -153,6 +153,115 @@ set failing_groups [path_groups $failing]
 puts "failing groups [dict size $failing_groups]"
 print_groups $failing_groups $path_limit
 
+# PORT BUDGETS
+# Every unit port bit is budgeted from this run at its latest arrival plus
+# half the worst slack through it, a negative slack counting as zero. An
+# input bit is measured at its loads inside the unit and an output bit at
+# its driver. A unit of several instances takes the latest input figure and
+# the earliest output figure of its instances. Inputs are rounded up and
+# outputs down to 10 ps, so that a driver within its output budget never
+# reaches a load later than the load's input budget. Bits without a timed
+# arrival (clock, reset, constants and wires straight through) are left out
+# and keep the defaults of the unit SDC.
+set budget_step 10.0
+proc finite {value} {
+  return [expr {[string is double -strict $value] && abs($value) < 1e6}]
+}
+
+set budget [dict create]
+foreach unit_cell $units {
+  set unit [get_property $unit_cell ref_name]
+  set prefix "[get_full_name $unit_cell]/"
+  foreach pin [get_pins -of_objects $unit_cell] {
+    set direction [get_property $pin direction]
+    set name [string range [get_full_name $pin] [string length $prefix] end]
+    set inner [[$pin term] net]
+    if {$name eq "clk_i" || $inner eq "NULL" || $inner eq ""} {
+      continue
+    }
+    set arrival {}
+    set slack {}
+    foreach leaf [get_pins -quiet -of_objects $inner] {
+      if {[get_property $leaf is_hierarchical] || [get_property $leaf direction] ne $direction} {
+        continue
+      }
+      foreach property {arrival_max_rise arrival_max_fall} {
+        set value [get_property $leaf $property]
+        if {[finite $value] && ($arrival eq {} || $value > $arrival)} {
+          set arrival $value
+        }
+      }
+      set value [get_property $leaf slack_max]
+      if {[finite $value] && ($slack eq {} || $value < $slack)} {
+        set slack $value
+      }
+    }
+    if {$arrival eq {} || $slack eq {}} {
+      continue
+    }
+    set time [expr {$arrival + max(0.0, $slack) / 2.0}]
+    set key [list $unit $direction $name]
+    if {![dict exists $budget $key]} {
+      dict set budget $key $time
+    } elseif {$direction eq "input"} {
+      dict set budget $key [expr {max($time, [dict get $budget $key])}]
+    } else {
+      dict set budget $key [expr {min($time, [dict get $budget $key])}]
+    }
+  }
+}
+
+if {[info exists ::env(IMD_BUDGET_OUT)]} {
+  file mkdir $::env(IMD_BUDGET_OUT)
+  set unit_names [lsort -unique [lmap key [dict keys $budget] {lindex $key 0}]]
+  foreach unit $unit_names {
+    set rows {}
+    dict for {key time} $budget {
+      lassign $key key_unit direction name
+      if {$key_unit ne $unit} {
+        continue
+      }
+      if {![regexp {^(.*)\[([0-9]+)\]$} $name -> port bit]} {
+        set port $name
+        set bit -1
+      }
+      if {$direction eq "input"} {
+        set rounded [expr {int(ceil($time / $budget_step) * $budget_step)}]
+      } else {
+        set rounded [expr {int(floor($time / $budget_step) * $budget_step)}]
+      }
+      lappend rows [list $direction $port $bit $rounded]
+    }
+    set rows [lsort -index 2 -integer $rows]
+    set rows [lsort -index 1 $rows]
+    set rows [lsort -index 0 $rows]
+    set out [open $::env(IMD_BUDGET_OUT)/$unit.tcl w]
+    puts $out "# Port budgets of $unit, written by syn/synth/top_sta.tcl in the linked run"
+    puts $out "# of make synth at commit $::env(IMD_COMMIT) and copied by make synth-budget."
+    puts $out "# Direction, port, lowest and highest bit (- for a scalar), budget in ps."
+    set run {}
+    foreach row [concat $rows [list {}]] {
+      lassign $row direction port bit time
+      lassign $run run_direction run_port run_low run_high run_time
+      if {$run ne {} && $direction eq $run_direction && $port eq $run_port && $time == $run_time \
+          && $bit == $run_high + 1 && $bit >= 0} {
+        set run [list $direction $port $run_low $bit $time]
+        continue
+      }
+      if {$run ne {}} {
+        if {$run_low < 0} {
+          puts $out "$run_direction $run_port - - $run_time"
+        } else {
+          puts $out "$run_direction $run_port $run_low $run_high $run_time"
+        }
+      }
+      set run [list $direction $port $bit $bit $time]
+    }
+    close $out
+  }
+  puts "port budgets [dict size $budget] bits of [llength $unit_names] units"
+}
+
 # PATHS BETWEEN UNITS
 # Paths from the block's input ports are set false first, after the figures
 # above, so that every timed path through a unit input pin starts in a unit. A path crosses two pins of the hierarchy

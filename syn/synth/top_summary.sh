@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Summary of the linked imd_top: build folder. Fails on a missing report or
-# line.
+# line, or on a negative worst setup slack.
 set -euo pipefail
 build=$1
 stat=$build/imd_top/stat.txt
@@ -52,3 +52,7 @@ sed -n '/^failing groups/,/^unit crossing endpoints/p' "$timing" | sed '1d;$d'
 echo "-- paths between units"
 sed -n '/^crossing groups/,/^end of report/p' "$timing" | sed '1d' \
   | sed -n '/^slack_ps/,/^Startpoint/p' | sed '$d'
+
+if awk -v s="$wns" 'BEGIN { exit !(s < 0) }'; then
+  fail "negative setup slack $wns ps"
+fi
