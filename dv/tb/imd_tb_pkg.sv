@@ -1605,6 +1605,9 @@ module imd_tb_ctx_mon
   end
 endmodule
 
+// The gate-level netlist of imd_sched has flat ports and no Cfg, so the
+// monitor is bound to the RTL only.
+`ifndef IMD_GLS
 bind imd_sched imd_tb_ctx_mon #(
     .Cfg(Cfg)
 ) u_tb_ctx_mon (
@@ -1617,3 +1620,4 @@ bind imd_sched imd_tb_ctx_mon #(
     .charge_i      (charge_i),
     .charge_ready_i(charge_ready_o)
 );
+`endif

@@ -93,6 +93,15 @@ module imd_gls_reset_tb;
   localparam logic [31:0] Cfg0Small = {8'd12, 8'd8, 8'd4, 8'd4};  // contexts, tenants, banks, lanes
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned InitLimit = 20000;
+  localparam int unsigned RecordLimit = 2000;
+
+  // The segment offered in the first cycle after release: four bytes that
+  // open flow 1 of tenant 0, which is still disabled, so its record must
+  // carry StTenantOff and FlagOpen.
+  localparam logic [13:0] SegFlow = 14'd1;
+  localparam logic [15:0] SegBytes = 16'd4;
+  localparam logic [3:0] StTenantOff = 4'd4;
+  localparam logic [7:0] FlagOpen = 8'h01;
 
   logic     clk;
   logic     rst_n;
@@ -107,6 +116,13 @@ module imd_gls_reset_tb;
   logic     irq;
   int       errors = 0;
   int       checks = 0;
+  bit       released = 1'b0;
+  int       cycles_after_release = 0;
+  int       seg_taken_at = -1;
+  int       b_taken_at = -1;
+  int       r_taken_at = -1;
+  int       record_beats = 0;
+  logic [63:0] record[2];
 
   imd_top u_dut (
     .clk_i      (clk),
@@ -193,6 +209,7 @@ module imd_gls_reset_tb;
     logic [31:0] status;
     logic slverr;
     logic ready_before;
+    int status_reads;
     int waited;
 
     // UNKNOWN START
@@ -218,14 +235,26 @@ module imd_gls_reset_tb;
     end
 
     // RELEASE
-    // The reset is released just after a rising edge, and the first access
-    // starts in that cycle.
+    // The reset is released just after a rising edge. In that cycle the
+    // first APB access starts, a segment beat is offered, and a B response
+    // and an R beat arrive that belong to no transaction, which the master
+    // must take and ignore.
     seg_req = '0;
     axi_rsp = '0;
     cpl_tready = 1'b1;
     apb_req = '0;
     @(posedge clk);
     #1 rst_n = 1'b1;
+    released = 1'b1;
+    seg_req.tvalid = 1'b1;
+    seg_req.tdata = 128'h6463_6261;
+    seg_req.tkeep = 16'h000F;
+    seg_req.tlast = 1'b1;
+    seg_req.tuser.flow = SegFlow;
+    seg_req.tuser.open = 1'b1;
+    axi_rsp.b_valid = 1'b1;
+    axi_rsp.r_valid = 1'b1;
+    axi_rsp.r_last = 1'b1;
     expect_read(RegId, '1, IdValue);
     expect_read(RegCfg0, '1, Cfg0Small);
     expect_read(RegCtrl, '1, '0);
@@ -235,32 +264,111 @@ module imd_gls_reset_tb;
 
     // INITIALIZATION
     // TREADY must stay low until RegStatus shows the sweeps ended.
-    waited = 0;
+    status_reads = 0;
     status = '0;
-    while (status[0] !== 1'b1 && waited < InitLimit) begin
+    while (status[0] !== 1'b1 && status_reads < InitLimit) begin
       // TREADY is taken in the cycle whose last edge samples the status.
       ready_before = seg_tready;
       apb(1'b0, RegStatus, '0, status, slverr);
       if (status[0] !== 1'b1 && ready_before !== 1'b0) fail("TREADY high before initialization");
       if (^status[1:0] === 1'bx) fail("RegStatus unknown");
-      waited++;
+      status_reads++;
     end
     if (status[0] !== 1'b1) fail("initialization not done");
-    seg_req.tvalid = 1'b0;
+
+    // SERVED
+    // The segment offered at release is taken once the sweeps end, and its
+    // record follows. The stray B and R beats are taken, and no AXI request
+    // follows them.
+    waited = 0;
+    while (record_beats < 2 && waited < RecordLimit) begin
+      cycle();
+      waited++;
+    end
+    if (seg_taken_at < 0) fail("segment offered at release never taken");
+    if (b_taken_at < 0) fail("B response offered at release never taken");
+    if (r_taken_at < 0) fail("R beat offered at release never taken");
+    if (record_beats != 2) begin
+      fail($sformatf("%0d record beats for the segment offered at release", record_beats));
+    end else begin
+      check_record();
+    end
     for (int i = 0; i < 64; i++) begin
       cycle();
       check_known("after initialization");
     end
     if (seg_tready !== 1'b1) fail("TREADY low after initialization");
+    if (record_beats != 2) fail("more completion beats than the record's two");
+    $display("taken at edge %0d (segment beat), %0d (B) and %0d (R) after release",
+             seg_taken_at, b_taken_at, r_taken_at);
 
-    $display("%0d checks, %0d status reads, %0d errors", checks, waited, errors);
+    $display("%0d checks, %0d status reads, %0d errors", checks, status_reads, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
 
-  // Outputs stay known on every cycle after release.
+  task automatic check_record();
+    logic [63:0] expected[2];
+    expected[0] = '0;
+    expected[0][37:24] = SegFlow;
+    expected[0][43:40] = StTenantOff;
+    expected[0][51:44] = FlagOpen;
+    expected[1] = '0;
+    expected[1][15:0] = SegBytes;
+    for (int b = 0; b < 2; b++) begin
+      if (record[b] !== expected[b]) begin
+        fail($sformatf("record beat %0d is 0x%016h, expected 0x%016h", b, record[b], expected[b]));
+      end
+    end
+  endtask
+
+  // HANDSHAKES AFTER RELEASE
+  // A transfer is seen at the falling edge before the rising edge that
+  // takes it, and the offer is withdrawn just after that edge. Edges are
+  // counted from the first rising edge after release, edge 1. Outputs stay
+  // known on every cycle after release.
   always @(negedge clk) begin
-    if (rst_n === 1'b1) check_known("after release");
+    if (released) begin
+      check_known("after release");
+      if (axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 || axi_req.ar_valid !== 1'b0) begin
+        fail("AXI request after release with nothing configured");
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (released && seg_req.tvalid && seg_tready === 1'b1) begin
+      seg_taken_at = cycles_after_release + 1;
+      @(posedge clk) #1 seg_req.tvalid = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (released && axi_rsp.b_valid && axi_req.b_ready === 1'b1) begin
+      b_taken_at = cycles_after_release + 1;
+      @(posedge clk) #1 axi_rsp.b_valid = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (released && axi_rsp.r_valid && axi_req.r_ready === 1'b1) begin
+      r_taken_at = cycles_after_release + 1;
+      @(posedge clk) #1 axi_rsp.r_valid = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (released && cpl_req.tvalid === 1'b1 && cpl_tready) begin
+      if (record_beats < 2) begin
+        record[record_beats] = cpl_req.tdata;
+        if (cpl_req.tlast !== (record_beats == 1)) fail("TLAST not on beat 1 of the record");
+      end
+      record_beats++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (released) cycles_after_release++;
   end
 endmodule

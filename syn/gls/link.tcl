@@ -8,9 +8,7 @@ set units     [lrange $argv 1 end]
 foreach lib [lsort [glob $build_dir/lib/asap7sc7p5t_*.lib]] {
   read_liberty -lib $lib
 }
-foreach lib $::env(GLS_RAM_LIB) {
-  read_liberty -lib $lib
-}
+read_verilog -sv -lib -DSYNTHESIS rtl/imd_ram_1r1w.sv rtl/imd_ram_sp.sv
 read_verilog $build_dir/top/imd_top.v
 foreach unit $units {
   read_verilog $build_dir/units/$unit.v

@@ -1,5 +1,5 @@
-# One unit of the reduced imd_top mapped to ASAP7 cells, with the RAM macros
-# as black boxes. Arguments: build folder, file list, unit.
+# One unit of the reduced imd_top mapped to ASAP7 cells. Arguments: build
+# folder, file list, unit.
 yosys -import
 
 set build_dir [lindex $argv 0]
@@ -8,21 +8,25 @@ set unit      [lindex $argv 2]
 
 set cell_libs [lsort [glob $build_dir/lib/asap7sc7p5t_*.lib]]
 set seq_lib   [lindex [glob $build_dir/lib/asap7sc7p5t_SEQ_*.lib] 0]
+set rams      {imd_ram_1r1w imd_ram_sp}
 
 # abc reads the Liberty files directly. The merged SCL cache was at times
 # written short on this machine, and abc then failed with status B.
 libcache -scl -disable
 
 # READ
+# Every RAM wrapper stays a black box with its Depth and Width, and the
+# simulation runs the wrapper's own RTL over the macro models. Mapped to
+# flops, the small arrays took most of the cells of the netlist.
 foreach lib $cell_libs {
   read_liberty -lib $lib
 }
-foreach lib $::env(GLS_RAM_LIB) {
-  read_liberty -lib $lib
-}
+read_verilog -sv -lib -DSYNTHESIS {*}[lmap ram $rams {string cat rtl/$ram.sv}]
 # Every unit's own default is the full-size configuration, and imd_top
 # passes the reduced one.
-read_slang -D SYNTHESIS -D IMD_FAKERAM -f $file_list --top $unit -G Cfg=imd_pkg::ImdCfgSmall
+read_slang -D SYNTHESIS -f $file_list --top $unit -G Cfg=imd_pkg::ImdCfgSmall \
+  {*}[concat {*}[lmap ram $rams {list --blackboxed-module $ram}]]
+setparam -unset AddrW -unset UseMacros {*}[lmap ram $rams {string cat t:$ram}]
 hierarchy -check -top $unit
 
 # GENERIC SYNTHESIS
