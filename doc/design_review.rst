@@ -135,7 +135,7 @@ the changed interface sections.
    * - C1
      - A tenant whose piece cap equals the piece count of its segments sends 100-byte segments on a flow of its current epoch. With a bridge record reserved at ingress for every segment of 64 bytes or more, each segment needs one record more than the specification charges and is refused. Back-to-back segments at the cap see the same while a reservation waits for its return.
      - specification contradiction, lost segments
-     - No record is reserved at ingress. The flow store asks the piece admission for one record only for a segment of 64 bytes or more of a tenant with a draining image, and takes it only when the segment migrates. Ingress takes no beat in the cycle before the request or the take, so the admission has no other request then. Without a record the segment stays on the old image.
+     - No record is reserved at ingress. The flow store asks the piece admission for one record only for a segment of 64 bytes or more of a tenant with a draining image, and takes it only when the segment migrates. Ingress takes no beat in the flow store's read and compute cycles of the request, so the admission has no other request then, and it answers from a flop. Without a record the segment stays on the old image.
      - ``ingress_small`` and ``ingress_small_seed2`` (every request checked against the admission model, grants and refusals), ``flowctx_migrate`` (a tenant without a record stays, its next segment migrates), ``flowctx_random`` (one tenant never granted)
    * - C2
      - A migrating 9,000-byte segment whose tenant is stopped. Scan piece 0 ends at once and releases block 0, which is freed and handed to another tenant before a reference added by the flow store for the bridge piece lands. The block is then released twice.
@@ -245,3 +245,80 @@ findings F1 to F12 follow.
      - deviation from the requirements
      - No change. Twelve contexts per lane are kept on purpose, because the loop model gives 13.4 reads per cycle with eight contexts in eight stages (R1). The requirements' eight is listed as a known deviation in the README.
      - ``make test-rulemem_full``, ``make test-matcher_throughput_min2``
+
+Registered crossings and the tenant reset
+-----------------------------------------
+
+Three changes were reviewed before their RTL by a reviewer who got only the
+requirements, the architecture and the changed interface sections: report
+collection with a register in each direction between the lanes and the
+report path, the register on the lanes' rule-memory requests with a bound on
+every grant, and the records and reports of segments of before a tenant
+reset. The reviewer also modelled the crossbar arbitration as described,
+which reproduced the architecture's bench figures for the eight- and the
+nine-stage loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - X1
+     - A tenant on two lanes with no ring credit is taken once per cycle. The hold passes through the occupancy, the hold register, the walker's view and the offer register, so five takes are unseen when the hold comes, and 33 entries reach a 32-entry queue.
+     - queue overflow
+     - The hold register loads the occupancy's next value and every stage is counted in the architecture. A tenant is held while more than ``RptQueueDepth`` - 5 entries are used, which leaves one entry of margin. The take no longer checks for room.
+     - ``report_queue`` in ``make formal`` (``enq_with_room``, ``entry_kept_until_read`` with lanes that see the hold two cycles late, failing with a margin cut to three), ``queue_no_overflow`` in ``report_unit`` and ``report_unit_full``
+   * - X2
+     - A tenant with nothing pending is reset while a lane's offer of a report of before the reset is refused. The lane offers it again in the next cycle, before it sees the reset, and the refusal has already ended, so the report is written at position 0 of the new ring.
+     - report of before a reset written after it
+     - The take refuses every entry of a reset tenant in the cycle of the pulse and the next, whatever is pending. An entry in the take register during the pulse is not queued, and its lane counts it as dropped.
+     - ``report_unit`` (``reset_with_offer``, an offer standing 0, 1 and 2 cycles before the reset), ``lanesmoke_small`` (stale pieces), ``top_tenant_reset``
+   * - X3
+     - Three lanes on one bank half. The first offer of a context falls in the fifth cycle of its lane's priority period and meets a load write, so that period holds one offer. A second load write 23 cycles later gives a grant 27 cycles after the first offer against a stated 24.
+     - wrong bound, assertion and model differ
+     - The bound is 8 x ``NumLanes`` + 3 cycles from the REQ cycle of the first offer to that of the granted one, and 1,572 cycles at full size for a context with eleven older ones. ``grant_wait_bounded``, the interface's Ordering table and the bench watchdog use it.
+     - ``rulemem_grant3`` and ``rulemem_grant4`` in ``make formal``, ``rulemem_starve`` and ``rulemem_starve_full`` (the starvation schedule of the old rule), ``rulemem_small``, ``rulemem_full``
+   * - X4
+     - Tenant A offers on 15 lanes and tenant B on one, with equal quanta. While both have credit the round robin over lanes gives A 15 takes of 16, and A's takes past its credit cost nothing below a floor of -4, so B gets about 34% of the reports instead of half.
+     - isolation of report bandwidth
+     - Every take is charged, down to a floor of two quanta and four below zero, and a lane passed over after its take still counts as asking, so it starts no refill. The refill spacing is stated as it is built.
+     - ``report_unit`` and ``report_unit_full`` (one lane against the rest, equal and unequal quanta, at least 94.8% of the weighted share)
+   * - X5
+     - A burst fails, the ring error moves the next outstanding burst into the drop table, the tenant is reset, and that burst's OKAY comes after the reset. One rule counts its reports as written and another as dropped.
+     - double count
+     - A response that comes after a tenant reset counts by its own result, even after an earlier failure, and a failed burst's reports move to the dropped counts only at its own response, so a burst is counted once.
+     - ``report_unit`` (write errors followed by resets with bursts outstanding), ``top_tenant_reset`` (a ring error and then a reset with bursts out)
+   * - X6
+     - A truncating tenant is held after its reset until its old reports are resolved. Its new reports found in that time are dropped with ``FlagTrunc``, while the interface says they wait, and the end of the hold could be read as the end of the last stale piece.
+     - lost reports, ambiguity
+     - The hold after a reset is a stall-type hold in either mode (``tenant_wait``), and it ends when the acknowledged count reaches the count enqueued at the pulse.
+     - ``lanesmoke_small`` (a truncating tenant under the hold waits and drops nothing), ``report_unit``, ``top_tenant_reset`` (truncate mode on a full ring, the next segment loses none)
+   * - X7
+     - The register on the lane's requests makes the loop nine stages long, one more than the requirements allow.
+     - deviation from the requirements
+     - The loop keeps eight stages. The lane chooses its candidates a cycle ahead of REQ into its request register, and a pass whose result is a read is offered from NEXT.
+     - The matcher unit tests, ``rulemem_full``, ``matcher_throughput_min2``, ``top_throughput``
+   * - X8
+     - The nine-stage loop gives 14.36 node reads per cycle on uniform lines, a thin margin over 14, and the budget table still gave the eight-stage figures.
+     - target at risk
+     - The loop stays at eight stages (X7), and the budget rows are measured again on the final loop.
+     - ``rulemem_full``, ``matcher_throughput_min2``, ``top_throughput`` (figures in the README)
+   * - X9
+     - A 1,500-byte segment has its first beat before the reset and its last after it. If its pieces took the generation when they are cut, its reports would reach the new ring while its record is flagged.
+     - report of before a reset written after it
+     - Ingress takes the generation with the sequence number at the first beat, and every piece, the bridge piece and the record carry it. The interface gives the reset edge in port cycles.
+     - ``top_tenant_reset`` (a segment straddling the reset)
+   * - X10
+     - The reset sets the head to 0 and says nothing of the tail. With head and tail at 1,000 before the reset, the credit is either too large, overwriting unread entries, or none, stalling the tenant.
+     - data loss or hang
+     - The reset keeps the tail register, and software writes the tail to 0 after the command ends. While head - tail is a ring size or more the tenant has no credit, so an old tail never gives more credit than the new ring has.
+     - None. The top-level tests write the tail after every reset, and no test leaves an old tail in place.
+   * - X11
+     - Entries already read from the queue for a burst whose AW has not been issued at a reset are missed by the reset's walk of the queue, and the interface counts them as dropped.
+     - count mismatch
+     - A burst is issued when the burst schedule fires it, before the AW handshake. A reset kills a burst not yet fired, and the walk covers the queue from the read pointer to the write pointer, so an entry is written by an issued burst or walked as a drop, never both.
+     - ``report_unit`` (every entry written or flushed once across random resets with bursts outstanding)
