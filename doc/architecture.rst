@@ -240,6 +240,8 @@ seed 34 (50 contexts free on average, down to 12 of 192 held) and 15.12 and
 35 gave 14.30 against 14.98. The bench now skips a lane whose pieces fill
 its twelve contexts by its own count, and the tagged-slot image then gives
 15.27 reads per cycle with seed 34, with 0.06 contexts free on average.
+With the lane's request register and the priority lane the same run gives
+14.64 reads per cycle.
 
 The lane is split by function into these modules.
 
@@ -708,19 +710,19 @@ Budgets
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - worst slack +188.6 ps at the slow corner, data pins only, before placement
+     - worst slack +188.6 ps at the slow corner, data pins only, before placement, on the RTL before the lane's request register (not run again)
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 15.30 per cycle
+     - 14.74 per cycle
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
-     - 15.27 per cycle
+     - 14.64 per cycle
      - ``make test-matcher_throughput_min2``
    * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
      - at least 14 per cycle
-     - 15.06 per cycle (one image attached by 16 tenants)
+     - 14.40 per cycle (one image attached by 16 tenants)
      - ``make test-top_throughput``
    * - ingress
      - 16 bytes per cycle for segments of 64 bytes and more
