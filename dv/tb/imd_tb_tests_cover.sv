@@ -74,13 +74,15 @@
     bit stop[4];     // and end there
     bit sparse[4];   // text with a four-report output every 40 bytes or so
     imd_segment last_sent[4];
+    int len_lo = 1000;
+    int len_hi = 1500;
 
     function new(imd_env env);
       super.new(env);
     endfunction
 
     function imd_segment long_segment(int t, bit open);
-      imd_segment s = env.make(t, 100 * t + next_flow[t], open, 0, rand_range(1000, 1500), 4);
+      imd_segment s = env.make(t, 100 * t + next_flow[t], open, 0, rand_range(len_lo, len_hi), 4);
       string word = "abcd";
       if (sparse[t])
         foreach (s.data[i]) s.data[i] = i % 40 < 36 || i + 4 > s.data.size() ? 8'("e" + $urandom % 20) : word[i % 40 - 36];
@@ -146,7 +148,8 @@
         while ((lanes_held(t) < lanes || (full && rg.head - rg.tail < rg.size())) && waited++ < 60000)
           @(posedge env.vif.clk);
         hold[t] = 1;
-        while ((in_send[t] || (last_sent[t] != null && !last_sent[t].first_taken) ||
+        while (in_send[t]) @(posedge env.vif.clk);
+        while (((last_sent[t] != null && !last_sent[t].first_taken) ||
                 (alone && (senders > sending[t] || env.seg.pending() > 0))) && waited++ < 60000)
           @(posedge env.vif.clk);
         if (lanes_held(t) >= lanes && (!full || rg.head - rg.tail == rg.size())) break;
@@ -398,11 +401,14 @@
       env.wait_done();
       report_phase(0, "reports flowing", flagged, dropped);
 
-      // Tenant 0 held on a full ring, its contexts stopped at their outputs
+      // Tenant 0 held on a full ring, its contexts stopped at their outputs.
+      // Shorter segments put more pieces in flight within the budgets.
+      len_lo = 520;
+      len_hi = 1000;
       env.sb.ring[0].drain = 0;
       burst_of(1, 2);
-      burst_of(0, 6);
-      wait_spread(0, 1);
+      burst_of(0, 8);
+      wait_spread(0, 1, ImdCfg.NumLanes - 1);
       env.idle(300);
       outstanding(0, in_flight);
       flagged = env.sb.reset_records[0];
@@ -417,8 +423,8 @@
       // Tenant 2 truncates on a full ring
       env.sb.ring[2].drain = 0;
       burst_of(1, 2);
-      burst_of(2, 6);
-      wait_spread(2, 1);
+      burst_of(2, 8);
+      wait_spread(2, 1, ImdCfg.NumLanes - 1);
       env.idle(300);
       outstanding(2, in_flight);
       flagged = env.sb.reset_records[2];
@@ -429,6 +435,8 @@
       wait_senders();
       env.wait_done();
       report_phase(2, "truncating on a full ring", flagged, dropped);
+      len_lo = 1000;
+      len_hi = 1500;
       quiet_resets();
       straddle(3);
       error_then_reset();
