@@ -91,9 +91,6 @@ package imd_tb_pkg;
   // Record flag of a segment admitted before a tenant reset whose record
   // leaves after it
   localparam int FlagResetBit = 6;
-  // Cycles after a tenant reset's edge in which a ring burst fixed before
-  // the edge may still raise AWVALID
-  localparam int IssueSlack = 8;
   localparam logic [7:0] FlagsPredicted = 8'(1 << FlagOpen | 1 << FlagClose | 1 << FlagGap | 1 << FlagMigrate);
   localparam int RmLines = ImdCfg.NumBanks * 512;
   localparam int SegLimit = ImdCfg.MaxSegBytes;
@@ -859,10 +856,11 @@ package imd_tb_pkg;
       end
       gen = gen_at(t, b.aw_cycle);
       last_progress = now;
-      // The report path fixes a burst before it raises AWVALID, so a burst
-      // raised a few cycles after the edge may still be one of before it.
-      if (gen > 0 && gen == resets[t] && b.aw_cycle <= reset_edges[t][gen - 1] + IssueSlack &&
-          old_content(t, b.data[0], gen))
+      // A burst that the report path committed before the reset may raise
+      // AWVALID after it. It is taken for one of before the reset when it
+      // starts at the old ring's next position with a report of before.
+      if (gen > 0 && gen == resets[t] && old_content(t, b.data[0], gen) &&
+          (old_ring[t].err || b.addr == old_ring[t].base + 16 * (old_ring[t].head % old_ring[t].size())))
         gen--;
       if (gen < resets[t]) begin
         old_burst(t, b, now, gen);
