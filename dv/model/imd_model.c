@@ -309,8 +309,6 @@ void imd_model_reset_tenant(int tenant) {
   t->seq = 0;
 }
 
-int imd_model_rgen(int tenant) { return m.tenant[tenant].rgen; }
-
 // A report not written before the reset is never written after it, so the
 // record moves it to dropped and flags itself for software.
 int imd_model_reset_record(int tenant, int rgen, int total, int written, int *dropped) {

@@ -121,9 +121,6 @@ int imd_model_stopped(int tenant);
 // Segments of the tenant taken from the stream
 uint32_t imd_model_segments(int tenant);
 
-// Tenant resets so far, modulo 256, as stamped on the tenant's next segment
-int imd_model_rgen(int tenant);
-
 // Record of a segment admitted at generation rgen and emitted now, of whose
 // total reports `written` reached the ring before any later reset. Returns
 // the reset flag of the record and sets *dropped to the reports it counts
