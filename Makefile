@@ -117,12 +117,15 @@ ifneq ($(filter-out $(TESTS),$(LONG_TESTS)),)
 $(error LONG_TESTS names tests that do not exist: $(filter-out $(TESTS),$(LONG_TESTS)))
 endif
 
-# The longest runs are started first, and with them the builds they need,
-# then the tests that the planted faults run against, so that make mutants
-# can start its rows beside the rest.
-SLOW_TESTS  := $(filter top_latency top_head_wrap top_isolation_reads top_throughput top_full_smoke \
-  top_long%,$(CI_TESTS))
+# The longest runs are started first, then the tests that the planted
+# faults run against, so that make mutants can start its rows beside the
+# rest. With -j, GNU make starts every build it can reach before it runs a
+# test whose build is done, so the two top-level builds of the longest runs
+# come first, behind a .WAIT.
+SLOW_TESTS  := $(foreach t,top_latency top_head_wrap top_isolation_reads top_throughput top_full_smoke \
+  top_long top_long_path,$(filter $(t),$(CI_TESTS)))
 FIRST_TESTS := $(SLOW_TESTS) $(filter $(MUTANT_TESTS),$(CI_TESTS))
+FIRST_BUILDS := $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_small/Vimd_tb_top
 
 define judge
 	@fail=0; for t in $(1); do r=$$(cat $(BUILD)/$$t/result); \
@@ -133,7 +136,7 @@ define judge
 	  [ $$fail -eq 0 ] || { echo "make $(2): failures"; exit 1; }
 endef
 
-test: $(addprefix $(BUILD)/,$(addsuffix /result,$(FIRST_TESTS) $(filter-out $(FIRST_TESTS),$(CI_TESTS))))
+test: $(FIRST_BUILDS) .WAIT $(addprefix $(BUILD)/,$(addsuffix /result,$(FIRST_TESTS) $(filter-out $(FIRST_TESTS),$(CI_TESTS))))
 	$(call judge,$(CI_TESTS),test)
 
 # The long set runs outside CI, the longest first
