@@ -44,6 +44,10 @@ foreach lib $cell_libs {
 }
 dfflibmap -liberty $seq_lib {*}$dont_use
 abc {*}$lib_args {*}$dont_use
+# Undefined constants are tied low, as in the synthesis flow. yosys leaves
+# an x where it removes a flop that never leaves its reset value (the low
+# bits of ring_base, for example), and Verilator would give it a random one.
+setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 
