@@ -56,8 +56,8 @@ Configuration
      - 256
      - piece records
    * - ``RptQueueDepth``
-     - 16
-     - 16
+     - 32
+     - 32
      - report entries per tenant
    * - ``MaxSegBytes``
      - 9,216
