@@ -911,9 +911,10 @@ package imd_tb_pkg;
     endfunction
 
     // The entry is a report of a segment of the generation before gen
+    // The report key holds no generation, so the segment's flow must match.
     function bit old_content(int t, bit [127:0] e, int gen);
       bit [29:0] sk = seq_key(t, int'(e[111:96]), gen - 1);
-      if (!rec_info.exists(sk)) return 0;
+      if (!rec_info.exists(sk) || rec_info[sk].flow != int'(e[45:32])) return 0;
       return exp_report.exists(key(t, int'(e[45:32]), rec_info[sk].opens, int'(e[19:0]), int'(e[95:64])));
     endfunction
 
@@ -923,7 +924,7 @@ package imd_tb_pkg;
       for (int g = gen - 1; g >= 0; g--) begin
         bit [29:0] sk = seq_key(t, seq, g);
         bit [87:0] k;
-        if (!rec_info.exists(sk)) continue;
+        if (!rec_info.exists(sk) || rec_info[sk].flow != flow) continue;
         k = key(t, flow, rec_info[sk].opens, rule, offset);
         if (!exp_report.exists(k) && !naive_report.exists(k)) continue;
         tb_error($sformatf("ring: tenant %0d entry %0d, rule %0d offset %0d seq %0d of a segment of before tenant reset %0d, in a burst raised after that reset took effect",
