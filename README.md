@@ -53,48 +53,68 @@ order.
   failure and output links through the depth-1 node of a state's last byte,
   match lists with dictionary-suffix links, image checks of every field,
   stall mode and truncation per report.
-- Rule memory of 16 banks in 32 halves with the two-iteration crossbar and
-  the region check on every read.
+- Rule memory of 16 banks in 32 halves with the two-iteration crossbar, the
+  region check on every read, and a priority lane that rotates every eight
+  cycles, so that a lane's oldest waiting read is granted within
+  8 x NumLanes + 3 cycles at any number of lanes. The lanes' requests reach
+  the crossbar from a register, and the node-read loop keeps eight stages.
 - Report path with collection from the lanes weighted by tenant (a deficit
-  in reports), per-tenant queues and ring bursts of up to 16 entries,
-  issued once a tenant has a full quantum queued or its oldest entry has
-  waited 32 cycles. Reports of a tenant whose ring has failed or is
-  disabled are dropped and counted in the lanes, and reports already queued
-  or in a failed burst are counted per record in bulk, so no drop costs a
-  message on the piece-end channel.
+  in reports), through a register in each direction: every lane offers from
+  a register, the take is registered and seen by the lane a cycle later, so
+  two or more lanes give one report per cycle and a lone lane one every two
+  cycles. Per-tenant queues hold a tenant while more than 27 of its 32
+  entries are used, and ring bursts of up to 16 entries are issued once a
+  tenant has a full quantum queued or its oldest entry has waited 32
+  cycles. Reports of a tenant whose ring has failed or is disabled are
+  dropped and counted in the lanes, and reports already queued or in a
+  failed burst are counted per record in bulk, so no drop costs a message
+  on the piece-end channel.
+- Tenant reset without waiting for the tenant's segments in flight: every
+  segment carries its tenant's reset generation from its first beat, the
+  lanes drop and count the reports of pieces of before the reset, and their
+  records leave with ``FlagReset`` and head 0, so software tells them from
+  the records of after the reset, whose sequence numbers start again at 0.
 - AXI4 DMA, completion unit, and the APB register block with 21 per-tenant
   64-bit counters in RAM and the interrupt causes.
 
 ## Measured results
 
 Every figure comes from the make target in its row. Timing is at the slow
-corner, 2.222 ns, data pins only, before placement.
+corner, 2.222 ns, data pins only, before placement. The last column says on
+which RTL the figure was measured: this tree, the crossbar and lane-request
+change alone before it was merged with the report-path change ("crossbar"),
+the report-path change alone ("report path"), the flow-store and ingress
+change alone ("front end"), or the RTL before this round's changes to the
+crossbar, the lanes' request and report ports, the report path, the
+completion unit and the front end ("previous", commit ebd9360), which has
+not been measured again.
 
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| node reads per cycle, uniform random lines, 192 contexts busy | 14 | 15.30 | `make test-rulemem_full` |
-| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 15.27 (0.008 reports per cycle) | `make test-matcher_throughput_min2` |
-| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.24, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes | 14 | 15.03 (13.44 bytes per cycle) | `make test-top_throughput` |
-| the same with segments of 64 to 256 bytes | 14 | 15.14 (15.04 bytes per cycle) | `make test-top_throughput_short` |
-| lowest share of weighted node reads beside a reads adversary, equal and unequal weights, 20,000 cycles, by the design's read counters | 90% | 97.4% and 96.9% (97.6% and 97.1% by the granted reads), at 15.0 reads per cycle | `make test-top_isolation_reads`, `test-top_isolation_reads_unequal` |
-| the same over 100,000 cycles | 90% | 99.3% and 99.4% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` |
-| the same with every tenant on its own 300-pattern image | 90% | 93.5% (93.9% by the granted reads), at 11.3 reads per cycle | `make test-top_isolation_reads_own` |
-| the same beside a matches adversary, equal and unequal weights | 90% | 111.4% and 105.6% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,866, and 5,578 with the reads adversary, both at 70.0% load with 11 samples above the percentile | `make test-top_latency`, `test-top_latency_adversary` |
-| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,478, with 2.30 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` |
-| reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.85 drops per cycle, every record's count exact | `make test-top_ring_fail` |
-| read shares of the scheduler alone, four phases of weights | 90% | at least 93.5% | `make test-sched_share` |
-| hot-line tenant beside others, their share of their all-random rate | 90% | 101% (2 tenants), 102% to 103% (4 tenants) | `make test-rulemem_full` |
-| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` |
-| flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
-| reports collected per tenant beside a tenant that offers a report every cycle on most lanes, three phases of weights and rates | 90% of the weighted share | at least 99.9% (reduced) and 99.1% (full size) | `make test-report_unit`, `make test-report_unit_full` |
-| ring bursts of one tenant on every lane, full load | up to 16 entries | 150 of 155 bursts carry 16 entries; 147 of 154 at full size | `make test-report_unit`, `make test-report_unit_full` |
-| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
-| node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` |
-| lowest share of weighted node reads beside a reads adversary, full size on the RAM macro models | 90% | 97.4% (97.6% by the granted reads), at 15.04 reads per cycle | `make test-top_isolation_reads_macros` |
-| line and branch coverage of `rtl/` over the runs of `make test` | 90% | 98.4% and 97.7%, every cover point of the test plan hit | `make coverage` |
-| worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` |
+| Figure | Target | Measured | Make target | RTL |
+| --- | --- | --- | --- | --- |
+| node reads per cycle, uniform random lines, 192 contexts busy, the bench's lane loop of eight stages with denied contexts offered again after three cycles | 14 | 14.74 | `make test-rulemem_full` | crossbar |
+| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 14.64 | `make test-matcher_throughput_min2` (long set) | crossbar |
+| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.24, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` (long set) | previous |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes, on the RAM macro models | 14 | 14.36 (12.77 bytes per cycle) | `make test-top_throughput` | this tree |
+| the same with segments of 64 to 256 bytes | 14 | 15.14 (15.04 bytes per cycle) | `make test-top_throughput_short` (long set) | previous |
+| lowest share of weighted node reads beside a reads adversary, 20,000 cycles, by the design's read counters, on the RAM macro models | 90% | 97.7% (97.7% by the granted reads), at 14.43 reads per cycle | `make test-top_isolation_reads` | this tree |
+| the same with unequal weights | 90% | 96.9% | `make test-top_isolation_reads_unequal` (long set) | previous |
+| the same over 100,000 cycles, equal and unequal weights | 90% | 99.3% and 99.4% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` (long set) | previous |
+| the same with every tenant on its own 300-pattern image | 90% | 93.5% (93.9% by the granted reads), at 11.3 reads per cycle | `make test-top_isolation_reads_own` (long set) | previous |
+| the same beside a matches adversary, equal and unequal weights | 90% | 111.4% and 105.6% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` (long set) | previous |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,866 | `make test-top_latency` | previous |
+| the same beside the reads adversary | 8,000 cycles | 5,578 | `make test-top_latency_adversary` (long set) | previous |
+| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,478, with 2.30 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` (long set) | previous |
+| reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.85 drops per cycle, every record's count exact | `make test-top_ring_fail` | report path |
+| read shares of the scheduler alone, four phases of weights | 90% | at least 93.5% | `make test-sched_share` | previous (scheduler unchanged) |
+| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` | front end |
+| flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` | front end |
+| reports collected per tenant beside tenants that offer a report every cycle on most lanes, phases of weights and rates, and one lane against all the others | 90% of the weighted share | at least 94.8% | `make test-report_unit`, `make test-report_unit_full` | report path |
+| reports collected from one lane alone, and from two lanes | one per cycle from two or more lanes | 0.500 and 1.000 per cycle | `make test-report_unit`, `make test-report_unit_full` | report path |
+| wait of a lane's oldest read for a bank half wanted by every other lane for ever, against the bound of 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | crossbar |
+| line and branch coverage of `rtl/` over the runs of `make test`, every cover point of the test plan | 90% | 98.4% and 97.7% over the previous `make test`, which also held the tests now in the long set | `make coverage` | previous |
+| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | this tree (the builder is unchanged) |
+| node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` | previous |
+| worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` | an RTL before the previous one |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
 about 15 node reads per cycle. With every tenant on its own 300-pattern image
@@ -103,9 +123,7 @@ full context pool limits the other tenants at about 11 reads per cycle. The
 reads adversary takes about 134% of an equal split of the reads, because each
 context it holds reads about 1.6 times as often as another tenant's, while
 every other tenant keeps at least 93.5% (traced in the architecture's
-Scheduler section). The figures of the rows above come from one run of
-`.ci/run` on a clean clone of the current tree, except the `make synth-core`
-row, which was measured on an earlier RTL.
+Scheduler section).
 
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
@@ -122,19 +140,23 @@ netlist before the link. Paths between units are taken as every path through
 a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
 summarizes `build/synth/imd_top/timing.rpt`.
 
-Every row below and the whole-block figures come from one run of `make synth`
-on the current RTL (the changes since that run are in assertion and trace
-code that synthesis does not read). It took about 2 hours 40 minutes with
-four units at a time on a machine loaded by other builds, and the link of
-2,865,474 leaf cells took about 13 minutes and 11.3 GB.
+The rows below and the whole-block figures come from one run of `make synth`
+on the RTL before this round (commit 9874671, whose synthesized RTL equals
+that of commit ebd9360), except the rows of `imd_ingress` and `imd_flowctx`,
+which come from the unit runs of `make synth` on the front-end change alone
+(commit 0d6a339). The report path, the lanes, the rule memory and the
+completion unit changed this round and have not been synthesized again, and
+`make synth` has not linked the current RTL. The earlier run took about 2
+hours 40 minutes with four units at a time on a loaded machine, and its link
+of 2,865,474 leaf cells took about 13 minutes and 11.3 GB.
 
 | Unit | Cells | Area (um2, with macros) | Worst slack, unit alone |
 | --- | --- | --- | --- |
 | `imd_sched` | 86,403 | 27,690 | +137.1 ps |
 | `imd_cpl` | 35,888 | 16,137 | +454.3 ps |
-| `imd_ingress` | 60,418 | 10,629 | -145.7 ps |
+| `imd_ingress` | 66,699 | | +82.0 ps |
 | `imd_report` | 147,275 | 27,273 | +67.5 ps |
-| `imd_flowctx` | 46,063 | 88,495 | +655.7 ps |
+| `imd_flowctx` | 46,452 | | +703.9 ps |
 | `imd_lane` (one of 16) | 106,112 | 15,284 | +204.6 ps |
 | `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps |
 | `imd_segbuf` | 86,702 | 36,453 | +645.2 ps |
@@ -144,24 +166,19 @@ four units at a time on a machine loaded by other builds, and the link of
 | `imd_top`, units linked | 2,865,474 | | -670.5 ps |
 
 The unit runs constrain each port to a fifth of the period outside the
-unit, so the one failing path of `imd_ingress` alone (`bridge_ask_i` to
-`bridge_grant_o`, 34 cells) is judged against 60% of the period. Linked, the
-paths from the flow store through the ingress piece admission back into the
-flow store miss by 25.8 ps at the flow store's RAM write data. The whole
-block fails at 4,707 endpoints in 12 groups of registers,
-all on paths between units:
+unit. On the RTL before this round, the linked block failed at 4,707
+endpoints in 12 groups of registers, all on paths between units:
 
-| Path between units | Worst slack | Endpoints |
-| --- | --- | --- |
-| output walker of one lane, report collection (`imd_report_take`), output walkers of every lane | -670.5 ps | 3,072 report counts, 432 phases, 768 list indices, 192 marker flags |
-| output walker, report collection registers (take, charge, mask, refill) | -665.6 ps | 154 |
-| lane context, crossbar accept and lane-done registers of the rule memory | -228.2 ps | 80 |
-| flow store, ingress piece admission, flow store RAM write data | -25.8 ps | 9 |
+| Path between units | Worst slack | Endpoints | Change this round |
+| --- | --- | --- | --- |
+| output walker of one lane, report collection (`imd_report_take`), output walkers of every lane | -670.5 ps | 3,072 report counts, 432 phases, 768 list indices, 192 marker flags | the lane offers from a register and the take is registered |
+| output walker, report collection registers (take, charge, mask, refill) | -665.6 ps | 154 | the same |
+| lane context, crossbar accept and lane-done registers of the rule memory | -228.2 ps | 80 | the lane's requests reach the crossbar from a register |
+| flow store, ingress piece admission, flow store RAM write data | -25.8 ps | 9 | the flow store asks a cycle earlier and ingress answers from a flop |
 
-The report collection loop is the main fault: a lane's offer, the choice
-among the 16 lanes and the take back to every lane's output walker are one
-combinational path through two units. No RTL fix has been made yet (see
-Known issues).
+Every one of these crossings now starts and ends in a flop on at least one
+side of each unit boundary, but the linked figures of the new RTL do not
+exist yet (see Known issues).
 
 ## Layout results
 
@@ -195,7 +212,7 @@ and without fillers and tap cells (2,636 after synthesis). Every signal net
 of the row above is routed. The run took 41 minutes with 4 threads on a
 loaded machine, 28 of them in detailed routing.
 
-We did not lay out the other units. The completion unit at the reduced
+A first run of the image unit at the reduced configuration (`make pnr PNR_UNITS=imd_image_small`, wrapper `syn/pnr/imd_image_small.sv`) synthesized to 21,827 cells, met timing after clock-tree synthesis with zero worst negative slack, and was stopped in detailed routing after the first pass of 1 hour 36 minutes, which ended with 5,384 violations on a machine at a load average of about 30, so it has no result. We did not lay out the other units. The completion unit at the reduced
 configuration (`imd_cpl_small`) synthesized to 41,562 cells and six
 fakeregfile_128x64 macros, and its run was stopped in macro placement when
 the shared machine had about 1 GB of memory left, because its routing would
@@ -210,21 +227,26 @@ these units was started.
 
 | Item | Reason |
 | --- | --- |
-| timing | the whole block misses 2.222 ns by 670.5 ps before placement (`make synth`, 4,707 failing endpoints, all on paths between units): the report collection loop from a lane's output walker through `imd_report_take` back to every lane (-670.5 ps), the lane contexts into the crossbar's accept registers (-228.2 ps) and the flow store through the ingress piece admission back into the flow store (-25.8 ps). Each needs a register on the crossing and a change of the handshake, which has not been made. `imd_ingress` alone misses by 145.7 ps on `bridge_ask_i` to `bridge_grant_o` under the flat port budget of the unit runs. Address nets of up to 48 macro pins are unbuffered before placement |
-| throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays at 7.34 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
+| whole-block timing | `make synth` has not been run on the current RTL. On the RTL before this round the linked block missed 2.222 ns by 670.5 ps, all on paths between units: the report collection loop (-670.5 ps), the lane contexts into the crossbar's accept registers (-228.2 ps) and the flow store through the ingress piece admission back into the flow store (-25.8 ps). All three crossings are now registered, and `imd_ingress` alone meets the flat port budget (+82.0 ps, was -145.7 ps), but no linked figure exists yet for the new crossings. Address nets of up to 48 macro pins are unbuffered before placement |
+| port budgets | the rule that composes the unit budgets from the linked run is built (`make synth-budget`), but its budget files come from a linked run of the current RTL, which has not been made, so the unit runs and the layout still use a fifth of the period on every port |
+| throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays near 7.3 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
+| report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
-| layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner); the run of `imd_cpl_small` was stopped for lack of memory before placement, every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
-| gate-level simulation | `make gls` maps the eleven units of the reduced `imd_top` (2,319 to 84,695 cells each, under 0.9 GB and 7 minutes each) and joins them into a netlist of 600,399 cells with every unit port width checked, in about 12 minutes on a loaded machine. The Verilator build of `gls_single` and the Icarus build of `gls_reset` on that netlist were stopped after 17 and 19 minutes unfinished, at 4.2 GB and 7.4 GB, because the machine ran out of memory, so neither test has run. Both are outside CI |
+| layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner). A first run of the image unit at the reduced configuration (`imd_image_small`, 21,827 cells after synthesis, zero worst negative slack after clock-tree synthesis) was stopped in detailed routing after 1 hour 36 minutes of its first pass, which ended with 5,384 violations on a machine at a load average of about 30, to free the machine for the other checks. Every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
+| gate-level simulation | `make gls` has run on the reduced `imd_top` of the RTL before this round, without coverage, with every RAM wrapper kept as a black box over the macro models of `dv/macros/` (477,791 cells; netlist 13 minutes and 1.5 GB, each unit with undefined constants tied low as the synthesis flow does). The Icarus reset check from X (`gls_reset`, build about 7 minutes and 6.3 GB on a loaded machine) passes: every control output known after reset, no port accepting while in reset, and a segment beat, a B and an R beat offered in the first cycle after release each served (1,691 checks, 0 errors). `gls_single` on the same netlist, built in Verilator from the cells' Liberty functions (about 66 minutes and 8.6 GB), completes the test's segments and ring entries but fails on the testbench's rule-memory bound check, which reads probes that the flat netlist does not have, so it has not passed yet. Neither test has run on the current RTL. Both are outside CI |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
-| stall mode | a context stops at the start of an output only; an unroll in progress finishes its list |
-| drop cost | reports dropped for a hold or a failed ring still cost the reads of their list lines |
+| drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
+| tenant reset generation | the reset generation that a segment carries is eight bits wide, so a segment still in flight at the 256th reset of its tenant after its first beat is taken for a segment of after the last reset, its reports are written and its record has no `FlagReset`; the block does not detect this (see the interface's Records across a tenant reset) |
+| ring tail after a tenant reset | software must write the tail to 0 after a tenant reset; until then the tenant has no credit and its new reports wait or are dropped. No test leaves an old tail in place |
+| issued bursts across a tenant reset | a ring burst counts as issued before a reset when the report path fires it, before its AW handshake, so a burst of reports of before the reset can raise AWVALID after the reset; the interface gives no bound on that delay in port cycles, and `top_tenant_reset` accepts such a burst only at the old ring's next position |
+| records beside a held tenant | the specification gives no bound on how long a free tenant's records wait beside a tenant held on the same lanes; `top_stall_shared` checks its own bound (twice the slowest record of the same segments sent alone, plus 1,000 cycles) |
+| crossbar bound | the bound of 8 x NumLanes + 3 cycles on the oldest waiting read of a lane is proved (`xbar_grant3`, `xbar_grant4`) and asserted; the bound of (k + 1) times that for a context behind k older waiting contexts is argued in the architecture, not proved, and the effect of the rotating priority lane on the read shares beside an adversary has not been measured separately from the isolation tests |
+| `flowctx_epoch1` without coverage | the flow-store bench `flowctx_epoch1` passes in `make test` (coverage on) but fails with `COVERAGE=0` ("gap flag without a gap" at cycle 19,463), on this tree and on the tree before this round; coverage changes the random initial state, so there may be a corner case in the flow store or its bench that has not been found |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
-| planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 44 killed, four proved equivalent (M07, M33 and M48 with eqy, M34 from reset with PDR at reduced widths), two waived with their reasons (M01, M15), and two survive without a killing test or a finished proof (M35, M60, each argued in `dv/known_failures.txt`) |
-| CI time | `.ci/run` on a clean clone of the current tree with an empty HOME took 3,746 s on this 8-core machine, against the half hour it aims at: lint and elaboration 225 s, `make test` 2,815 s (the three top-level builds with coverage about 24 minutes of it, then the full-size runs of up to 443 s each), `make coverage` 6 s, `make formal` 105 s, and the planted faults, which wait beside `make test` for their unmutated results, finished their first rows at about 2,950 s and their last 595 s after the formal stage. A synthesis link and one proof ran beside it for its first half hour. Before the build changes (ccache, split C++ files compiled alone, run-once code unoptimized, planted faults beside the tests) the same run took 3,661 s on a smaller suite. The critical path is lint and elaboration, the build of `top_build_full`, the full-size runs on it and the planted faults that wait for their unmutated results |
-| crossbar starvation | with three or more lanes a lane can wait for a bank half without bound: a half's pointer moves only when its first-iteration grant is accepted, and a lane accepts its oldest winning candidate, so a lane that wins a half but takes an older candidate elsewhere leaves the pointer in place and the second iteration serves the same other lane every cycle. `xbar_starve3` and `xbar_starve4` in `make formal` prove such a schedule at 3 and 4 lanes. No simulation has shown it (the `grant_wait_bounded` watchdog of `imd_xbar`, 1,922 cycles at full size, never fired), but it is a possible hang of a context; a fix needs a change of the accept or pointer rule |
-| reports across a tenant reset | the reports of pieces still running when their tenant is reset are written to the ring after the reset with the sequence numbers of before it, which restart at 0, so a report can carry the sequence number of a new segment; the specification does not say how software tells them apart, and `top_tenant_reset` sends 16 segments before the reset so that the numbers do not meet |
-| twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve, because the loop model gives 13.4 reads per cycle at eight (design review R1 and F12) |
+| planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 45 killed, five proved equivalent (M07, M33 and M48 with eqy, M34 and M35 from reset with PDR at reduced widths), and two waived with their reasons (M01, M15). M60 is now killed, because the architecture states that a piece takes its lane's lowest-numbered free context and the matcher bench checks it. M13 and M59 were retired because the report crossing rewrote their lines, and M67 and M68 were drawn from the same files to replace them. M35 did not finish at full widths in 3,000 s |
+| CI time | `.ci/run` was measured twice on clean clones with an empty HOME, both on this 8-core machine while eight other jobs (simulation builds, unit synthesis, a layout and gate-level builds) ran beside it at a load average of 10 to 37, so neither figure is that of an idle machine. Under `taskset -c 0,1`, on the test sets as split (commit 7ad53f9, before this round's RTL was merged), lint and elaboration took 402 s and `make test` had finished 117 of its 132 tests after 126 minutes, past the 100 minutes it must stay within; the run was left unfinished. On all cores, on the merged RTL (commit 4ca27ba), lint and elaboration took 363 s and `make test` had finished its full-size runs and 8 of 132 tests 40 minutes in; it was not finished when this tree was committed. The CI set is about 13,000 to 15,000 CPU seconds on the loaded machine, which projects to roughly 25 to 30 minutes on an idle 8-core machine and 85 to 110 minutes on an idle 2-core one; that is a projection, not a measurement. The three top-level builds take about 4,000 CPU seconds and the planted-fault rebuilds about 3,000 |
+| twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve on the eight-stage loop, because the loop model gives 13.4 reads per cycle with eight (design review R1 and F12) |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in `make test` and are reported, but do not fail it.
@@ -253,33 +275,48 @@ The test command is
 make lint elab test
 ```
 
-which is what `.ci/run` calls first. It then runs `make coverage`, which
-merges the line, branch and cover-point data that every run of `make test`
-writes and fails below 90% of the lines or branches of `rtl/` or on a cover
-point of the test plan not hit, `make formal`, which runs the SymbiYosys
-proofs of `dv/formal/`, and `make mutants`, which plants the one-line faults
-of `dv/mutants/table.tsv` in copies of the tree and runs each against its
-test. `make model` runs the Murphi model of the flow chain and of the flow
+which is what `.ci/run` calls first. `make test` runs the CI set of unit
+and top-level tests, which checks every function and measures throughput,
+isolation and latency once each at full size. `make test-long` runs the
+long and repeated forms outside CI: the extra seeds, the 100,000-cycle
+isolation runs, the further forms of the performance measurements (unequal
+weights, the matches adversary, every tenant on its own image, latency beside
+the adversary and beside a failed ring, short segments), the full-size
+matcher bench and `top_two_images`. `dv/top/tests.rst` gives the set of every
+top-level test, and the `LONG_TESTS` lines of each `.mk` fragment name the
+long set. A test's time limit counts CPU seconds, with a wall-clock limit of
+four times as much, so that a loaded machine does not end a run that is
+still working.
+
+`.ci/run` then runs `make coverage`, which merges the line, branch and
+cover-point data of the runs of `make test` and fails below 90% of the lines
+or branches of `rtl/` or on a cover point of the test plan not hit, `make
+formal`, which runs the SymbiYosys proofs of `dv/formal/`, and `make
+mutants`, which plants the one-line faults of `dv/mutants/table.tsv` in
+copies of the tree and runs each against its fastest killing test of `make
+test`. `make model` runs the Murphi model of the flow chain and of the flow
 store's frame (needs the `rumur` package). `make synth` synthesizes and
-times every unit and then the whole block, `make synth-core` times the rule
-memory with its crossbar and one lane at the slow corner, and `make gls`
-maps the units of the reduced `imd_top` to ASAP7 cells one by one, joins them
-under a netlist of `imd_top`'s own logic and runs `top_single` on the netlist
-in Verilator and a reset check from X in Icarus. `make pnr` places and
-routes the units in `PNR_UNITS` and checks each layout. All four need
-OpenROAD-flow-scripts in `$FLOW_HOME`, and none of these five is part of CI,
+times every unit and then the whole block, `make synth-budget` writes the
+port budgets of the unit runs from the linked run, `make synth-core` times
+the rule memory with its crossbar and one lane at the slow corner, and `make
+gls` maps the units of the reduced `imd_top` to ASAP7 cells one by one, joins
+them under a netlist of `imd_top`'s own logic and runs `top_single` on the
+netlist in Verilator and a reset check from X in Icarus. `make pnr` places
+and routes the units in `PNR_UNITS` and checks each layout. These need
+OpenROAD-flow-scripts in `$FLOW_HOME`, and none of them is part of CI,
 because each takes longer than CI allows (see Known issues).
 
 `.ci/run` installs ccache from the distribution's packages and keeps its
-cache in `build/ccache`, so builds share their compiled objects. Lint and
-elaboration run first and alone. Then `make test` and `make mutants` run
-side by side to keep every core busy: `make test` starts the longest runs
-and the builds they need first and compiles the top-level builds on three
-cores each, and `make mutants` runs at a lower priority, where each planted
-fault starts as soon as the unmutated run of its test has passed. Every
-Verilator and compiler run waits until 2 GB of memory are available
-(`.ci/memgate`), because the machine is shared, and Verilator exits before
-the C++ build of its output starts. The results are judged in the order
-lint and elaboration, test, coverage, formal and mutants, and the
-first stage that fails ends the run. The logs of the background stages are
-in `build/ci/`.
+cache in `build/ccache`, so builds share their compiled objects. It sizes its
+parallelism from the cores and the available memory it finds (one job per
+core, at most one per 2 GB, at least two). Lint and elaboration run first
+and alone. Then `make test` and `make mutants` run side by side to keep
+every core busy: `make test` builds the top-level testbenches and starts
+the longest runs first, and `make mutants` runs at a lower priority, where
+each planted fault starts as soon as the unmutated run of its test has
+passed. Every Verilator and compiler run waits until 2 GB of memory are
+available (`.ci/memgate`), and Verilator exits before the C++ build of its
+output starts. Every stage runs even after an earlier one has failed, the
+run prints the start of each stage, and it fails at the end, naming every
+failed stage. A missing tool fails the run. The logs of the background
+stages are in `build/ci/`.
