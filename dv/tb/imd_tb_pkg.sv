@@ -1674,14 +1674,10 @@ package imd_tb_pkg;
       // First beat of a keep or length refusal, for the timing check below
       first_beat = keep_beat;
       if (r.len > SegLimit && (first_beat < 0 || SegLimit / 16 < first_beat)) first_beat = SegLimit / 16;
-      if (throttle && s.tenant < Tenants && !sb.loose[s.tenant])
-        while (sb.out_records[s.tenant] > 0 &&
-               (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
-                blocks_held(s.tenant) + r.blocks > blk_budget[s.tenant] ||
-                pieces_held(s.tenant) + r.pieces > piece_budget[s.tenant])) begin
-          throttle_cycles[s.tenant]++;
-          @(posedge vif.clk);
-        end
+      while (budget_waits(s)) begin
+        throttle_cycles[s.tenant]++;
+        @(posedge vif.clk);
+      end
       if (held_by_release && s.tenant < Tenants && (blocks_held(s.tenant) < 0 || pieces_held(s.tenant) < 0))
         tb_error($sformatf("tenant %0d: more blocks or pieces returned than sent", s.tenant));
       if (s.tenant < Tenants) blk_sent[s.tenant] += r.blocks;
@@ -1731,6 +1727,17 @@ package imd_tb_pkg;
     // test relies on it, until the design returns them. Only tests that
     // refuse nothing may count returns, because a refused segment's pieces
     // are never taken.
+    // A segment waits in send while its tenant is over one of its budgets
+    function bit budget_waits(imd_segment s);
+      int len = s.data.size();
+      int blocks = len == 0 ? 1 : (len + 63) / 64;
+      int pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold) + (len >= 64);
+      if (!throttle || s.tenant >= Tenants || sb.loose[s.tenant] || sb.out_records[s.tenant] == 0) return 0;
+      return sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
+             blocks_held(s.tenant) + blocks > blk_budget[s.tenant] ||
+             pieces_held(s.tenant) + pieces > piece_budget[s.tenant];
+    endfunction
+
     function int blocks_held(int t);
       return held_by_release ? int'(blk_sent[t] - blk_returned[t]) : sb.out_blocks[t];
     endfunction

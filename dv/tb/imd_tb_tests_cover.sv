@@ -98,11 +98,15 @@
       fork
         begin
           for (int i = 0; i < 2 * flows; i++) begin
-            while (hold[t] && !stop[t]) @(posedge env.vif.clk);
+            imd_segment s = long_segment(t, i % 2 == 0);
+            // The budget is waited for here rather than in env.send, because
+            // a tenant held on a full ring frees none of it before its reset
+            // and the reset waits for the sender to leave env.send.
+            while ((hold[t] || env.budget_waits(s)) && !stop[t]) @(posedge env.vif.clk);
             if (stop[t]) break;
             in_send[t] = 1;
-            last_sent[t] = long_segment(t, i % 2 == 0);
-            env.send(last_sent[t]);
+            last_sent[t] = s;
+            env.send(s);
             in_send[t] = 0;
           end
           senders--;
