@@ -1723,10 +1723,6 @@ package imd_tb_pkg;
       return text;
     endfunction
 
-    // Held blocks and pieces, either until the record leaves or, when the
-    // test relies on it, until the design returns them. Only tests that
-    // refuse nothing may count returns, because a refused segment's pieces
-    // are never taken.
     // A segment waits in send while its tenant is over one of its budgets
     function bit budget_waits(imd_segment s);
       int len = s.data.size();
@@ -1738,6 +1734,10 @@ package imd_tb_pkg;
              pieces_held(s.tenant) + pieces > piece_budget[s.tenant];
     endfunction
 
+    // Held blocks and pieces, either until the record leaves or, when the
+    // test relies on it, until the design returns them. Only tests that
+    // refuse nothing may count returns, because a refused segment's pieces
+    // are never taken.
     function int blocks_held(int t);
       return held_by_release ? int'(blk_sent[t] - blk_returned[t]) : sb.out_blocks[t];
     endfunction
