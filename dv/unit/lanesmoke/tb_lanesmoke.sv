@@ -243,16 +243,24 @@ module tb_lanesmoke;
   // The take is registered, answers the offer of the cycle before and never
   // takes the lane in two cycles running. An entry whose take meets its
   // tenant's reset pulse is not queued by the report path, so it is not
-  // counted as a report here.
+  // counted as a report here. Entries of a tenant are refused in its pulse
+  // cycle and the cycle after, as the report path's post-reset hold does,
+  // because the lane offers on a stale view of the reset for one cycle.
+  logic [Cfg.NumTenants-1:0] reset_seen_q;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_en <= 1'b0;
+      reset_seen_q <= '0;
       rpt_take_i <= 1'b0;
       fstate_ready_i <= 1'b0;
       charge_ready_i <= 1'b0;
     end else begin
       take_en <= ($urandom_range(99) < take_pct);
-      rpt_take_i <= rpt_valid_o && take_en && !rpt_take_i;
+      reset_seen_q <= tenant_reset_i;
+      rpt_take_i <= rpt_valid_o && take_en && !rpt_take_i
+                    && ((rpt_o.kind == RptMarker) || !(tenant_reset_i[TenIdxW'(rpt_o.tenant)]
+                                                       || reset_seen_q[TenIdxW'(rpt_o.tenant)]));
       take_rpt <= rpt_o;
       fstate_ready_i <= ($urandom_range(99) < ready_pct);
       charge_ready_i <= ($urandom_range(99) < ready_pct);
