@@ -101,7 +101,7 @@ not been measured again.
 | the same over 100,000 cycles, equal and unequal weights | 90% | 99.3% and 99.4% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` (long set) | previous |
 | the same with every tenant on its own 300-pattern image | 90% | 93.5% (93.9% by the granted reads), at 11.3 reads per cycle | `make test-top_isolation_reads_own` (long set) | previous |
 | the same beside a matches adversary, equal and unequal weights | 90% | 111.4% and 105.6% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` (long set) | previous |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 4,866 | `make test-top_latency` | previous |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,029 at 70.0% load, 11 samples above the percentile | `make test-top_latency` | this tree |
 | the same beside the reads adversary | 8,000 cycles | 5,578 | `make test-top_latency_adversary` (long set) | previous |
 | the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,478, with 2.30 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` (long set) | previous |
 | reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.85 drops per cycle, every record's count exact | `make test-top_ring_fail` | report path |
