@@ -245,7 +245,7 @@ these units was started.
 | tests that fail only without coverage | `flowctx_epoch1` ("gap flag without a gap" at cycle 19,463, on this tree and on the tree before this round), and on the test-set branch before this round's RTL was merged `top_counters` (an unexpected report), `top_ring_fail` and `top_ring_fail_mid` ("written 1 cycles after its ring error"), fail when built with `COVERAGE=0` and pass in `make test`, which builds with coverage. Coverage changes the random initial state and the scheduling of the simulation, so there may be corner cases in the flow store, the report path or the benches that have not been found |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
 | planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 45 killed, five proved equivalent (M07, M33 and M48 with eqy, M34 and M35 from reset with PDR at reduced widths), and two waived with their reasons (M01, M15). M60 is now killed, because the architecture states that a piece takes its lane's lowest-numbered free context and the matcher bench checks it. M13 and M59 were retired because the report crossing rewrote their lines, and M67 and M68 were drawn from the same files to replace them. M35 did not finish at full widths in 3,000 s |
-| CI time | `.ci/run` was measured twice on clean clones with an empty HOME, both on this 8-core machine while eight other jobs (simulation builds, unit synthesis, a layout and gate-level builds) ran beside it at a load average of 10 to 37, so neither figure is that of an idle machine. Under `taskset -c 0,1`, on the test sets as split (commit 7ad53f9, before this round's RTL was merged), lint and elaboration took 402 s and `make test` had finished 117 of its 132 tests after 126 minutes, past the 100 minutes it must stay within; the run was left unfinished. On all cores, on the merged RTL (commit 4ca27ba), lint and elaboration took 363 s and `make test` had finished its full-size runs and 8 of 132 tests 40 minutes in; it was not finished when this tree was committed. The CI set is about 13,000 to 15,000 CPU seconds on the loaded machine, which projects to roughly 25 to 30 minutes on an idle 8-core machine and 85 to 110 minutes on an idle 2-core one; that is a projection, not a measurement. The three top-level builds take about 4,000 CPU seconds and the planted-fault rebuilds about 3,000 |
+| CI time | `.ci/run` was measured twice on clean clones with an empty HOME, both on this 8-core machine while eight other jobs (simulation builds, unit synthesis, a layout and gate-level builds) ran beside it at a load average of 10 to 37, so neither figure is that of an idle machine. Under `taskset -c 0,1`, on the test sets as split (commit 7ad53f9, before this round's RTL was merged), lint and elaboration took 402 s and `make test` had finished 117 of its 132 tests after 126 minutes, past the 100 minutes it must stay within; the run was left unfinished. On all cores, on the merged RTL (commit 4ca27ba), lint and elaboration took 363 s and `make test` had finished 33 of its 132 tests, none failed, 58 minutes in; it was not finished when this tree was committed. The CI set is about 13,000 to 15,000 CPU seconds on the loaded machine, which projects to roughly 25 to 30 minutes on an idle 8-core machine and 85 to 110 minutes on an idle 2-core one; that is a projection, not a measurement. The three top-level builds take about 4,000 CPU seconds and the planted-fault rebuilds about 3,000 |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve on the eight-stage loop, because the loop model gives 13.4 reads per cycle with eight (design review R1 and F12) |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
