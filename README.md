@@ -239,6 +239,7 @@ these units was started.
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
 | tenant reset generation | the reset generation that a segment carries is eight bits wide, so a segment still in flight at the 256th reset of its tenant after its first beat is taken for a segment of after the last reset, its reports are written and its record has no `FlagReset`; the block does not detect this (see the interface's Records across a tenant reset) |
 | ring tail after a tenant reset | software must write the tail to 0 after a tenant reset; until then the tenant has no credit and its new reports wait or are dropped. No test leaves an old tail in place |
+| stale entries at the reset pulse | an entry of a stale piece taken in the cycle of its tenant's reset pulse is not queued and its lane counts it as dropped; no unit or top-level run has been seen to exercise that path (`lanesmoke_small` reports 0 takes meeting the pulse), and the outwalk assertion `stale_never_taken` checks takes after the pulse cycle, not an offer made in it |
 | issued bursts across a tenant reset | a ring burst counts as issued before a reset when the report path fires it, before its AW handshake, so a burst of reports of before the reset can raise AWVALID after the reset; the interface gives no bound on that delay in port cycles, and `top_tenant_reset` accepts such a burst only at the old ring's next position |
 | records beside a held tenant | the specification gives no bound on how long a free tenant's records wait beside a tenant held on the same lanes; `top_stall_shared` checks its own bound (twice the slowest record of the same segments sent alone, plus 1,000 cycles) |
 | crossbar bound | the bound of 8 x NumLanes + 3 cycles on the oldest waiting read of a lane is proved (`xbar_grant3`, `xbar_grant4`) and asserted; the bound of (k + 1) times that for a context behind k older waiting contexts is argued in the architecture, not proved, and the effect of the rotating priority lane on the read shares beside an adversary has not been measured separately from the isolation tests |
