@@ -77,6 +77,7 @@ package tb_flowctx_pkg;
     logic [31:0] next_off;
     int          pred;      // serial of the last member with pieces, -1 for the root
     bit          pred_gap;
+    bit          drained;   // its slot was retired, the next member takes a gap
   } ref_flow_t;
 
   // What a record's dependent piece must start from
@@ -179,7 +180,8 @@ package tb_flowctx_pkg;
             slot: 0,
             next_off: '0,
             pred: -1,
-            pred_gap: 0
+            pred_gap: 0,
+            drained: 0
         };
       end
       foreach (slots[t]) begin
@@ -332,7 +334,8 @@ package tb_flowctx_pkg;
             slot: vif.cur_slot[t],
             next_off: '0,
             pred: -1,
-            pred_gap: 0
+            pred_gap: 0,
+            drained: 0
         };
         pins[t][flows[f].slot]++;
       end
@@ -340,14 +343,17 @@ package tb_flowctx_pkg;
       e.flags[FlagClose] = s.hdr.close;
 
       // image move: migrate while the old image drains, else take a gap
-      if (accept && !s.hdr.open && flows[f].slot != vif.cur_slot[t]) begin
+      // A drained flow moves even when its slot has since been loaded and
+      // activated again, because the sweep unpinned it before the load.
+      if (accept && !s.hdr.open && (flows[f].slot != vif.cur_slot[t] || flows[f].drained)) begin
         int unsigned old = flows[f].slot;
-        if (slots[t].retired[old] || !slots[t].draining[old]) begin
+        if (flows[f].drained || slots[t].retired[old] || !slots[t].draining[old]) begin
           pins[t][old]--;
           flows[f].slot = vif.cur_slot[t];
           pins[t][flows[f].slot]++;
           flows[f].pred = -1;
           flows[f].pred_gap = 1;
+          flows[f].drained = 0;
           n_move++;
         end else if (s.pieces.size() > 0 && s.hdr.len >= BridgeMin && !deny_bridge[t]) begin
           pins[t][old]--;
@@ -458,10 +464,20 @@ package tb_flowctx_pkg;
       int unsigned n = 0;
       foreach (flows[f]) begin
         if (flows[f].open && flows[f].gen == ten_gen[flows[f].owner] && flows[f].owner == t
-            && flows[f].slot == s && !slots[t].retired[s])
+            && flows[f].slot == s && !slots[t].retired[s] && !flows[f].drained)
           n++;
       end
       return n;
+    endfunction
+
+    // drain command on slot s of tenant t
+    function void ref_retire(int unsigned t, int unsigned s);
+      slots[t].retired[s] = 1;
+      foreach (flows[f]) begin
+        if (flows[f].open && flows[f].gen == ten_gen[flows[f].owner] && flows[f].owner == t
+            && flows[f].slot == s)
+          flows[f].drained = 1;
+      end
     endfunction
 
     function bit idle();
@@ -886,7 +902,7 @@ module tb_flowctx
       e.slots[t].draining[vif.cur_slot[t]] = 1;
       vif.cur_slot[t] = 1'(other);
     end else if (may_drain && e.slots[t].draining[other]) begin
-      e.slots[t].retired[other] = 1;
+      e.ref_retire(t, other);
     end
     stepper::drive_slots();
     stepper::cycles(2);
@@ -1099,6 +1115,18 @@ module tb_flowctx
     send(1, 3, 0, 1, 10);
     wait_idle(20000);
     e.check(e.n_move == moved + 2, "flows of a drained slot did not move with a gap");
+
+    // a drained flow takes a gap even when its slot is loaded and active again
+    swap_image(1, 0);
+    swap_image(1, 1);
+    stepper::cycles(4 * Cfg.NumFlows + 64);
+    swap_image(1, 0);
+    e.check(vif.cur_slot[1] == 1'b1 && e.flows[2].drained,
+            "slot 1 of tenant 1 not active again under a drained flow");
+    moved = e.n_move;
+    send(1, 2, 0, 0, 700);
+    wait_idle(20000);
+    e.check(e.n_move == moved + 1, "drained flow on an active slot did not move with a gap");
 
     // swaps back and forth with flows left on old images, so epochs are reused
     for (int unsigned i = 0; i < 12; i++) begin
