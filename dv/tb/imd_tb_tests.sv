@@ -1667,7 +1667,12 @@ package imd_tb_tests_pkg;
       env.axi.wr_err_lo = env.sb.ring[2].base;
       env.axi.wr_err_hi = env.sb.ring[2].base + 16 * env.sb.ring[2].size();
       env.axi.wr_err_count = 1;
-      if (trig.data.size() > 0) env.send(trig);
+      // The model stops tenant 4 as the trigger is sent, so its next segment
+      // must not be admitted before a lane has found the damage.
+      if (trig.data.size() > 0) begin
+        env.send(trig);
+        env.wait_tenant(4);
+      end
       for (int i = 0; i < 300; i++) begin
         int t = $urandom % 5;
         int flow = 50 * t + $urandom % 5;
