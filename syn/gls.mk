@@ -15,7 +15,8 @@ GLS_CELLDIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
                 SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
 GLS_CELL_SIM := $(filter-out %/dff.v %/empty.v,$(wildcard $(GLS_CELLDIR)/*.v))
-GLS_TB_SRC   := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv syn/gls/imd_gls_tb_top.sv \
+GLS_TB_SRC   := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
+                dv/tb/imd_tb_rm_check.sv syn/gls/imd_gls_rm_check.sv syn/gls/imd_gls_tb_top.sv \
                 dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
                 dv/model/imd_naive.c
 GLS_RAMS     := rtl/imd_ram_1r1w.sv rtl/imd_ram_sp.sv

@@ -7,8 +7,9 @@ module imd_gls_tb_top;
 
   imd_tb_if tb_if (.clk(clk));
 
-  // The netlist carries the reduced configuration and flattened struct ports,
-  // so it takes no parameters, and the rule-memory checker is not bound.
+  // The netlist carries the reduced configuration and flat ports, so it
+  // takes no parameters, and the rule-memory checker is bound through
+  // imd_gls_rm_check.
   imd_top u_dut (
     .clk_i      (clk),
     .rst_ni     (tb_if.rst_n),
