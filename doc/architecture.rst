@@ -112,7 +112,8 @@ What passes between units
 Scan loop
 ---------
 
-Each lane holds twelve contexts. A context makes at most one rule-memory read
+Each lane holds twelve contexts, and a piece dispatched to the lane takes its
+lowest-numbered free context. A context makes at most one rule-memory read
 per pass of an eight-stage loop.
 
 .. list-table::
@@ -123,7 +124,7 @@ per pass of an eight-stage loop.
      - Work
    * - t
      - REQ
-     - the lane offers up to four ready contexts, oldest first and at most one per bank half, first request-grant-accept iteration
+     - first request-grant-accept iteration on the lane's registered requests
    * - t+1
      - ARB
      - second iteration, grants, region check, macro address registered
@@ -141,21 +142,49 @@ per pass of an eight-stage loop.
      - rank sums, child address, first stop on a chain, failure handling, depth checks, output detection
    * - t+7
      - NEXT
-     - next address and candidate preparation
+     - next address, and the lane's choice of candidates for the next REQ
 
 A context is never in two stages at once, so the loop needs no hazard logic
-between contexts and never stalls. A context denied in ARB is offered again
-in the REQ two cycles later. The root of the image is cached per context, so
-a failure to the root costs no second read and a step at the root costs no
-read.
+between contexts and never stalls. The root of the image is cached per
+context, so a failure to the root costs no second read and a step at the
+root costs no read.
+
+The lane chooses its candidates one cycle ahead of REQ and registers them,
+and the crossbar starts from that register. With the choice and the first
+iteration in one cycle, the path from the context state through the choice
+to the crossbar's accept and lane-done registers missed 2.222 ns by
+228.2 ps in the linked block (``make synth``). Each cycle the lane picks up
+to four contexts, oldest first and at most one per bank half, from those
+that are ready and the one in NEXT. A pass whose result is a read offers
+that read from NEXT, which keeps the loop at eight stages. The rule memory
+still sees an offer, its grant two cycles later and its data five cycles
+later at its ports.
+
+Some reads wait one cycle more than before.
+
+- A denied context is offered again in the REQ three cycles after its last
+  one, because its grant reaches the lane at the end of ARB and the next
+  choice is registered.
+- A pass that moves into the next 32-byte chunk does not offer from NEXT,
+  because the window only knows that the chunk of the context's current
+  byte is present. Such a context, and one that gets a read from the output
+  walker or from a dispatch, is offered one cycle after it becomes ready.
+
+The rule-memory bench models the lane with this loop (a granted context
+offered again eight cycles later, a denied one three cycles later) and gives
+14.74 node reads per cycle on uniform random lines with 192 contexts
+(``make test-rulemem_full``), against 15.30 with denials offered again after
+two cycles.
 
 A context on a path-compressed node keeps the path line in a per-lane cache
 of one line per context, written in RANK1 of the pass that read it and read
 in RSP2. Its passes along the chain make no read and take the RANK1 slot of
 a cycle whose offers won no grant, as root steps do. A context that has
-waited three cycles for such a slot holds back the lane's offers for one
-cycle, and waiting contexts take the slot oldest first, so a chain walk
-cannot be starved by the contexts that read.
+waited three cycles for such a slot holds back the lane's choice of
+candidates for one cycle, which leaves free the RANK1 slot of the grant
+those candidates would have had. Waiting contexts take the slot oldest
+first, so a chain walk cannot be starved by the contexts that read. Offers
+are held back at most once in four cycles.
 
 We compare four chain bytes per pass. RANK1 selects the chain byte at each
 compared position out of 42, compares it and starts one root-bitmap rank per
@@ -212,6 +241,8 @@ seed 34 (50 contexts free on average, down to 12 of 192 held) and 15.12 and
 35 gave 14.30 against 14.98. The bench now skips a lane whose pieces fill
 its twelve contexts by its own count, and the tagged-slot image then gives
 15.27 reads per cycle with seed 34, with 0.06 contexts free on average.
+With the lane's request register and the priority lane the same run gives
+14.64 reads per cycle.
 
 The lane is split by function into these modules.
 
@@ -223,9 +254,9 @@ The lane is split by function into these modules.
    * - ``imd_lane``
      - dispatch, RSP1 and RSP2, path-line cache, malformed-image output
    * - ``imd_lane_ctx``
-     - context state and its update from dispatch, pass results and the output walker
+     - context state and its update from dispatch, pass results and the output walker, offers from NEXT
    * - ``imd_lane_issue``
-     - candidate selection in REQ, age order, grants and denials, passes without a read
+     - candidate choice, request register, age order, grants and denials, passes without a read
    * - ``imd_lane_window``
      - byte windows, chunk fetches, block releases
    * - ``imd_lane_step``
@@ -325,6 +356,70 @@ Memories
      - 1,024 entries each
      - wrappers
 
+The rule memory is read through a request crossbar with two
+request-grant-accept iterations over its 32 bank halves, the first in REQ
+and the second in ARB. Each half keeps a round-robin pointer over the lanes.
+
+- In each iteration a half grants the first lane at or after its pointer
+  that offers a candidate on it. The second iteration is left to the halves
+  and lanes that the first did not match.
+- A lane takes its oldest granted candidate.
+- A half's pointer moves one past its first-iteration grantee when that lane
+  takes the grant. The update is made from ARB, one offer late, to keep it
+  off the REQ path.
+- One lane at a time is the priority lane, and the priority passes to the
+  next lane every eight cycles. In the first iteration the half of the
+  priority lane's candidate 0 (its oldest) grants that lane ahead of its
+  pointer, and the lane takes the grant because it is its oldest. A load
+  write hold still keeps the half from granting.
+
+The priority lane is there because the pointer rule alone has no bound with
+three or more lanes. When lane A offers half 1 as its oldest candidate and
+half 0 as its second, and lanes B and C offer half 0, both halves grant A in
+the first iteration and A takes half 1. The pointer of half 0 stays on A,
+and the second iteration gives half 0 to B in every cycle, so C waits for
+ever.
+
+The bound comes from the lane's offers and from the load writes.
+
+- A lane makes its oldest waiting context candidate 0 in every choice in
+  which the context has no open offer, except in a cycle whose offers are
+  held back for a root pass. A denied context is offered again three cycles
+  after its last offer, and offers are held back at most once in four
+  cycles, so the context is offered at least once in every four cycles
+  until granted.
+- A load write holds its half for one cycle, and two holds are at least 20
+  cycles apart, so two offers at most four cycles apart never both meet
+  one.
+- A priority period of the lane that begins after the first offer therefore
+  holds at least two offers of the context. At most one of them meets a
+  hold, and the other is granted.
+- The period that contains the first offer can miss it. When the first offer
+  falls in the last four cycles of the period and meets a hold, the next
+  offer comes after the period ends. The lane's next period then begins at
+  most 8 x NumLanes - 4 cycles after the first offer. A first offer outside
+  the lane's periods is followed by a period within 8 x (NumLanes - 1)
+  cycles. The grant comes at most seven cycles into that period.
+
+We measure the wait from the REQ cycle of the first offer to the REQ cycle of
+the offer that is granted, and the grant reaches the lane two cycles later. A
+context offered as candidate 0 at least once in every four cycles is
+therefore granted within 8 x NumLanes + 3 cycles of the first of those
+offers: 131 cycles at 16 lanes, 35 at the four lanes of the reduced
+configuration and 27 at three. The lane's oldest waiting context always
+meets that condition. Waiting contexts become the oldest in turn, because
+the age order is the order in which they became ready, so a context with k
+older waiting contexts in its lane is granted within (k + 1) x (8 x NumLanes
++ 3) cycles, at most 1,572 cycles at full size. ``grant_wait_bounded`` in
+``imd_xbar`` checks the first bound for every lane and context, and
+``make formal`` proves it at 2, 3 and 4 lanes by k-induction
+(``xbar_grant2`` to ``xbar_grant4``). The schedule above runs as the
+directed test ``rulemem_starve`` (``rulemem_starve_full`` at 16 lanes),
+whose own watchdog fails a context that waits past the bound.
+
+The priority lane changes at most one first-iteration grant per cycle, and
+only into a grant that is taken.
+
 Flow control
 ------------
 
@@ -392,14 +487,60 @@ Front end
   record counts it as one more piece than ingress cut.
 - The bridge piece takes its piece record from the tenant's allotment, and
   only when the segment migrates. The header op of a segment of 64 bytes or
-  more whose tenant has a draining image asks ingress's piece admission for
-  one record in its compute cycle and takes it in its write cycle. Ingress
-  takes no beat in the cycle before either of them, so the admission has no
-  other request in those cycles, and its answer stays valid in between
-  because only returns can happen there. Without a record the segment runs on
-  the old image, and its flow tries again with its next segment. Each such
-  header costs the stream two cycles, and only while its tenant has a
-  draining image.
+  more whose tenant has a draining image asks ingress in its read cycle, and
+  ingress registers the answer for the compute cycle (see the table below).
+  The answer judges one record on the piece admission counts as they stand
+  after the read cycle's own take, on a probe beside the admission port, so
+  the ask needs no free port. Returns of the read cycle are not counted,
+  which can refuse a record a cycle early but never grants one that is not
+  free. The record is taken in the write cycle on the admission port.
+  Ingress takes no beat in the read and compute cycles, so the processing
+  stage makes no request in the compute and write cycles. Nothing is then
+  taken from the admission between the grant and the take, and returns only
+  add room, so the grant still holds at the take. Without a record the
+  segment runs on the old image, and its flow tries again with its next
+  segment. Each such header costs the stream two cycles, and only while its
+  tenant has a draining image.
+- Every signal from the flow store to ingress leaves a flop, or a decode of
+  flops, and so does every signal from ingress to the flow store except the
+  header valid (see below). No path therefore runs from one unit through the
+  other and back within a cycle. The flow store's header ready looks at the
+  frame phase, the reset wait and its queue space, never at the header
+  valid. The grant register adds no cycle to the frame, because the ask
+  moves from the compute cycle to the read cycle, where the header op
+  already holds its tenant. The store still takes one segment every four
+  cycles, and the stream still loses only the two cycles above, so ingress
+  keeps 16 bytes per cycle whenever no tenant has a draining image.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Frame cycle
+       - Flow store
+       - Ingress
+     * - header read
+       - ``bridge_ask`` and ``bridge_ask_next`` from flops, ``bridge_ask_tenant`` held through the frame
+       - judges one record on the probe and registers it, takes no beat
+     * - compute
+       - ``bridge_ask_next`` from a flop, migrates only on ``bridge_grant``
+       - ``bridge_grant`` from the flop, takes no beat
+     * - header write
+       - ``bridge_take`` from a flop when the segment migrates
+       - takes the record for the tenant held since the ask
+     * - side write
+       - ``hdr_ready`` from the phase and queue space
+       - offers the next header
+
+- A few paths still run from an input of ingress to one of its outputs, and
+  none of them returns to the unit it came from within the cycle:
+
+  - The hold (``bridge_ask_next``) reaches TREADY through one gate.
+  - The count port's ready reaches ``hdr_valid`` in the cycle the last block
+    count is taken, because the header leaves with that count.
+  - The beat checks reach ``alloc_take`` from the tenant configuration, the
+    stop bits and the free list's ``alloc_valid``. This is the worst path of
+    ingress alone under the flat port budget of the unit runs (``make
+    synth``, +82.0 ps).
 - Ingress takes one extra reference on block 0 of every segment of 64 bytes
   or more when it cuts the segment. A reference taken by the flow store would
   be too late, because scan piece 0 may end and release block 0 before it
@@ -532,24 +673,70 @@ built.
 Back end
 --------
 
-- The report path takes one report or marker per cycle from the lanes and
-  holds a tenant while fewer than NumLanes entries of its 32-entry queue are
-  free. Markers take the tenant's enqueued count as their snapshot.
-- In stall mode a context of a held tenant stops at the start of its next
-  output. In truncate mode the output walker reads the hold again for every
-  report. While the tenant is held, a truncating context withdraws its offer,
-  counts the IDs left in its current list line as dropped and reads the rest
-  of the match list only to count its IDs, which drops the rest of that list
-  in the lane. Its next output is decided afresh at its start. The rest of
-  the list still costs its list-line reads, because the count must be exact
-  and a list line does not give the number of IDs after it.
-- The walker registers its view of the hold per context, off the path from
-  the report path to the lane's offer. An entry counts in the occupancy from
-  the cycle after its take and the hold is registered from the occupancy, so
-  a truncating tenant adds at most two reports after the take that crosses
-  the hold level (NumLanes free entries). The report path takes one report
-  per cycle, the queue of a truncating tenant never becomes full, and its
-  entries are taken as soon as the lane choice picks them.
+Reports and piece-end markers cross from the lanes to the report path
+through a register in each direction, so no path runs from one lane through
+the choice among lanes and back into a lane.
+
+- Every cycle, a lane's output walker chooses one of its contexts and
+  registers that context's next report or marker as the lane's offer.
+  ``imd_report_take`` chooses one lane from the registered offers of all
+  lanes and registers the take, together with the taken report. The lane
+  sees the take one cycle later and applies it to the context of the offer
+  it made a cycle before, which it keeps for that purpose. The lane's offer
+  may change in every cycle, and a report is never withdrawn, because an
+  offer that is not taken simply gives way to the next choice.
+- The offer that a lane registers in the cycle of a take was chosen before
+  the lane knew of the take, so it may repeat the report just taken. The
+  take therefore never takes a lane in the cycle after taking it. In the
+  cycle a take reaches the lane, the walker chooses as if the taken report
+  were gone, so a lane can be taken every second cycle. Two or more lanes
+  with reports or markers give one take per cycle, and a lone lane gives one
+  take every two cycles. ``make test-report_unit`` and ``make test-
+  report_unit_full`` measure 0.500 takes per cycle for one busy lane and
+  1.000 for two, over 2,000 cycles each with bench lanes that offer whenever
+  they may.
+- The walker's choice among its contexts is round robin and moves past
+  every context it offers, so a context whose offer is refused never hides
+  another context's. An offer made in the cycle after a take does not count
+  as a turn, because it cannot be taken. Without that exception two busy
+  contexts would alternate in step with the take and one of them would only
+  ever be offered in the cycles the lane cannot be taken.
+- A context does not drop reports in a cycle its report is on offer, because
+  that offer may be taken in the same cycle. The walker leaves a context
+  that is to drop out of its next choice, and the context drops one cycle
+  later, after the take of its last offer is known, so no report is both
+  taken and dropped. A marker is offered only once every report of its
+  context has been taken or dropped.
+- The walker registers each context's view of the hold, the post-reset hold,
+  the ring-off bit and the tenant reset, off the path from the report path
+  to the lane's offer. A context of a held tenant makes no offer. In stall
+  mode it waits with its report, and in truncate mode it drops the rest of
+  its output. During the post-reset hold it waits in either mode. The take
+  never has to refuse an entry for lack of room, because of the hold level
+  below.
+- An entry taken in cycle y is in the take register in cycle y+1 and counts
+  in the occupancy register from cycle y+2. The held register is loaded from
+  the occupancy's next value, so it too reflects the takes up to cycle y
+  from cycle y+2 on. The walker registers the held bit per context, which it
+  sees from cycle y+3, and chooses its offer from that register into the
+  offer register, which the take sees from cycle y+4. Turned around, an
+  entry taken in cycle y was offered on the takes up to cycle y-4, so four
+  entries of a tenant (taken in cycles y-3 to y) can be added to an
+  occupancy at the hold level. A tenant is held while more than
+  RptQueueDepth - 5 entries are used (27 of 32), so at most 31 entries are
+  ever used and one entry is a margin. The take does not check for room. The
+  ``enq_with_room`` and ``entry_kept_until_read`` assertions of
+  ``imd_report`` check that no entry is written over an unread one, and
+  ``make formal`` proves them in ``report_queue`` with lanes that offer on a
+  hold two cycles old.
+- Markers take the tenant's enqueued count as their snapshot.
+- In truncate mode the walker reads the hold again for every report. While
+  the tenant is held, a truncating context counts the IDs left in its current
+  list line as dropped and reads the rest of the match list only to count its
+  IDs, which drops the rest of that list in the lane. Its next output is
+  decided afresh at its start. The rest of the list still costs its list-line
+  reads, because the count must be exact and a list line does not give the
+  number of IDs after it.
 - A tenant whose ring has failed or is disabled has its reports dropped in
   the lanes. The report path gives every lane a drop bit per tenant, taken
   from the same registers as the ring state of the take, and a context of
@@ -560,6 +747,39 @@ Back end
   refuses every entry of a tenant whose ring is off, and also waits in the
   cycle before a ring change, so no entry is taken that the lanes should
   have dropped.
+- A piece is stale when its tenant has been reset since the piece was
+  admitted. Ingress stamps every piece with its tenant's reset generation,
+  and ``imd_top`` compares it with the tenant's current generation beside
+  each dispatch (``disp_stale``). The walker keeps a stale bit per context,
+  set at dispatch from that comparison and set when the tenant's reset pulse
+  comes while the piece runs, including the cycle of its dispatch. A stale
+  context drops and counts its reports as a context of a ring-off tenant
+  does, in either mode and without ``FlagTrunc``, and its marker still goes
+  to the report path, so the record can leave.
+- No report of a stale piece reaches the report queue. The take refuses
+  every entry of a tenant in the cycle of its reset pulse and in the cycle
+  after it, whatever is pending, because the offers of those two cycles were
+  chosen before the lanes saw the pulse. The second cycle is covered by the
+  post-reset hold, which starts in the cycle after the pulse in every case
+  and refuses the tenant's entries while it lasts. An entry taken in the
+  cycle before the pulse is still in the take register during the pulse. The
+  report path does not enqueue it, and its lane, which sees the take and the
+  pulse in the same cycle, counts it as dropped.
+- The post-reset hold (``rebase_q``) lasts until the tenant's acknowledged
+  count reaches its enqueued count at the pulse, that is until every entry
+  queued before the reset has been written with an OKAY response or counted
+  as dropped by the completion unit. The lanes see it in the hold bit and
+  also in a bit of its own (``tenant_wait``). While that bit is set a
+  truncating context waits instead of dropping, so a truncating tenant drops
+  no new report because of the reset.
+- A ring burst is issued when stage 2 of the burst schedule fires it. Its
+  ring address, its length and its queue entries are fixed then, and the
+  tenant's read pointer moves past them, even though the address handshake
+  on the AXI master may come later. A reset pulse kills a burst of the
+  tenant in stage 2 that has not fired. The flush at the reset then covers
+  exactly the entries from the read pointer to the write pointer, so an
+  entry is either in an issued burst, written to the old ring position and
+  resolved by its response, or walked as a drop, never both.
 - A marker carries the reports the piece wrote to the queue, those it
   dropped, and whether it dropped one for a hold, which sets ``FlagTrunc``.
 - Once a ring burst of a tenant fails, the later responses of its bursts
@@ -581,16 +801,26 @@ Back end
   increment in the same cycle. The cost is one transfer per such report,
   once per ring error, ring disable or tenant reset, at most RptQueueDepth
   plus the entries of eight bursts.
-- The lane choice is weighted by a deficit per tenant in reports, kept in its
-  own unit (``imd_report_take``). A per-tenant credit bit is registered, so
-  each lane looks up one bit of its offer's tenant, and the choice falls back
-  to all asking lanes when no lane has credit. The charge and the refill are
-  applied one cycle late, which is why a deficit can fall below zero.
+- The lane choice is weighted by a deficit per tenant in reports, kept in
+  its own unit (``imd_report_take``). A per-tenant credit bit is registered,
+  so each lane looks up one bit of its offer's tenant, and the choice falls
+  back to all asking lanes when no lane has credit. Every take is charged,
+  also a fallback take, and a deficit is clipped at minus two quanta minus 4
+  only. A fallback take happens while a credited lane is passed over in the
+  cycle after its take, and charging it lets a tenant alone on one lane
+  reach its share against a tenant on many lanes, which would otherwise take
+  every other cycle for free. With equal quanta, a tenant on one lane
+  against a tenant on the other 15 lanes collects 94.8% of its share of the
+  reports (``make test-report_unit_full``, 4,000 cycles), where its share is
+  one take every two cycles less its markers. For the same reason a lane
+  passed over in the cycle after its take counts as asking when the take
+  decides whether a refill starts. The charge and the refill are applied one
+  cycle late, which is another reason a deficit can fall below zero.
 - The queue RAM is written one cycle after the take, so the write pointer
   select ends in flops and not at the macro's address pins. A queue read
   leaves the occupancy one cycle after its issue, which keeps the burst FIFO
-  out of the full and hold decisions. Both only make the hold later to
-  release, never earlier.
+  out of the hold decision. Both only make the hold later to release, never
+  earlier.
 - The DMA keeps at most eight ring bursts and four image reads outstanding,
   and ignores any response for which it has nothing outstanding.
 - The completion unit keeps each tenant's records as a linked list in arrival
@@ -603,6 +833,20 @@ Back end
   head cannot move, because only its own load or emission moves it. The
   hold adds one cycle to every record's latency and costs no throughput,
   because a new head is chosen in the cycle the held one is taken.
+- Each record keeps its segment's reset generation up to the output FIFO.
+  In the first cycle its beat 0 is presented, the completion unit compares
+  that generation with the tenant's current one from ingress and holds the
+  outcome in a flop until beat 1 is taken, so the record stays stable while
+  TREADY is low. On a mismatch the record leaves with ``FlagReset``, head 0
+  and ``FlagRingErr`` clear. The compare is a 64-way select of eight bits
+  between the FIFO and the port, within the port's budget.
+- A record of before a reset needs nothing else in the completion unit. Its
+  reports that the lanes meet after the reset arrive as drops in its piece
+  ends and the queued ones through the drop table. A snapshot taken before
+  the reset is reached once the record's own queued reports are resolved,
+  as for any record. One taken after the reset is reached only after every
+  report of before the reset is resolved, because the report path keeps the
+  acknowledged count it shows below the new numbering until then.
 
 Budgets
 -------
@@ -616,19 +860,19 @@ Budgets
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - worst slack +188.6 ps at the slow corner, data pins only, before placement
+     - worst slack +188.6 ps at the slow corner, data pins only, before placement, on the RTL before the lane's request register (not run again)
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 15.30 per cycle
+     - 14.74 per cycle
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
-     - 15.27 per cycle
+     - 14.64 per cycle
      - ``make test-matcher_throughput_min2``
    * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
      - at least 14 per cycle
-     - 15.06 per cycle (one image attached by 16 tenants)
+     - 14.40 per cycle (one image attached by 16 tenants)
      - ``make test-top_throughput``
    * - ingress
      - 16 bytes per cycle for segments of 64 bytes and more

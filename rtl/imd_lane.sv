@@ -7,11 +7,14 @@ module imd_lane import imd_pkg::*; #(
   input  logic        clk_i,
   input  logic        rst_ni,
   input  logic [Cfg.NumTenants-1:0] tenant_held_i,   // report queue full, stall mode
+  input  logic [Cfg.NumTenants-1:0] tenant_wait_i,   // held after a reset, truncation waits
   input  logic [Cfg.NumTenants-1:0] tenant_drop_i,   // ring off, reports dropped
   input  logic [Cfg.NumTenants-1:0] tenant_stop_i,
+  input  logic [Cfg.NumTenants-1:0] tenant_reset_i,  // pulse, pieces running become stale
   // dispatch
   input  logic        disp_valid_i,
   input  dispatch_t   disp_i,
+  input  logic        disp_stale_i,    // piece admitted before a tenant reset
   output logic        disp_ready_o,
   output logic [CtxW:0] busy_o,
   // rule memory: offer in cycle t, grant in t+2, response in t+5
@@ -27,7 +30,8 @@ module imd_lane import imd_pkg::*; #(
   output logic        rel_valid_o,
   output block_t      rel_block_o,
   input  logic        rel_ready_i,
-  // reports and piece-end markers, offer may change every cycle
+  // reports and piece-end markers: registered offer, the take answers the
+  // offer of the cycle before
   output logic        rpt_valid_o,
   output lane_rpt_t   rpt_o,
   input  logic        rpt_take_i,
@@ -60,10 +64,8 @@ module imd_lane import imd_pkg::*; #(
   lane_step_e step_q[NumCtx];
   line_t line_q[NumCtx];
   logic [DepthW-1:0] exp_q[NumCtx];
-  logic [HalfW-1:0] half_q[NumCtx];
   logic [NumCtx-1:0] list_q;
   line_t list_line_q[NumCtx];
-  logic [HalfW-1:0] list_half_q[NumCtx];
   len_t pos_q[NumCtx];
   logic [PosW-1:0] cpos_q[NumCtx];
   line_t st_line_q[NumCtx];
@@ -112,6 +114,9 @@ module imd_lane import imd_pkg::*; #(
   end
 
   // DISPATCH
+  // A reset pulse in the cycle of a dispatch makes the piece stale too,
+  // because its generation is the one the pulse ends.
+  logic               disp_stale;
   logic [ NumCtx-1:0] free;
   logic [ NumCtx-1:0] disp_take;
   logic [CtxIdxW-1:0] disp_ctx;
@@ -132,6 +137,8 @@ module imd_lane import imd_pkg::*; #(
     end
     disp_ready_o = (free != '0);
   end
+
+  assign disp_stale = disp_stale_i || tenant_reset_i[TenIdxW'(disp_i.piece.tenant)];
 
   always_comb begin
     disp_take = '0;
@@ -193,6 +200,7 @@ module imd_lane import imd_pkg::*; #(
   logic  [NumCtx-1:0] ready;
   logic  [NumCtx-1:0] root_ready;
   logic  [NumCtx-1:0] enter;
+  logic  [NumCtx-1:0] next_ready;
   logic  [NumCtx-1:0] offer;
   logic  [NumCtx-1:0] denied;
   logic  [ HalfW-1:0] issue_half  [NumCtx];
@@ -208,8 +216,6 @@ module imd_lane import imd_pkg::*; #(
           !((step_q[c] == StepRootLoad) && (disp_q[c].piece.start.line != line_t'(RootLine)));
       ready[c] = (ctx_ready[c] || denied[c]) && (!needs_byte || byte_ok[c]);
       root_ready[c] = ctx_root[c] && (byte_ok[c] || (pos_q[c] == ctx_last[c]));
-      issue_half[c] = list_q[c] ? list_half_q[c] : half_q[c];
-      issue_line[c] = list_q[c] ? list_line_q[c] : line_q[c];
     end
   end
 
@@ -221,6 +227,7 @@ module imd_lane import imd_pkg::*; #(
       .ready_i      (ready),
       .root_ready_i (root_ready),
       .enter_i      (enter),
+      .next_ready_i (next_ready),
       .half_i       (issue_half),
       .line_i       (issue_line),
       .base_i       (ctx_base),
@@ -423,14 +430,17 @@ module imd_lane import imd_pkg::*; #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tenant_held_i   (tenant_held_i),
+      .tenant_wait_i   (tenant_wait_i),
       .tenant_drop_i   (tenant_drop_i),
       .tenant_stop_i   (tenant_stop_i),
+      .tenant_reset_i  (tenant_reset_i),
       .ctx_tenant_i    (ctx_tenant),
       .ctx_rec_i       (ctx_rec),
       .ctx_flow_i      (ctx_flow),
       .ctx_seq_i       (ctx_seq),
       .ctx_trunc_i     (ctx_trunc),
       .clear_i         (disp_take),
+      .clear_stale_i   (disp_stale),
       .start_valid_i   (ow_start),
       .start_ctx_i     (next_q.ctx),
       .start_ids_i     (out_node.ids),
@@ -527,6 +537,7 @@ module imd_lane import imd_pkg::*; #(
       .next_i        (next_q),
       .next_half_i   (next_half),
       .line_bad_i    (line_bad),
+      .byte_ok_i     (byte_ok),
       .root_load_i   (root_load),
       .root_bm_i     (node.bitmap),
       .root_child_i  (node.child),
@@ -542,6 +553,9 @@ module imd_lane import imd_pkg::*; #(
       .disp_o        (disp_q),
       .free_o        (ctx_free),
       .ready_o       (ctx_ready),
+      .next_ready_o  (next_ready),
+      .offer_line_o  (issue_line),
+      .offer_half_o  (issue_half),
       .root_o        (ctx_root),
       .flight_o      (ctx_flight),
       .end_o         (ctx_end),
@@ -550,10 +564,8 @@ module imd_lane import imd_pkg::*; #(
       .step_o        (step_q),
       .line_o        (line_q),
       .exp_o         (exp_q),
-      .half_o        (half_q),
       .list_o        (list_q),
       .list_line_o   (list_line_q),
-      .list_half_o   (list_half_q),
       .pos_o         (pos_q),
       .cpos_o        (cpos_q),
       .st_line_o     (st_line_q),

@@ -102,9 +102,10 @@ def classify(build, test, status, timeout, make_out):
     if result == "pass":
         return "survived", "", seconds
 
-    # The bench run is wrapped in timeout(1), whose exit status is 124
-    if "exit 124" in result or "exit 137" in result:
-        return "timeout", "bench run hit its wall-clock limit", seconds
+    # The bench run ends with SIGXCPU at its CPU limit (152) and with
+    # timeout(1) at its wall-clock limit (124, or 137 after SIGKILL)
+    if any(f"exit {code}" in result for code in (124, 137, 152)):
+        return "timeout", "bench run hit its time limit", seconds
     return "killed", first_failure(os.path.join(test_dir, "run.log")), seconds
 
 
@@ -149,6 +150,21 @@ def run_one(row, settings):
 
 # FASTEST KILLING TEST
 test_builds = {}
+ci_tests = set()
+
+
+def read_make_database():
+    """Build folder of every test, and the tests of make test."""
+    if test_builds:
+        return
+    out = subprocess.run(["make", "-C", ROOT, "-pn", "BUILD=build"], capture_output=True, text=True,
+                         env=make_env(None)).stdout
+    for match in re.finditer(r"^build/(\w+)/result: build/(\S+)/V\w+$", out, re.M):
+        test_builds[match.group(1)] = match.group(2)
+    match = re.search(r"^CI_TESTS := (.*)$", out, re.M)
+    if not match or not test_builds:
+        sys.exit("mutants: make -pn gave no test list")
+    ci_tests.update(match.group(1).split())
 
 
 def unit_folder(test):
@@ -161,19 +177,16 @@ def unit_folder(test):
 
 
 def candidates(test, known, wide):
-    """The other tests that run on the row's test's build, and with wide
-    every test of its unit bench folder."""
-    if not test_builds:
-        out = subprocess.run(["make", "-C", ROOT, "-pn", "BUILD=build"], capture_output=True, text=True,
-                             env=make_env(None)).stdout
-        for match in re.finditer(r"^build/(\w+)/result: build/(\S+)/V\w+$", out, re.M):
-            test_builds[match.group(1)] = match.group(2)
+    """The other tests of make test that run on the row's test's build, and
+    with wide every such test of its unit bench folder. A row runs in CI
+    against its killer, so a test of make test-long is never named."""
+    read_make_database()
     build = test_builds.get(test)
     names = {n for n, b in test_builds.items() if b == build}
     folder = unit_folder(test) if wide else None
     if folder:
         names |= {n for n in test_builds if unit_folder(n) == folder}
-    return sorted(n for n in names if n != test and n not in known)
+    return sorted(n for n in names if n != test and n not in known and n in ci_tests)
 
 
 baseline_locks = {}
@@ -262,7 +275,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="rows planted at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="JOBS of each row's make")
     parser.add_argument("--coverage", default="1", help="COVERAGE of each row's make")
-    parser.add_argument("--timeout", type=int, default=600, help="wall clock per mutant, seconds")
+    # A row's bench run has its own time limit, so this wall-clock limit on
+    # the copy, build and run of a row only ends a stuck row. It is no kill
+    # either way, and a loaded machine builds a top-level row slowly.
+    parser.add_argument("--timeout", type=int, default=3600, help="wall clock per mutant, seconds")
     parser.add_argument("--baseline", help="build directory holding unmutated results")
     parser.add_argument("--wait", type=int, default=0,
                         help="seconds to wait for the unmutated results, which another make writes")
@@ -286,6 +302,13 @@ def main():
     if args.list_tests:
         print(" ".join(sorted({r["test"] for r in picked})))
         return 0
+
+    # Every row runs in CI, so its test must be one of make test
+    read_make_database()
+    outside = sorted({r["test"] for r in picked if r["test"] not in ci_tests})
+    if outside:
+        print(f"mutants: tests outside make test: {' '.join(outside)}")
+        return 1
     if not picked:
         print("mutants: no rows selected")
         return 1

@@ -56,22 +56,67 @@
     endtask
   endclass
 
-  // TENANT RESET WHILE ITS REPORTS WAIT ON A FULL RING
-  // Tenant 0 stalls on a full ring that software leaves alone, tenant 1
-  // keeps write bursts waiting on slow B responses, and the reset of tenant 0
-  // ends with a segment, an APB read, a B response and a ready completion
-  // sink in the first cycle after irq_o rises. Tenant 0 has no burst in
-  // flight, so no entry lands after its head returns to zero.
+  // TENANT RESET WHILE ITS PIECES RUN ON EVERY LANE
+  // Tenants 0 to 2 scan long segments that match about one byte in four.
+  // Tenant 0 is reset twice, first while its reports flow into a ring with
+  // credit, then while it is held on a full ring with its contexts stopped.
+  // Tenant 2 truncates and is reset on a full ring. Each reset comes with
+  // the tenant's pieces on every lane, and the tenant's next segments take
+  // the sequence numbers of segments still in flight. The first reset ends
+  // with a segment, an APB read, a B response and a ready completion sink
+  // in the first cycle after irq_o rises.
   class test_tenant_reset extends imd_top_test;
-    imd_segment sent[$];  // every segment of tenant 0
+    int next_flow[4] = '{1, 1, 1, 1};
+    int senders;     // threads still sending
+    int sending[4];  // the same per tenant
+    bit in_send[4];  // a thread inside env.send, which may wait for budget
+    bit hold[4];     // threads wait before their next segment
+    bit stop[4];     // and end there
+    bit sparse[4];   // text with a four-report output every 40 bytes or so
+    imd_segment last_sent[4];
+    int len_lo = 1000;
+    int len_hi = 1500;
 
     function new(imd_env env);
       super.new(env);
     endfunction
 
-    task send0(imd_segment s);
-      env.send(s);
-      sent.push_back(s);
+    function imd_segment long_segment(int t, bit open);
+      imd_segment s = env.make(t, 100 * t + next_flow[t], open, 0, rand_range(len_lo, len_hi), 4);
+      string word = "abcd";
+      if (sparse[t])
+        foreach (s.data[i]) s.data[i] = i % 40 < 36 || i + 4 > s.data.size() ? 8'("e" + $urandom % 20) : word[i % 40 - 36];
+      if (!open) next_flow[t]++;
+      return s;
+    endfunction
+
+    // Flows of two segments each, sent from a thread of their own
+    task burst_of(int t, int flows);
+      senders++;
+      sending[t]++;
+      stop[t] = 0;
+      fork
+        begin
+          for (int i = 0; i < 2 * flows; i++) begin
+            imd_segment s = long_segment(t, i % 2 == 0);
+            // The budget is waited for here rather than in env.send, because
+            // a tenant held on a full ring frees none of it before its reset
+            // and the reset waits for the sender to leave env.send.
+            while ((hold[t] || env.budget_waits(s)) && !stop[t]) @(posedge env.vif.clk);
+            if (stop[t]) break;
+            in_send[t] = 1;
+            last_sent[t] = s;
+            env.send(s);
+            in_send[t] = 0;
+          end
+          senders--;
+          sending[t]--;
+        end
+      join_none
+    endtask
+
+    task wait_senders();
+      while (senders > 0) @(posedge env.vif.clk);
     endtask
 
     // Present the oldest waiting B response now, ahead of its due cycle,
@@ -95,49 +140,148 @@
                env.axi.cycle - env.axi.b_q[0].w_cycle, env.axi.b_due[0]);
     endtask
 
-    task reset_at_end(int t);
-      logic [31:0] data;
-      imd_segment s = env.make(t, 9, 1, 0, 48, 2);
-
-      // Reports still queued at the reset are dropped, so the records in
-      // flight keep only the sum of written and dropped reports, checked at
-      // the end. Their heads count from before the reset, so their head
-      // check is skipped.
-      foreach (env.sb.expected[t][i]) begin
-        env.sb.expected[t][i].exact = 0;
-        env.sb.expected[t][i].skip_head = 1;
+    // Wait until the tenant holds a context on every lane, with its ring
+    // full when asked, and the first beat of its every segment is taken.
+    // The tenant's sender is held back for that and ends there, so that no
+    // segment of it is sent while the reset runs. The first reset also
+    // waits for the other senders and an empty stream.
+    task wait_spread(int t, bit full, int lanes = ImdCfg.NumLanes, bit alone = 0);
+      int waited = 0;
+      imd_ring rg = env.sb.ring[t];
+      while (waited < 60000) begin
+        while ((lanes_held(t) < lanes || (full && rg.head - rg.tail < rg.size())) && waited++ < 60000)
+          @(posedge env.vif.clk);
+        hold[t] = 1;
+        while (in_send[t]) @(posedge env.vif.clk);
+        while (((last_sent[t] != null && !last_sent[t].first_taken) ||
+                (alone && (senders > sending[t] || env.seg.pending() > 0))) && waited++ < 60000)
+          @(posedge env.vif.clk);
+        if (lanes_held(t) >= lanes && (!full || rg.head - rg.tail == rg.size())) break;
+        hold[t] = 0;
+        @(posedge env.vif.clk);
       end
+      stop[t] = 1;
+      hold[t] = 0;
+      if (lanes_held(t) < lanes || (full && rg.head - rg.tail < rg.size()))
+        tb_error($sformatf("tenant reset: tenant %0d holds contexts on %0d of %0d lanes, ring %0d of %0d full, when the reset comes",
+                           t, lanes_held(t), ImdCfg.NumLanes, rg.head - rg.tail, rg.size()));
+    endtask
+
+    // Sequence numbers of the tenant's records still out
+    function void outstanding(int t, ref bit seqs[int]);
+      seqs.delete();
+      foreach (env.sb.expected[t][i]) seqs[env.sb.expected[t][i].seq] = 1;
+    endfunction
+
+    // The new segments' numbers restart at 0 and meet those in flight. A
+    // truncating tenant's first one has a few reports against a ring with
+    // credit, so the hold of the reset must not drop them.
+    task after_reset(int t, bit in_flight[int], imd_segment first = null);
+      int met = 0;
+      int seqs[$];
+      bit opened = 0;
+      imd_segment few = null;
+      if (first == null && env.sb.ring[t].trunc) begin
+        few = env.text(t, 100 * t + 80 + env.sb.resets[t], 1, 0, "xxabxxbaxxcdxxdcxx");
+        first = few;
+        env.send(few);
+      end
+      if (first != null && first.rec != null) seqs.push_back(first.rec.seq);
+      for (int i = 0; i < 4; i++) begin
+        imd_segment s = long_segment(t, i % 2 == 0);
+        env.send(s);
+        if (s.rec != null) seqs.push_back(s.rec.seq);
+      end
+
+      // short segments up to the last number in flight
+      foreach (in_flight[q])
+        while (seqs.size() > 0 && seqs[$] < q) begin
+          imd_segment s = env.make(t, 100 * t + 70, !opened, 0, rand_range(1, 200), 4);
+          opened = 1;
+          env.send(s);
+          if (s.rec == null) break;
+          seqs.push_back(s.rec.seq);
+        end
+      if (seqs.size() == 0 || seqs[0] != 0) tb_error($sformatf("tenant reset: tenant %0d's first segment after the reset has seq %0d, not 0",
+                                                              t, seqs.size() ? seqs[0] : -1));
+      foreach (seqs[i]) if (in_flight.exists(seqs[i])) met++;
+      $display("tenant reset: tenant %0d had %0d records out at the reset, %0d of its next %0d segments take their numbers",
+               t, in_flight.size(), met, seqs.size());
+      if (met == 0) tb_error($sformatf("tenant reset: no new segment of tenant %0d meets a sequence number in flight", t));
+      if (few != null) begin
+        env.wait_tenant(t);
+        if (few.rec != null && (few.rec.seen_dropped != 0 || few.rec.seen_flags[FlagTrunc]))
+          tb_error($sformatf("tenant reset: tenant %0d's first segment after the reset dropped %0d of %0d reports with flags 0x%02x, with its ring empty",
+                             t, few.rec.seen_dropped, few.rec.n_reports, few.rec.seen_flags));
+      end
+    endtask
+
+    // A segment whose first beat is taken before the reset and its last
+    // after it is a segment of before the reset in every respect
+    task straddle(int t);
+      imd_segment s = long_segment(t, 1);
+      int flagged = env.sb.reset_records[t];
+      bit in_flight[int];
+      int waited = 0;
+      env.wait_done();
+      $display("[%0t] tenant reset: a segment of tenant %0d straddling the reset", $time, t);
+      s.data = {s.data, s.data};
+      s.data = s.data[0:1999];
+      env.seg.gap_pct = 60;
+      env.send(s);
+      while (!s.first_taken && waited++ < 20000) @(posedge env.vif.clk);
+      outstanding(t, in_flight);
+      env.tenant_reset(t);
+      while (env.seg.pending() > 0) @(posedge env.vif.clk);
+      env.seg.gap_pct = 20;
+      // The edge is counted in AXI cycles, whose edge n comes at 10 n - 5
+      if (s.rec != null && s.rec.last_beat <= 10 * env.sb.reset_edges[t][$] - 5)
+        tb_error($sformatf("tenant reset: the straddling segment's last beat came at %0t, before the reset edge in cycle %0d",
+                           s.rec.last_beat, env.sb.reset_edges[t][$]));
+      after_reset(t, in_flight);
+      env.wait_done();
+      if (s.rec != null && !s.rec.seen_flags[FlagResetBit])
+        tb_error($sformatf("tenant reset: the segment of tenant %0d whose beats straddle the reset left without FlagReset", t));
+      $display("tenant reset: straddling segment of %0d bytes, %0d reports, record with %0d written and %0d dropped", s.data.size(),
+               s.rec == null ? -1 : s.rec.n_reports, s.rec == null ? -1 : s.rec.seen_written,
+               s.rec == null ? -1 : s.rec.seen_dropped);
+    endtask
+
+    function void report_phase(int t, string what, int flagged_before, longint dropped_before);
+      int flagged = env.sb.reset_records[t] - flagged_before;
+      longint dropped = env.sb.reset_dropped[t] - dropped_before;
+      $display("[%0t] tenant reset: %s, tenant %0d: %0d records with FlagReset, %0d reports they count as dropped", $time,
+               what, t, flagged, dropped);
+      $fflush();
+      if (flagged == 0 || dropped == 0)
+        tb_error($sformatf("tenant reset: %s left %0d records with FlagReset and %0d reports dropped, the reset met no report in flight",
+                           what, flagged, dropped));
+    endfunction
+
+    // Reset of tenant t, whose end is where irq_o rises, and the accesses
+    // of the first cycle after it
+    task reset_at_end(int t, output imd_segment first);
+      logic [31:0] data;
+      first = env.make(t, 100 * t + 90, 1, 0, 48, 2);
       env.seg.gap_pct = 0;
       env.seg.seg_gap_max = 0;
       env.cpl.ready_pct = 100;
       env.apb.write(RegIrqStatus, 32'hF);
       env.apb.write(RegIrqEnable, 32'h1);
-      imd_model_reset_tenant(t);
+      env.sb.reset_begin(t);
       env.apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
-      // The inner fork keeps disable fork away from the environment's own
-      // threads, which are children of this process as well.
-      fork
-        begin
-          fork
-            @(posedge env.vif.irq);
-            begin
-              env.idle(20000);
-              tb_error("tenant reset: irq_o never rose on the command-done cause");
-              env.finish();
-            end
-          join_any
-          disable fork;
-        end
-      join
-      env.sb.ring[t].head = 0;
-      env.sb.ring[t].tail = 0;
+      env.wait_reset_edge(t);
 
-      // first cycle after the end
+      // The tenant's older segments still hold blocks and records, so the
+      // first one after the reset is sent past the testbench's own budget.
+      // It fits in the shared pools.
+      env.throttle = 0;
       fork
         if (!$test$plusargs("NO_EARLY_B")) present_b();
-        send0(s);
+        env.send(first);
         env.apb.read(RegCmdStatus, data);
       join
+      env.throttle = 1;
       if (data[0] || data[7:4] != CmdOk) tb_error($sformatf("tenant reset: RegCmdStatus 0x%0x when irq_o rose", data));
       env.apb.write(RegIrqStatus, 32'h1);
       env.apb.write(RegIrqEnable, 32'h0);
@@ -147,63 +291,161 @@
       env.cpl.ready_pct = 70;
     endtask
 
-    task body();
+    // Tenant 3 sends a burst at once when it has one report queued, so its
+    // queue and bursts are mostly empty, and its contexts sit inside outputs
+    // of four reports. It is reset six times at random points.
+    task quiet_resets();
       imd_tenant_cfg c = new();
-      int other;
-      int waited = 0;
-      int model_total = 0;
-      bring_up();
-      set = env.new_set();
-      env.add_pattern(set, "a", 91);
-      env.add_pattern(set, "ab", 92);
-      env.build(set);
-      other = random_set(20, 62);
-      c.ring_log2 = 4;
-      tenant(0, set, c);
-      tenant(1, other);
-
-      // Pieces in flight at the reset still write their later reports, with
-      // the sequence numbers of before the reset. Sixteen segments ahead keep
-      // those numbers apart from the eleven that follow the reset.
-      for (int i = 0; i < 16; i++) send0(env.make(0, 2, i == 0, 0, 8, 2));
+      bit in_flight[int];
+      int quiet = fixed_set('{"d", "cd", "bcd", "abcd"}, 131);
+      int flagged = env.sb.reset_records[3];
+      longint dropped = env.sb.reset_dropped[3];
+      c.rpt_quantum = 1;
+      c.ring_log2 = 10;
+      c.ctx_min = 4;
+      c.ctx_max = 16;
+      c.blk_floor = 32;
+      c.piece_floor = 32;
+      sparse[3] = 1;
+      tenant(3, quiet, c);
+      $display("[%0t] tenant reset: six resets of tenant 3 with its queue mostly idle", $time);
+      for (int n = 0; n < 6; n++) begin
+        burst_of(3, 2);
+        env.idle(rand_range(300, 1500));
+        wait_spread(3, 0, 2);
+        env.idle(rand_range(0, 40));
+        outstanding(3, in_flight);
+        env.tenant_reset(3);
+      end
+      after_reset(3, in_flight);
+      wait_senders();
       env.wait_done();
-      env.sb.ring[0].drain = 0;
+      report_phase(3, "six resets with the queue mostly idle", flagged, dropped);
+    endtask
 
-      // tenant 0 fills its ring and holds the rest of its reports
-      for (int i = 0; i < 4; i++) send0(env.make(0, 1, i == 0, 0, 120, 2));
-      while (env.sb.ring[0].head < 16 && waited++ < 20000) @(posedge env.vif.clk);
-      env.idle(300);
-      if (env.sb.expected[0].size() == 0) tb_error("tenant reset: tenant 0 has no segment in flight");
-      else if (env.sb.expected[0][0].seq < 11)
-        tb_error($sformatf("tenant reset: seq %0d in flight at the reset would meet the numbers after it", env.sb.expected[0][0].seq));
-
-      // tenant 1 writes reports whose B responses wait
-      env.axi.b_lat_min = 300;
-      env.axi.b_lat_max = 600;
-      for (int i = 0; i < 12; i++) env.send(env.make(1, 18 + i % 3, i < 3, 0, rand_range(300, 600)));
-      waited = 0;
-      while ((env.axi.b_q.size() == 0 || env.seg.pending() > 0) && waited++ < 20000) @(posedge env.vif.clk);
-
-      reset_at_end(0);
-
-      // tenant 0 drains its ring from head 0 once its earlier records left
+    // A ring error on tenant 1 with slow B responses, so that bursts issued
+    // before the failed one's response are still out at the reset. Those
+    // answered after the reset edge count by their own response.
+    task error_then_reset();
+      bit in_flight[int];
+      int flagged = env.sb.reset_records[1];
+      longint dropped = env.sb.reset_dropped[1];
+      int waited = 0;
+      int late_before = env.sb.written_after_edge[1];
+      $display("[%0t] tenant reset: a ring error of tenant 1, then its reset", $time);
+      env.axi.b_lat_min = 150;
+      env.axi.b_lat_max = 300;
+      burst_of(1, 3);
+      wait_spread(1, 0, 1);
+      env.axi.wr_err_lo = env.sb.ring[1].base;
+      env.axi.wr_err_hi = env.sb.ring[1].base + 16 * env.sb.ring[1].size();
+      env.axi.wr_err_count = 1;
+      while (!env.sb.ring[1].err && waited++ < 40000) @(posedge env.vif.clk);
+      if (!env.sb.ring[1].err) tb_error("tenant reset: the injected ring error of tenant 1 was never used");
+      outstanding(1, in_flight);
+      env.tenant_reset(1);
       env.axi.b_lat_min = 1;
       env.axi.b_lat_max = 20;
-      env.sb.ring[0].drain = 1;
-      waited = 0;
-      while (env.sb.expected[0].size() > 0 && env.sb.expected[0][0] != sent[$].rec && waited++ < 50000)
-        @(posedge env.vif.clk);
-      for (int i = 0; i < 20; i++) begin
-        imd_segment s = env.make(i % 2, 9 + 16 * (i % 2), i == 1, 0, rand_range(1, 300));
-        if (i % 2 == 0) send0(s);
-        else env.send(s);
-      end
+      after_reset(1, in_flight);
+      wait_senders();
       env.wait_done();
-      foreach (sent[i]) if (sent[i].rec != null) model_total += sent[i].rec.n_reports;
-      if (env.sb.reports_written[0] + env.sb.drops[0] != model_total)
-        tb_error($sformatf("tenant reset: tenant 0 wrote %0d and dropped %0d reports, model %0d",
-                           env.sb.reports_written[0], env.sb.drops[0], model_total));
+      report_phase(1, "a ring error, then a reset with bursts out", flagged, dropped);
+      $display("tenant reset: tenant 1 had %0d entries answered OKAY after the reset edge, counted written",
+               env.sb.written_after_edge[1] - late_before);
+      if (env.sb.written_after_edge[1] == late_before)
+        tb_error("tenant reset: no burst of tenant 1 issued before the reset was answered OKAY after it");
+    endtask
 
+    task body();
+      imd_tenant_cfg c[3];
+      bit in_flight[int];
+      imd_segment first;
+      int flagged;
+      longint dropped;
+      bring_up();
+      env.blk_shared = 32;
+      env.piece_shared = 96;
+      env.global_setup();
+      set = fixed_set('{"ab", "ba", "cd", "dc", "bcd", "abcd"}, 91);
+      env.watchdog_cycles = 100000;
+      foreach (c[t]) begin
+        c[t] = new();
+        c[t].ctx_min = 4;
+        c[t].ctx_max = 24;
+        c[t].blk_floor = t == 1 ? 32 : 80;
+        c[t].blk_cap = 200;
+        c[t].piece_floor = t == 0 ? 48 : 32;
+        c[t].piece_cap = 200;
+        c[t].ring_log2 = t == 0 ? 6 : 10;
+      end
+      c[2].trunc = 1;
+      c[2].ring_log2 = 4;
+      tenant(0, set, c[0]);
+      tenant(1, random_set(20, 62), c[1]);
+      tenant(2, set, c[2]);
+
+      // Tenant 0's reports flow when the reset comes, and other tenants'
+      // B responses wait, so one can be presented in the first cycle after
+      burst_of(1, 1);
+      burst_of(2, 1);
+      burst_of(0, 6);
+      wait_spread(0, 0, ImdCfg.NumLanes, 1);
+      env.axi.b_lat_min = 300;
+      env.axi.b_lat_max = 600;
+      env.idle(200);
+      outstanding(0, in_flight);
+      if (env.sb.ring[0].head == 0) tb_error("tenant reset: tenant 0 wrote no report before the reset");
+      flagged = env.sb.reset_records[0];
+      dropped = env.sb.reset_dropped[0];
+      reset_at_end(0, first);
+      env.axi.b_lat_min = 1;
+      env.axi.b_lat_max = 20;
+      after_reset(0, in_flight, first);
+      wait_senders();
+      env.wait_done();
+      report_phase(0, "reports flowing", flagged, dropped);
+
+      // Tenant 0 held on a full ring, its contexts stopped at their outputs.
+      // Shorter segments put more pieces in flight within the budgets.
+      len_lo = 520;
+      len_hi = 1000;
+      env.sb.ring[0].drain = 0;
+      burst_of(1, 2);
+      burst_of(0, 8);
+      wait_spread(0, 1, ImdCfg.NumLanes - 1);
+      env.idle(300);
+      outstanding(0, in_flight);
+      flagged = env.sb.reset_records[0];
+      dropped = env.sb.reset_dropped[0];
+      env.tenant_reset(0);
+      env.sb.ring[0].drain = 1;
+      after_reset(0, in_flight);
+      wait_senders();
+      env.wait_done();
+      report_phase(0, "held on a full ring", flagged, dropped);
+
+      // Tenant 2 truncates on a full ring
+      env.sb.ring[2].drain = 0;
+      burst_of(1, 2);
+      burst_of(2, 8);
+      wait_spread(2, 1, ImdCfg.NumLanes - 1);
+      env.idle(300);
+      outstanding(2, in_flight);
+      flagged = env.sb.reset_records[2];
+      dropped = env.sb.reset_dropped[2];
+      env.tenant_reset(2);
+      env.sb.ring[2].drain = 1;
+      after_reset(2, in_flight);
+      wait_senders();
+      env.wait_done();
+      report_phase(2, "truncating on a full ring", flagged, dropped);
+      len_lo = 1000;
+      len_hi = 1500;
+      quiet_resets();
+      straddle(3);
+      error_then_reset();
+      env.idle(100);
+      for (int t = 0; t < 4; t++) env.check_counters(t);
     endtask
   endclass
 

@@ -58,9 +58,12 @@ module tb_matcher;
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .tenant_held_i      (tenant_held_i),
+      .tenant_wait_i      ('0),
       .tenant_drop_i      ('0),
       .tenant_stop_i      (tenant_stop_i),
+      .tenant_reset_i     ('0),
       .disp_valid_i       (disp_valid[l]),
+      .disp_stale_i       (1'b0),
       .disp_i             (disp[l]),
       .disp_ready_o       (disp_ready[l]),
       .busy_o             (busy[l]),
@@ -164,8 +167,12 @@ module tb_matcher;
   int           spare_base, spare_limit;
 
   // REPORT TAKE
-  logic take_enable [Lanes];
-  int   take_turn;
+  // The take is registered and answers the lane's offer of the cycle before,
+  // and a lane is never taken in two cycles running.
+  logic      take_enable [Lanes];
+  int        take_turn;
+  logic      take_next   [Lanes];
+  lane_rpt_t take_rpt    [Lanes];
 
   always_comb begin
     int pick;
@@ -173,10 +180,22 @@ module tb_matcher;
     for (int i = 0; i < Lanes; i++) begin
       int l;
       l = (take_turn + i) % Lanes;
-      if (pick < 0 && rpt_valid[l] && take_enable[l]) pick = l;
+      if (pick < 0 && rpt_valid[l] && take_enable[l] && !rpt_take[l]) pick = l;
     end
     for (int l = 0; l < Lanes; l++)
-      rpt_take[l] = one_take_per_cycle ? (l == pick) : (rpt_valid[l] && take_enable[l]);
+      take_next[l] = one_take_per_cycle ? (l == pick)
+                                        : (rpt_valid[l] && take_enable[l] && !rpt_take[l]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (!rst_ni) begin
+        rpt_take[l] <= 1'b0;
+      end else begin
+        rpt_take[l] <= take_next[l];
+        take_rpt[l] <= rpt[l];
+      end
+    end
   end
 
   // SETUP
@@ -463,10 +482,31 @@ module tb_matcher;
   int        disp_lane = -1;
   piece_item disp_piece;
 
+  // A piece takes the lowest free context of its lane. The free contexts
+  // come from the probes, and the contexts that took a piece are checked on
+  // the lane's rule-memory requests.
+  localparam logic [2:0] PhaseFree = 3'd0;  // CtxFree of imd_lane_ctx
+  bit ctx_taken[Lanes][Cfg.NumCtx];
+
+  task automatic track_contexts();
+    for (int l = 0; l < Lanes; l++)
+      for (int c = 0; c < Cfg.NumCtx; c++)
+        if (probe_phase[l][c] == PhaseFree) ctx_taken[l][c] = 0;
+  endtask
+
+  task automatic take_context(int lane);
+    int lowest = -1;
+    for (int c = Cfg.NumCtx - 1; c >= 0; c--) if (probe_phase[lane][c] == PhaseFree) lowest = c;
+    if (lowest < 0) log.fail($sformatf("lane %0d takes a piece with no free context", lane));
+    else ctx_taken[lane][lowest] = 1;
+  endtask
+
   task automatic drive_dispatch();
+    track_contexts();
     if (disp_lane >= 0 && disp_valid[disp_lane] && disp_ready[disp_lane]) begin
       piece_item p = disp_piece;
       p.lane = disp_lane;
+      take_context(disp_lane);
       if (sb.by_rec.exists(int'(p.piece.rec))) log.fail($sformatf("record %0d dispatched twice", p.piece.rec));
       sb.by_rec[int'(p.piece.rec)] = p;
       segbuf.hold(p);
@@ -557,10 +597,10 @@ module tb_matcher;
   // SINKS
   task automatic drive_sinks();
     for (int l = 0; l < Lanes; l++) begin
-      if (rpt_valid[l] && rpt_take[l]) begin
-        if (window_open && rpt[l].kind == RptEntry) reports_window++;
-        sb.report(l, rpt[l]);
-        if (rpt[l].kind == RptMarker) sb.settle(l, int'(rpt[l].tenant), busy_count);
+      if (rpt_take[l]) begin
+        if (window_open && take_rpt[l].kind == RptEntry) reports_window++;
+        sb.report(l, take_rpt[l]);
+        if (take_rpt[l].kind == RptMarker) sb.settle(l, int'(take_rpt[l].tenant), busy_count);
         last_event = cycle;
       end
       if (fstate_valid[l] && fstate_ready[l]) begin
@@ -666,6 +706,9 @@ module tb_matcher;
           log.fail($sformatf("lane %0d: read for tenant %0d", l, r.tenant));
           continue;
         end
+        if (!ctx_taken[l][r.ctx])
+          log.fail($sformatf("lane %0d: context %0d reads, but no piece went to it as the lowest free context",
+                             l, r.ctx));
         t = tenants[r.tenant];
         if (int'(r.base) != t.base || int'(r.limit) != t.limit)
           log.fail($sformatf("lane %0d: tenant %0d reads with region %0d+%0d, its region is %0d+%0d",
