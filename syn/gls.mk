@@ -28,6 +28,10 @@ GLS_VFLAGS   := --main --exe --timing --assert --x-initial unique --x-assign uni
                 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -CFLAGS -std=c++17 \
                 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
 GLS_RUN_FLAGS := +verilator+rand+reset+2
+# Each run is limited in CPU seconds, and in four times as many wall-clock
+# seconds, because on a loaded machine the reset check took 58 of the 60
+# wall-clock minutes it was allowed while using 17 minutes of CPU.
+GLS_RUN_LIMIT ?= 3600
 GLS_UNITS    := imd_sched imd_report imd_cpl imd_regs imd_image imd_flowctx \
                 imd_segbuf imd_ingress imd_dma imd_lane imd_rulemem
 GLS_TOP_RTL  := rtl/imd_pkg.sv rtl/imd_top.sv $(RTL_SMALL)
@@ -88,8 +92,8 @@ $(GLS_BUILD)/sim/Vimd_gls_tb_top: $(GLS_BUILD)/imd_top_cells.v $(GLS_TB_SRC) $(G
 
 $(GLS_BUILD)/single/result: $(GLS_BUILD)/sim/Vimd_gls_tb_top
 	@mkdir -p $(GLS_BUILD)/single
-	@cd $(GLS_BUILD)/single && timeout 3600 ../sim/Vimd_gls_tb_top $(GLS_RUN_FLAGS) +verilator+seed+1 +TEST=single \
-	  > run.log 2>&1; rc=$$?; \
+	@cd $(GLS_BUILD)/single && ( ulimit -t $(GLS_RUN_LIMIT) && exec timeout $$(( 4 * $(GLS_RUN_LIMIT) )) \
+	  ../sim/Vimd_gls_tb_top $(GLS_RUN_FLAGS) +verilator+seed+1 +TEST=single ) > run.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|ASSERT|FAILED" run.log; \
 	  then echo pass > result; else echo "fail (exit $$rc)" > result; fi
 	@echo "gls_single: $$(cat $@)"
@@ -108,7 +112,8 @@ $(GLS_BUILD)/reset/sim.vvp: $(GLS_BUILD)/imd_top.v syn/gls/imd_gls_reset_tb.sv $
 	  grep -iE "expects [0-9]+ bit" $(GLS_BUILD)/reset/build.log | head; rm -f $@; exit 1; fi
 
 $(GLS_BUILD)/reset/result: $(GLS_BUILD)/reset/sim.vvp
-	@cd $(GLS_BUILD)/reset && timeout 3600 vvp -n sim.vvp > run.log 2>&1; rc=$$?; \
+	@cd $(GLS_BUILD)/reset && ( ulimit -t $(GLS_RUN_LIMIT) && exec timeout $$(( 4 * $(GLS_RUN_LIMIT) )) \
+	  vvp -n sim.vvp ) > run.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -qE "ERROR|FAILED" run.log; \
 	  then echo pass > result; else echo "fail (exit $$rc)" > result; fi
 	@echo "gls_reset: $$(cat $@)"
