@@ -476,6 +476,198 @@ module imd_xbar
     end
   end
 
+`ifdef FORMAL
+`ifdef IMD_FORMAL_CTX_WAIT
+`define IMD_XBAR_CTX_WAIT
+`endif
+`else
+`define IMD_XBAR_CTX_WAIT
+`endif
+`ifdef IMD_XBAR_CTX_WAIT
+  // A run of a context lasts from an offer in any slot until its grant, with
+  // offers at most OfferGap cycles apart. While a lane offers its open runs
+  // in the order they began, slot 0 first, its oldest open run (the lead) is
+  // offered as candidate 0 within OfferGap cycles of taking the lead, and so
+  // is granted within CtxWaitStep cycles. A context that found k older runs
+  // open in its lane is therefore granted within (k + 1) x CtxWaitStep
+  // cycles. Only the proofs of that bound read this block in formal, because
+  // it adds state to every lane.
+  localparam int unsigned CtxWaitStep = PriorityCycles * NumLanes + OfferGap + 3;
+  localparam int unsigned CtxWaitMax = Cfg.NumCtx * CtxWaitStep;
+  localparam int unsigned CtxWaitW = $clog2(CtxWaitMax + 2);
+  localparam int unsigned LeadW = $clog2(CtxWaitStep + 1);
+  localparam int unsigned AheadW = $clog2(Cfg.NumCtx + 1);
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_run_sva
+    logic [Cfg.NumCtx-1:0] run_offered;
+    logic [Cfg.NumCtx-1:0] run_granted;
+    logic [Cfg.NumCtx-1:0] run_start;
+    logic [Cfg.NumCtx-1:0] run_live;  // open run that goes on after this cycle
+    logic [           2:0] run_slot      [Cfg.NumCtx];  // lowest slot of its offer
+    logic [    AheadW-1:0] run_ahead     [Cfg.NumCtx];
+    logic [    AheadW-1:0] run_behind    [Cfg.NumCtx];  // open runs older than it
+    logic [Cfg.NumCtx-1:0] run_lead;  // oldest open run
+    logic [     LeadW-1:0] lead_age;  // cycles in the lead since the last break
+    logic                  order_broken;
+    logic [Cfg.NumCtx-1:0] run_open_q;
+    logic [Cfg.NumCtx-1:0] run_kept_q;  // offers in run order since it began
+    logic [Cfg.NumCtx-1:0] run_older_q   [Cfg.NumCtx];  // [a][b]: a's run began before b's
+    logic [      GapW-1:0] run_since_q   [Cfg.NumCtx];
+    logic [  CtxWaitW-1:0] run_wait_q    [Cfg.NumCtx];
+    logic [    AheadW-1:0] run_ahead_q   [Cfg.NumCtx];  // older runs open at its start
+    logic [Cfg.NumCtx-1:0] run_lead_q;
+    logic                  order_broken_q;
+    logic [     LeadW-1:0] lead_age_q;
+
+    // Offers and grants by context
+    always_comb begin
+      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+        run_offered[x] = 1'b0;
+        run_granted[x] = 1'b0;
+        run_slot[x]    = '0;
+        for (int c = NumCand - 1; c >= 0; c--) begin
+          if (valid1_q[l][c] && (32'(ctx1_q[l][c]) == x)) begin
+            run_offered[x] = 1'b1;
+            run_slot[x]    = 3'(c);
+          end
+          run_granted[x] = run_granted[x] | (accept[l][c] && (32'(ctx1_q[l][c]) == x));
+        end
+        run_start[x] = run_offered[x] && !run_open_q[x];
+        run_live[x]  = run_open_q[x] && !run_granted[x]
+            && (run_offered[x] || (32'(run_since_q[x]) < OfferGap));
+      end
+      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+        run_ahead[x]  = '0;
+        run_behind[x] = '0;
+        run_lead[x]   = run_open_q[x];
+        for (int unsigned z = 0; z < Cfg.NumCtx; z++) begin
+          if ((z != x) && (run_live[z]
+              || (run_start[z] && !run_granted[z] && (run_slot[z] < run_slot[x])))) begin
+            run_ahead[x] = run_ahead[x] + 1'b1;
+          end
+          if ((z != x) && run_open_q[z] && run_older_q[z][x]) begin
+            run_behind[x] = run_behind[x] + 1'b1;
+            run_lead[x]   = 1'b0;
+          end
+        end
+      end
+      lead_age = ((run_lead == run_lead_q) && !order_broken_q) ? lead_age_q : '0;
+    end
+
+    // Run order, a slot above an empty one or offering a run that began
+    // after a later slot's
+    always_comb begin
+      order_broken = 1'b0;
+      for (int unsigned c = 1; c < NumCand; c++) begin
+        if (valid1_q[l][c] && !valid1_q[l][c-1]) begin
+          order_broken = 1'b1;
+        end
+      end
+      for (int unsigned a = 0; a < Cfg.NumCtx; a++) begin
+        for (int unsigned b = 0; b < Cfg.NumCtx; b++) begin
+          if ((a != b) && run_offered[a] && run_offered[b] && (run_slot[a] < run_slot[b])
+              && run_open_q[b] && (!run_open_q[a] || run_older_q[b][a])) begin
+            order_broken = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        run_open_q     <= '0;
+        run_kept_q     <= '0;
+        run_lead_q     <= '0;
+        order_broken_q <= 1'b0;
+        lead_age_q     <= '0;
+        for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+          run_older_q[x] <= '0;
+          run_since_q[x] <= '0;
+          run_wait_q[x]  <= '0;
+          run_ahead_q[x] <= '0;
+        end
+      end else begin
+        run_lead_q     <= run_lead;
+        order_broken_q <= order_broken;
+        lead_age_q     <= (32'(lead_age) > CtxWaitStep - 1) ? lead_age : lead_age + 1'b1;
+        for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+          if (run_granted[x]) begin
+            run_open_q[x] <= 1'b0;
+          end else if (run_offered[x]) begin
+            run_open_q[x]  <= 1'b1;
+            run_since_q[x] <= GapW'(1);
+            if (run_open_q[x]) begin
+              run_kept_q[x] <= run_kept_q[x] && !order_broken;
+              run_wait_q[x] <= (32'(run_wait_q[x]) > CtxWaitMax) ? run_wait_q[x] : run_wait_q[x] + 1'b1;
+            end else begin
+              run_kept_q[x] <= !order_broken;
+              run_wait_q[x] <= CtxWaitW'(1);
+            end
+          end else if (run_open_q[x] && (32'(run_since_q[x]) < OfferGap)) begin
+            run_since_q[x] <= run_since_q[x] + 1'b1;
+            run_kept_q[x]  <= run_kept_q[x] && !order_broken;
+            run_wait_q[x]  <= (32'(run_wait_q[x]) > CtxWaitMax) ? run_wait_q[x] : run_wait_q[x] + 1'b1;
+          end else begin
+            run_open_q[x] <= 1'b0;
+          end
+
+          if (run_start[x]) begin
+            run_ahead_q[x] <= run_ahead[x];
+          end
+
+          for (int unsigned z = 0; z < Cfg.NumCtx; z++) begin
+            if (run_start[z]) begin
+              run_older_q[x][z] <= (x != z) && (run_open_q[x] || (run_start[x] && (run_slot[x] < run_slot[z])));
+            end else if (run_start[x]) begin
+              run_older_q[x][z] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // The lead is granted within CtxWaitStep cycles of taking the lead.
+    lead_wait_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (run_lead == '0) || (32'(lead_age) < CtxWaitStep));
+
+    for (genvar x = 0; x < Cfg.NumCtx; x++) begin : g_run_ctx_sva
+      ctx_grant_wait_bounded :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(run_open_q[x] && run_kept_q[x])
+          || (32'(run_wait_q[x]) <= (32'(run_ahead_q[x]) + 1) * CtxWaitStep))
+      else $error("imd_xbar: lane %0d ctx %0d waited %0d cycles behind %0d older runs", l, x,
+                  run_wait_q[x], run_ahead_q[x]);
+
+      // Steps of the bound for the induction. A lead of OfferGap cycles or
+      // more runs as candidate 0, and a run has waited at most a whole step
+      // for every older run that closed since it began.
+      ctx_grant_wait_lead :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(run_lead[x] && (32'(lead_age) >= OfferGap))
+          || (g_lane_sva[l].g_ctx_sva[x].open_q
+              && (32'(g_lane_sva[l].g_ctx_sva[x].grant_wait_q) + OfferGap - 1 >= 32'(lead_age))));
+      ctx_grant_wait_step :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(run_open_q[x] && run_kept_q[x])
+          || (32'(run_wait_q[x]) + 32'(run_behind[x]) * CtxWaitStep
+              <= 32'(run_ahead_q[x]) * CtxWaitStep + 32'(lead_age) + 1));
+      ctx_grant_wait_behind :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !run_open_q[x] || (run_behind[x] <= run_ahead_q[x]));
+      for (genvar z = 0; z < Cfg.NumCtx; z++) begin : g_pair_run_sva
+        if (z != x) begin : g_other
+          ctx_grant_wait_order :
+          assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !(run_open_q[x] && run_open_q[z])
+              || ((run_older_q[x][z] != run_older_q[z][x]) && (run_behind[x] != run_behind[z])));
+        end
+      end
+    end
+  end
+`undef IMD_XBAR_CTX_WAIT
+`endif
+
   priority_one_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (prio_lane_q != '0) && ((prio_lane_q & (prio_lane_q - 1'b1)) == '0));
