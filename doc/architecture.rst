@@ -408,12 +408,17 @@ therefore granted within 8 x NumLanes + 3 cycles of the first of those
 offers: 131 cycles at 16 lanes, 35 at the four lanes of the reduced
 configuration and 27 at three. The lane's oldest waiting context always
 meets that condition. Waiting contexts become the oldest in turn, because
-the age order is the order in which they became ready, so a context with k
-older waiting contexts in its lane is granted within (k + 1) x (8 x NumLanes
-+ 3) cycles, at most 1,572 cycles at full size. ``grant_wait_bounded`` in
-``imd_xbar`` checks the first bound for every lane and context, and
-``make formal`` proves it at 2, 3 and 4 lanes by k-induction
-(``xbar_grant2`` to ``xbar_grant4``). The schedule above runs as the
+the age order is the order in which they became ready. While a lane offers
+its waiting contexts oldest first from slot 0, a context with k older
+waiting contexts at its first offer in any slot is granted within (k + 1) x
+(8 x NumLanes + 7) cycles of that offer, at most 1,620 cycles at full size.
+The step is four cycles longer than the first bound, because a context that
+becomes the oldest may wait that long for its next offer as candidate 0.
+``grant_wait_bounded`` and ``ctx_grant_wait_bounded`` in ``imd_xbar`` check
+the two bounds for every lane and context. ``make formal`` proves the first
+at 2, 3 and 4 lanes (``xbar_grant2`` to ``xbar_grant4``) and the second at 3
+and 4 lanes with three contexts a lane (``xbar_ctx3``, ``xbar_ctx4``), both
+by k-induction. The schedule above runs as the
 directed test ``rulemem_starve`` (``rulemem_starve_full`` at 16 lanes),
 whose own watchdog fails a context that waits past the bound.
 

@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 14
+depth 10
 timeout 600
 
 [engines]
