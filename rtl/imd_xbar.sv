@@ -499,57 +499,71 @@ module imd_xbar
   localparam int unsigned AheadW = $clog2(Cfg.NumCtx + 1);
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_run_sva
-    logic [Cfg.NumCtx-1:0] run_offered;
-    logic [Cfg.NumCtx-1:0] run_granted;
-    logic [Cfg.NumCtx-1:0] run_start;
-    logic [Cfg.NumCtx-1:0] run_live;  // open run that goes on after this cycle
-    logic [           2:0] run_slot      [Cfg.NumCtx];  // lowest slot of its offer
-    logic [    AheadW-1:0] run_ahead     [Cfg.NumCtx];
-    logic [    AheadW-1:0] run_behind    [Cfg.NumCtx];  // open runs older than it
-    logic [Cfg.NumCtx-1:0] run_lead;  // oldest open run
+    typedef logic [Cfg.NumCtx-1:0] ctxs_t;
+
+    ctxs_t                 run_offered;
+    ctxs_t                 run_granted;
+    ctxs_t                 run_start;
+    ctxs_t                 run_live;  // open run that goes on after this cycle
+    ctxs_t                 slot_ctx     [NumCand];  // context of each valid slot, one-hot
+    ctxs_t                 run_below    [Cfg.NumCtx];  // runs starting in a lower slot
+    logic [    AheadW-1:0] run_ahead    [Cfg.NumCtx];
+    logic [    AheadW-1:0] run_behind   [Cfg.NumCtx];  // open runs older than it
+    ctxs_t                 run_lead;  // oldest open run
     logic [     LeadW-1:0] lead_age;  // cycles in the lead since the last break
     logic                  order_broken;
-    logic [Cfg.NumCtx-1:0] run_open_q;
-    logic [Cfg.NumCtx-1:0] run_kept_q;  // offers in run order since it began
-    logic [Cfg.NumCtx-1:0] run_older_q   [Cfg.NumCtx];  // [a][b]: a's run began before b's
-    logic [      GapW-1:0] run_since_q   [Cfg.NumCtx];
-    logic [  CtxWaitW-1:0] run_wait_q    [Cfg.NumCtx];
-    logic [    AheadW-1:0] run_ahead_q   [Cfg.NumCtx];  // older runs open at its start
-    logic [Cfg.NumCtx-1:0] run_lead_q;
+    ctxs_t                 run_open_q;
+    ctxs_t                 run_kept_q;  // offers in run order since it began
+    ctxs_t                 run_older_q  [Cfg.NumCtx];  // runs that began before its own
+    logic [      GapW-1:0] run_since_q  [Cfg.NumCtx];
+    logic [  CtxWaitW-1:0] run_wait_q   [Cfg.NumCtx];
+    logic [    AheadW-1:0] run_ahead_q  [Cfg.NumCtx];  // older runs open at its start
+    ctxs_t                 run_lead_q;
     logic                  order_broken_q;
     logic [     LeadW-1:0] lead_age_q;
 
     // Offers and grants by context
     always_comb begin
-      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
-        run_offered[x] = 1'b0;
-        run_granted[x] = 1'b0;
-        run_slot[x]    = '0;
-        for (int c = NumCand - 1; c >= 0; c--) begin
-          if (valid1_q[l][c] && (32'(ctx1_q[l][c]) == x)) begin
-            run_offered[x] = 1'b1;
-            run_slot[x]    = 3'(c);
-          end
-          run_granted[x] = run_granted[x] | (accept[l][c] && (32'(ctx1_q[l][c]) == x));
+      run_offered = '0;
+      run_granted = '0;
+      for (int unsigned c = 0; c < NumCand; c++) begin
+        slot_ctx[c] = '0;
+        if (valid1_q[l][c] && (32'(ctx1_q[l][c]) < Cfg.NumCtx)) begin
+          slot_ctx[c][ctx1_q[l][c]] = 1'b1;
         end
-        run_start[x] = run_offered[x] && !run_open_q[x];
-        run_live[x]  = run_open_q[x] && !run_granted[x]
+        run_offered = run_offered | slot_ctx[c];
+        run_granted = run_granted | (slot_ctx[c] & {Cfg.NumCtx{accept[l][c]}});
+      end
+      run_start = run_offered & ~run_open_q;
+      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+        run_live[x] = run_open_q[x] && !run_granted[x]
             && (run_offered[x] || (32'(run_since_q[x]) < OfferGap));
       end
+
+      // Runs that start in a slot below the lowest slot of each context
       for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
-        run_ahead[x]  = '0;
-        run_behind[x] = '0;
-        run_lead[x]   = run_open_q[x];
-        for (int unsigned z = 0; z < Cfg.NumCtx; z++) begin
-          if ((z != x) && (run_live[z]
-              || (run_start[z] && !run_granted[z] && (run_slot[z] < run_slot[x])))) begin
-            run_ahead[x] = run_ahead[x] + 1'b1;
-          end
-          if ((z != x) && run_open_q[z] && run_older_q[z][x]) begin
-            run_behind[x] = run_behind[x] + 1'b1;
-            run_lead[x]   = 1'b0;
+        run_below[x] = '0;
+      end
+      for (int c = NumCand - 1; c >= 0; c--) begin
+        ctxs_t lower;
+        lower = '0;
+        for (int d = 0; d < c; d++) begin
+          lower = lower | slot_ctx[d];
+        end
+        for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+          if (slot_ctx[c][x]) begin
+            run_below[x] = lower & run_start & ~run_granted;
           end
         end
+      end
+
+      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+        ctxs_t others;
+        others      = '1;
+        others[x]   = 1'b0;
+        run_ahead[x]  = AheadW'($countones((run_live | run_below[x]) & others));
+        run_behind[x] = AheadW'($countones(run_open_q & run_older_q[x] & others));
+        run_lead[x]   = run_open_q[x] && ((run_open_q & run_older_q[x] & others) == '0);
       end
       lead_age = ((run_lead == run_lead_q) && !order_broken_q) ? lead_age_q : '0;
     end
@@ -563,11 +577,13 @@ module imd_xbar
           order_broken = 1'b1;
         end
       end
-      for (int unsigned a = 0; a < Cfg.NumCtx; a++) begin
-        for (int unsigned b = 0; b < Cfg.NumCtx; b++) begin
-          if ((a != b) && run_offered[a] && run_offered[b] && (run_slot[a] < run_slot[b])
-              && run_open_q[b] && (!run_open_q[a] || run_older_q[b][a])) begin
-            order_broken = 1'b1;
+      for (int unsigned c = 0; c < NumCand; c++) begin
+        for (int unsigned d = c + 1; d < NumCand; d++) begin
+          for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+            if (slot_ctx[c][x] && ((slot_ctx[d] & run_open_q & ~slot_ctx[c]
+                                    & (run_open_q[x] ? run_older_q[x] : '1)) != '0)) begin
+              order_broken = 1'b1;
+            end
           end
         end
       end
@@ -613,14 +629,9 @@ module imd_xbar
 
           if (run_start[x]) begin
             run_ahead_q[x] <= run_ahead[x];
-          end
-
-          for (int unsigned z = 0; z < Cfg.NumCtx; z++) begin
-            if (run_start[z]) begin
-              run_older_q[x][z] <= (x != z) && (run_open_q[x] || (run_start[x] && (run_slot[x] < run_slot[z])));
-            end else if (run_start[x]) begin
-              run_older_q[x][z] <= 1'b0;
-            end
+            run_older_q[x] <= run_open_q | run_below[x];
+          end else begin
+            run_older_q[x] <= run_older_q[x] & ~run_start;
           end
         end
       end
@@ -660,7 +671,7 @@ module imd_xbar
           ctx_grant_wait_order :
           assert property (@(posedge clk_i) disable iff (!rst_ni)
             !(run_open_q[x] && run_open_q[z])
-              || ((run_older_q[x][z] != run_older_q[z][x]) && (run_behind[x] != run_behind[z])));
+              || ((run_older_q[z][x] != run_older_q[x][z]) && (run_behind[x] != run_behind[z])));
         end
       end
     end
