@@ -476,6 +476,209 @@ module imd_xbar
     end
   end
 
+`ifdef FORMAL
+`ifdef IMD_FORMAL_CTX_WAIT
+`define IMD_XBAR_CTX_WAIT
+`endif
+`else
+`define IMD_XBAR_CTX_WAIT
+`endif
+`ifdef IMD_XBAR_CTX_WAIT
+  // A run of a context lasts from an offer in any slot until its grant, with
+  // offers at most OfferGap cycles apart. While a lane offers its open runs
+  // in the order they began, slot 0 first, its oldest open run (the lead) is
+  // offered as candidate 0 within OfferGap cycles of taking the lead, and so
+  // is granted within CtxWaitStep cycles. A context that found k older runs
+  // open in its lane is therefore granted within (k + 1) x CtxWaitStep
+  // cycles. Only the proofs of that bound read this block in formal, because
+  // it adds state to every lane.
+  localparam int unsigned CtxWaitStep = PriorityCycles * NumLanes + OfferGap + 3;
+  localparam int unsigned CtxWaitMax = Cfg.NumCtx * CtxWaitStep;
+  localparam int unsigned CtxWaitW = $clog2(CtxWaitMax + 2);
+  localparam int unsigned LeadW = $clog2(CtxWaitStep + 1);
+  localparam int unsigned AheadW = $clog2(Cfg.NumCtx + 1);
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_run_sva
+    typedef logic [Cfg.NumCtx-1:0] ctxs_t;
+
+    ctxs_t                 run_offered;
+    ctxs_t                 run_granted;
+    ctxs_t                 run_start;
+    ctxs_t                 run_live;  // open run that goes on after this cycle
+    ctxs_t                 slot_ctx     [NumCand];  // context of each valid slot, one-hot
+    ctxs_t                 run_below    [Cfg.NumCtx];  // runs starting in a lower slot
+    logic [    AheadW-1:0] run_ahead    [Cfg.NumCtx];
+    logic [    AheadW-1:0] run_behind   [Cfg.NumCtx];  // open runs older than it
+    ctxs_t                 run_lead;  // oldest open run
+    logic [     LeadW-1:0] lead_age;  // cycles in the lead since the last break
+    logic                  order_broken;
+    ctxs_t                 run_open_q;
+    ctxs_t                 run_kept_q;  // offers in run order since it began
+    ctxs_t                 run_older_q  [Cfg.NumCtx];  // runs that began before its own
+    logic [      GapW-1:0] run_since_q  [Cfg.NumCtx];
+    logic [  CtxWaitW-1:0] run_wait_q   [Cfg.NumCtx];
+    logic [    AheadW-1:0] run_ahead_q  [Cfg.NumCtx];  // older runs open at its start
+    ctxs_t                 run_lead_q;
+    logic                  order_broken_q;
+    logic [     LeadW-1:0] lead_age_q;
+
+    // Offers and grants by context
+    always_comb begin
+      run_offered = '0;
+      run_granted = '0;
+      for (int unsigned c = 0; c < NumCand; c++) begin
+        slot_ctx[c] = '0;
+        if (valid1_q[l][c] && (32'(ctx1_q[l][c]) < Cfg.NumCtx)) begin
+          slot_ctx[c][ctx1_q[l][c]] = 1'b1;
+        end
+        run_offered = run_offered | slot_ctx[c];
+        run_granted = run_granted | (slot_ctx[c] & {Cfg.NumCtx{accept[l][c]}});
+      end
+      run_start = run_offered & ~run_open_q;
+      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+        run_live[x] = run_open_q[x] && !run_granted[x]
+            && (run_offered[x] || (32'(run_since_q[x]) < OfferGap));
+      end
+
+      // Runs that start in a slot below the lowest slot of each context
+      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+        run_below[x] = '0;
+      end
+      for (int c = NumCand - 1; c >= 0; c--) begin
+        ctxs_t lower;
+        lower = '0;
+        for (int d = 0; d < c; d++) begin
+          lower = lower | slot_ctx[d];
+        end
+        for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+          if (slot_ctx[c][x]) begin
+            run_below[x] = lower & run_start & ~run_granted;
+          end
+        end
+      end
+
+      for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+        ctxs_t others;
+        others      = '1;
+        others[x]   = 1'b0;
+        run_ahead[x]  = AheadW'($countones((run_live | run_below[x]) & others));
+        run_behind[x] = AheadW'($countones(run_open_q & run_older_q[x] & others));
+        run_lead[x]   = run_open_q[x] && ((run_open_q & run_older_q[x] & others) == '0);
+      end
+      lead_age = ((run_lead == run_lead_q) && !order_broken_q) ? lead_age_q : '0;
+    end
+
+    // Run order, a slot above an empty one or offering a run that began
+    // after a later slot's
+    always_comb begin
+      order_broken = 1'b0;
+      for (int unsigned c = 1; c < NumCand; c++) begin
+        if (valid1_q[l][c] && !valid1_q[l][c-1]) begin
+          order_broken = 1'b1;
+        end
+      end
+      for (int unsigned c = 0; c < NumCand; c++) begin
+        for (int unsigned d = c + 1; d < NumCand; d++) begin
+          for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+            if (slot_ctx[c][x] && ((slot_ctx[d] & run_open_q & ~slot_ctx[c]
+                                    & (run_open_q[x] ? run_older_q[x] : '1)) != '0)) begin
+              order_broken = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        run_open_q     <= '0;
+        run_kept_q     <= '0;
+        run_lead_q     <= '0;
+        order_broken_q <= 1'b0;
+        lead_age_q     <= '0;
+        for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+          run_older_q[x] <= '0;
+          run_since_q[x] <= '0;
+          run_wait_q[x]  <= '0;
+          run_ahead_q[x] <= '0;
+        end
+      end else begin
+        run_lead_q     <= run_lead;
+        order_broken_q <= order_broken;
+        lead_age_q     <= (32'(lead_age) > CtxWaitStep - 1) ? lead_age : lead_age + 1'b1;
+        for (int unsigned x = 0; x < Cfg.NumCtx; x++) begin
+          if (run_granted[x]) begin
+            run_open_q[x] <= 1'b0;
+          end else if (run_offered[x]) begin
+            run_open_q[x]  <= 1'b1;
+            run_since_q[x] <= GapW'(1);
+            if (run_open_q[x]) begin
+              run_kept_q[x] <= run_kept_q[x] && !order_broken;
+              run_wait_q[x] <= (32'(run_wait_q[x]) > CtxWaitMax) ? run_wait_q[x] : run_wait_q[x] + 1'b1;
+            end else begin
+              run_kept_q[x] <= !order_broken;
+              run_wait_q[x] <= CtxWaitW'(1);
+            end
+          end else if (run_open_q[x] && (32'(run_since_q[x]) < OfferGap)) begin
+            run_since_q[x] <= run_since_q[x] + 1'b1;
+            run_kept_q[x]  <= run_kept_q[x] && !order_broken;
+            run_wait_q[x]  <= (32'(run_wait_q[x]) > CtxWaitMax) ? run_wait_q[x] : run_wait_q[x] + 1'b1;
+          end else begin
+            run_open_q[x] <= 1'b0;
+          end
+
+          if (run_start[x]) begin
+            run_ahead_q[x] <= run_ahead[x];
+            run_older_q[x] <= run_open_q | run_below[x];
+          end else begin
+            run_older_q[x] <= run_older_q[x] & ~run_start;
+          end
+        end
+      end
+    end
+
+    // The lead is granted within CtxWaitStep cycles of taking the lead.
+    lead_wait_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (run_lead == '0) || (32'(lead_age) < CtxWaitStep));
+
+    for (genvar x = 0; x < Cfg.NumCtx; x++) begin : g_run_ctx_sva
+      ctx_grant_wait_bounded :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(run_open_q[x] && run_kept_q[x])
+          || (32'(run_wait_q[x]) <= (32'(run_ahead_q[x]) + 1) * CtxWaitStep))
+      else $error("imd_xbar: lane %0d ctx %0d waited %0d cycles behind %0d older runs", l, x,
+                  run_wait_q[x], run_ahead_q[x]);
+
+      // Steps of the bound for the induction. A lead of OfferGap cycles or
+      // more runs as candidate 0, and a run has waited at most a whole step
+      // for every older run that closed since it began.
+      ctx_grant_wait_lead :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(run_lead[x] && (32'(lead_age) >= OfferGap))
+          || (g_lane_sva[l].g_ctx_sva[x].open_q
+              && (32'(g_lane_sva[l].g_ctx_sva[x].grant_wait_q) + OfferGap - 1 >= 32'(lead_age))));
+      ctx_grant_wait_step :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(run_open_q[x] && run_kept_q[x])
+          || (32'(run_wait_q[x]) + 32'(run_behind[x]) * CtxWaitStep
+              <= 32'(run_ahead_q[x]) * CtxWaitStep + 32'(lead_age) + 1));
+      ctx_grant_wait_behind :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !run_open_q[x] || (run_behind[x] <= run_ahead_q[x]));
+      for (genvar z = 0; z < Cfg.NumCtx; z++) begin : g_pair_run_sva
+        if (z != x) begin : g_other
+          ctx_grant_wait_order :
+          assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !(run_open_q[x] && run_open_q[z])
+              || ((run_older_q[z][x] != run_older_q[x][z]) && (run_behind[x] != run_behind[z])));
+        end
+      end
+    end
+  end
+`undef IMD_XBAR_CTX_WAIT
+`endif
+
   priority_one_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (prio_lane_q != '0) && ((prio_lane_q & (prio_lane_q - 1'b1)) == '0));
