@@ -476,11 +476,14 @@ module imd_xbar
     end
   end
 
+  // The run monitor adds state to every lane and slows a simulation of the
+  // crossbar by about 60%, so only the rule-memory bench and the proofs of
+  // the bound build it.
 `ifdef FORMAL
 `ifdef IMD_FORMAL_CTX_WAIT
 `define IMD_XBAR_CTX_WAIT
 `endif
-`else
+`elsif IMD_XBAR_CTX_MONITOR
 `define IMD_XBAR_CTX_WAIT
 `endif
 `ifdef IMD_XBAR_CTX_WAIT
