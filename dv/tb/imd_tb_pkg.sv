@@ -710,6 +710,7 @@ package imd_tb_pkg;
     int reset_records[64];          // records with FlagReset
     longint reset_dropped[64];      // reports those records count as dropped
     imd_ring old_ring[64];          // ring as it stood before the last reset
+    longint credit_from[64];        // AXI cycle of the tail write that gave the current ring its credit
     int list_errors;
     longint partial_lists[64];      // outputs written in part
     int ok_after_err[64];           // OKAY bursts after a failed one
@@ -772,6 +773,7 @@ package imd_tb_pkg;
         deferred[t].delete();
       end
       seq_old.delete();
+      credit_from = '{default: 0};
       reset_open = '{default: 0};
       ambiguous_issue = '{default: 0};
       written_after_edge = '{default: 0};
@@ -881,8 +883,11 @@ package imd_tb_pkg;
         bit [127:0] e = b.data[i];
         if (b.addr + 16 * i != want)
           tb_error($sformatf("ring: tenant %0d entry %0d written at 0x%0x, head position is 0x%0x", t, rg.head, b.addr + 16 * i, want));
-        if (rg.head - rg.tail >= rg.size())
+        if (((rg.head - rg.tail) & 32'hFFFF) >= rg.size())
           tb_error($sformatf("ring: tenant %0d entry %0d written without credit (tail %0d, size %0d)", t, rg.head, rg.tail, rg.size()));
+        if (b.aw_cycle < credit_from[t])
+          tb_error($sformatf("ring: tenant %0d entry %0d raised in cycle %0d, before the tail write of cycle %0d gave credit",
+                             t, rg.head, b.aw_cycle, credit_from[t]));
         ring_entry(t, e, rg.head, gen, 0, '{default: 0});
         rg.head++;
       end
@@ -904,6 +909,9 @@ package imd_tb_pkg;
         if (!rg.err && b.addr + 16 * i != rg.base + 16 * (pos % rg.size()))
           tb_error($sformatf("ring: tenant %0d entry %0d of before reset %0d written at 0x%0x, head position is 0x%0x", t,
                              pos, gen + 1, b.addr + 16 * i, rg.base + 16 * (pos % rg.size())));
+        if (!rg.err && ((pos - rg.tail) & 32'hFFFF) >= rg.size())
+          tb_error($sformatf("ring: tenant %0d entry %0d of before reset %0d written without credit (tail %0d, size %0d)", t,
+                             pos, gen + 1, rg.tail, rg.size()));
         ring_entry(t, b.data[i], pos, gen, 1, info);
       end
       if (!rg.err && !b.err) rg.head += b.beats;
@@ -1576,7 +1584,7 @@ package imd_tb_pkg;
     // The reset takes effect two edges before irq_o rises on the
     // command-done cause, so the cause is cleared and enabled alone while the
     // command runs, and the enables are given back after it.
-    task tenant_reset(int t);
+    task tenant_reset(int t, bit write_tail = 1);
       logic [31:0] enables, data;
       int polls = 0;
       apb.read(RegIrqEnable, enables);
@@ -1584,6 +1592,12 @@ package imd_tb_pkg;
       apb.write(RegIrqStatus, 32'h1);
       apb.write(RegIrqEnable, 32'h1);
       sb.reset_begin(t);
+      // The reset leaves the tail as it is, so a ring whose tail software
+      // does not write again has no credit until it does.
+      if (!write_tail) begin
+        sb.ring[t].tail = sb.old_ring[t].tail;
+        sb.credit_from[t] = 64'h7FFF_FFFF_FFFF_FFFF;
+      end
       apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
       wait_reset_edge(t);
       do begin
@@ -1592,7 +1606,7 @@ package imd_tb_pkg;
       end while (data[0] && polls <= 1000);
       if (data[7:4] != CmdOk) tb_error($sformatf("reset tenant %0d: result %0d", t, data[7:4]));
       apb.write(RegIrqEnable, enables);
-      apb.write(apb.treg(t, RegTRingTail), 0);
+      if (write_tail) apb.write(apb.treg(t, RegTRingTail), 0);
     endtask
 
     // The inner fork keeps disable fork away from the environment's own
