@@ -1755,6 +1755,7 @@ package imd_tb_tests_pkg;
 `include "imd_tb_tests_cover.sv"
 `include "dv/tb/imd_tb_tests_report.sv"
 `include "imd_tb_tests_image.sv"
+`include "imd_tb_tests_tail.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1801,6 +1802,7 @@ package imd_tb_tests_pkg;
       "block_reset": begin test_block_reset t = new(env); test = t; end
       "tenant_reset": begin test_tenant_reset t = new(env); test = t; end
       "tenant_reset_drops": begin test_tenant_reset_drops t = new(env); test = t; end
+      "reset_old_tail": begin test_reset_old_tail t = new(env); test = t; end
       "head_wrap": begin test_head_wrap t = new(env); test = t; end
       "two_live": begin test_two_live t = new(env); test = t; end
       "refusals": begin test_refusals t = new(env); test = t; end

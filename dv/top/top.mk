@@ -130,6 +130,9 @@ $(eval $(call toptest,top_bridge_pieces,top_build_small,29,+TEST=bridge_pieces))
 $(eval $(call toptest,top_latency_ring_fail,top_build_full,48,+TEST=latency_ring_fail,1200))
 # Reports dropped in bulk by a tenant reset, with exact counts
 $(eval $(call toptest,top_tenant_reset_drops,top_build_small,58,+TEST=tenant_reset_drops))
+# Resets of a stall-mode and a truncating tenant whose tails of before the
+# reset stay in place while new segments match
+$(eval $(call toptest,top_reset_old_tail,top_build_small,63,+TEST=reset_old_tail))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
