@@ -886,8 +886,9 @@ package imd_tb_pkg;
         if (((rg.head - rg.tail) & 32'hFFFF) >= rg.size())
           tb_error($sformatf("ring: tenant %0d entry %0d written without credit (tail %0d, size %0d)", t, rg.head, rg.tail, rg.size()));
         if (b.aw_cycle < credit_from[t])
-          tb_error($sformatf("ring: tenant %0d entry %0d raised in cycle %0d, before the tail write of cycle %0d gave credit",
-                             t, rg.head, b.aw_cycle, credit_from[t]));
+          tb_error($sformatf("ring: tenant %0d entry %0d raised in cycle %0d, before %s gave credit", t, rg.head, b.aw_cycle,
+                             credit_from[t] > cycle ? "the tail write after the reset" :
+                             $sformatf("the tail write of cycle %0d", credit_from[t])));
         ring_entry(t, e, rg.head, gen, 0, '{default: 0});
         rg.head++;
       end

@@ -279,6 +279,16 @@
                env.sb.written_after_edge[Trunc] - late_written);
       if (env.sb.written_after_edge[Trunc] == late_written)
         tb_error($sformatf("old tail: no burst of tenant %0d issued before its reset was answered OKAY after it", Trunc));
+      // Entries of bursts of before the reset whose AWVALID rose after its
+      // edge, which only the old ring's next position tells apart
+      for (int t = 0; t < 2; t++) begin
+        int late = 0;
+        longint reset_at = env.sb.reset_edges[t][$];
+        foreach (env.sb.seq_old[k])
+          if (int'(k[21:16]) == t)
+            foreach (env.sb.seq_old[k][i]) if (env.sb.seq_old[k][i].aw_valid > reset_at) late++;
+        $display("old tail: tenant %0d, %0d entries of before the reset raised after its edge", t, late);
+      end
       for (int t = 0; t < 3; t++) env.check_counters(t);
     endtask
   endclass
