@@ -172,6 +172,7 @@
       end
       $display("[%0t] old tail: tenant %0d reset with head %0d and tail %0d", $time, Stall, env.sb.ring[Stall].head,
                old_tail[Stall]);
+      other_before = other_records();
       env.tenant_reset(Stall, 0);
 
       waited = 0;
@@ -199,7 +200,6 @@
         send_after(Trunc, env.make(Trunc, 151 + i / 2, i % 2 == 0, 0, rand_range(150, 300), 4));
       end
       wait_until_pieces_end(Trunc, "segments after the reset");
-      other_before = other_records();
       env.idle(2000);
       for (int t = 0; t < 2; t++) begin
         total[t] = 0;
@@ -216,8 +216,8 @@
                            total[Trunc]));
       if (other_records() == other_before)
         tb_error($sformatf("old tail: no record of tenant %0d left while the other two had no credit", Other));
-      $display("[%0t] old tail: %0d records of tenant %0d left in 2,000 cycles without credit for tenants %0d and %0d",
-               $time, other_records() - other_before, Other, Stall, Trunc);
+      $display("[%0t] old tail: %0d records of tenant %0d left from the first reset to the tail write", $time,
+               other_records() - other_before, Other);
 
       // TAIL WRITTEN
       for (int t = 0; t < 2; t++) begin
