@@ -851,7 +851,9 @@ the choice among lanes and back into a lane.
   the reset is reached once the record's own queued reports are resolved,
   as for any record. One taken after the reset is reached only after every
   report of before the reset is resolved, because the report path keeps the
-  acknowledged count it shows below the new numbering until then.
+  acknowledged count it shows below the new numbering until then. Such a
+  snapshot also counts the new reports queued before it, so the record can
+  wait for the ring credit of after the reset (``top_reset_old_tail``).
 
 Budgets
 -------

@@ -1761,9 +1761,19 @@ The reset leaves ``RegTRingTail`` as it is, like every register, and
 software restarts the ring by writing the tail to 0 after the command ends.
 The credit is ``size - (head - tail)`` modulo 2^16 after the reset as
 before, and none when ``head - tail`` is a ring size or more, so a tail of
-before the reset never gives more credit than the new ring has and no
-unread entry is overwritten. Until the tail is written, the tenant's new
-reports can wait in stall mode, or be dropped as held in truncate mode.
+before the reset never gives more credit than the new ring has. It can give
+credit before software writes the tail, for example a tail of 0 with entries
+of before the reset still unread, and the new reports then overwrite those
+entries. Software must take every ring entry of before the reset that it has
+not read as lost.
+
+Until the tail is written, the tenant's new reports can wait in stall mode,
+or be dropped as held in truncate mode. Records with ``FlagReset`` can wait
+too. A record whose segment's last piece ended after the reset takes its
+snapshot from the tenant's queued count, which includes the new reports
+queued by then, so it leaves only once they are written or dropped. Software
+must therefore write the tail after the command ends without waiting for the
+records of before the reset.
 
 Generation numbers of tenant reset are never reused while a flow context
 still holds them. A background sweep of the flow store invalidates contexts of
