@@ -316,7 +316,7 @@ nine-stage loop.
      - The reset sets the head to 0 and says nothing of the tail. With head and tail at 1,000 before the reset, the credit is either too large, overwriting unread entries, or none, stalling the tenant.
      - data loss or hang
      - The reset keeps the tail register, and software writes the tail to 0 after the command ends. While head - tail is a ring size or more the tenant has no credit, so an old tail never gives more credit than the new ring has.
-     - ``top_reset_old_tail`` (a stalling and a truncating tenant reset with the tail of before the reset left in place, no entry of the new ring written before the tail write, exact counts). The test found that the old tail can still give credit, for example a tail of 0 with unread entries, and that records of before the reset can wait for the tail write. The interface now states both.
+     - ``top_reset_old_tail`` (a stalling and a truncating tenant reset with the tail of before the reset left in place, no entry of the new ring written before the tail write, exact counts). The test showed that records of before the reset can wait for the tail write, and the credit rule lets an old tail give credit (a tail of 0 with unread entries, not tested). The interface now states both.
    * - X11
      - Entries already read from the queue for a burst whose AW has not been issued at a reset are missed by the reset's walk of the queue, and the interface counts them as dropped.
      - count mismatch
