@@ -180,6 +180,30 @@ Every one of these crossings now starts and ends in a flop on at least one
 side of each unit boundary, but the linked figures of the new RTL do not
 exist yet (see Known issues).
 
+## Gate-level simulation
+
+`make gls` maps the units of the reduced `imd_top` to ASAP7 cells one by
+one with undefined constants tied low, as the synthesis flow does, keeps the
+RAM wrappers as black boxes over the macro models of `dv/macros/`, and joins
+the units under a netlist of `imd_top`'s own logic (483,262 cells). It runs
+`top_single` on the netlist in Verilator, built without coverage from the
+cells' Liberty functions, and a reset check from X in Icarus. Both pass on
+this tree's RTL. The run is outside CI, and its times below were taken on a
+machine loaded by other jobs (load average 25 to 41 on 8 cores).
+
+| Step | Result | Wall time | Peak memory |
+| --- | --- | --- | --- |
+| netlist of the reduced `imd_top` | 483,262 cells, 55 RAM wrappers kept | 13 min | 3.0 GB |
+| `gls_reset`, Icarus from X: every control output known after reset, no port accepting in reset, a segment beat, a B beat and an R beat offered at release each served | pass, 1,691 checks, 0 errors | 8 min build, 58 min run (999 CPU seconds) | 6.4 GB |
+| `gls_single`, `top_single` on the netlist in Verilator, with the rule-memory region check on the netlist's ports | pass, 13 records, 413 ring entries, 1,595 rule-memory grants checked | 80 min build, 3 min run | 8.7 GB |
+
+The segment beat offered at release is taken 1,026 cycles later, when the
+initialization sweeps end, as the interface specifies, and the B and R beats
+and the first APB access are served in the first cycle. The full-size
+configuration has not been simulated at gate level. Each run is limited to
+`GLS_RUN_LIMIT` (3,600) CPU seconds, with a wall-clock limit of four times
+as much, like the test runs.
+
 ## Layout results
 
 `make pnr` places and routes the block unit by unit with the stock OpenROAD
@@ -234,16 +258,15 @@ these units was started.
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
 | layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner). A first run of the image unit at the reduced configuration (`imd_image_small`, 21,827 cells after synthesis, zero worst negative slack after clock-tree synthesis) was stopped in detailed routing after 1 hour 36 minutes of its first pass, which ended with 5,384 violations on a machine at a load average of about 30, to free the machine for the other checks. Every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
-| gate-level simulation | `make gls` has run on the reduced `imd_top` of the RTL before this round, without coverage, with every RAM wrapper kept as a black box over the macro models of `dv/macros/` (477,791 cells; netlist 13 minutes and 1.5 GB, each unit with undefined constants tied low as the synthesis flow does). The Icarus reset check from X (`gls_reset`, build about 7 minutes and 6.3 GB on a loaded machine) passes: every control output known after reset, no port accepting while in reset, and a segment beat, a B and an R beat offered in the first cycle after release each served (1,691 checks, 0 errors). `gls_single` on the same netlist, built in Verilator from the cells' Liberty functions (about 66 minutes and 8.6 GB), completes the test's segments and ring entries but fails on the testbench's rule-memory bound check, which reads probes that the flat netlist does not have, so it has not passed yet. Neither test has run on the current RTL. Both are outside CI |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
 | tenant reset generation | the reset generation that a segment carries is eight bits wide, so a segment still in flight at the 256th reset of its tenant after its first beat is taken for a segment of after the last reset, its reports are written and its record has no `FlagReset`; the block does not detect this (see the interface's Records across a tenant reset) |
-| ring tail after a tenant reset | software must write the tail to 0 after a tenant reset; until then the tenant has no credit and its new reports wait or are dropped. No test leaves an old tail in place |
+| ring tail after a tenant reset | software must write the tail to 0 after a tenant reset without waiting for the records of before it, because a record of before the reset whose segment ended after it can wait for the new ring's credit (`top_reset_old_tail`). A tail of before the reset can also give the new ring credit before software writes it (a tail of 0 with unread entries), and those entries are then overwritten; the interface states both, and the second case is not tested |
 | stale entries at the reset pulse | an entry of a stale piece taken in the cycle of its tenant's reset pulse is not queued and its lane counts it as dropped; no unit or top-level run has been seen to exercise that path (`lanesmoke_small` reports 0 takes meeting the pulse), and the outwalk assertion `stale_never_taken` checks takes after the pulse cycle, not an offer made in it |
 | issued bursts across a tenant reset | a ring burst counts as issued before a reset when the report path fires it, before its AW handshake, so a burst of reports of before the reset can raise AWVALID after the reset; the interface gives no bound on that delay in port cycles, and `top_tenant_reset` accepts such a burst only at the old ring's next position |
 | records beside a held tenant | the specification gives no bound on how long a free tenant's records wait beside a tenant held on the same lanes; `top_stall_shared` checks its own bound (twice the slowest record of the same segments sent alone, plus 1,000 cycles) |
-| crossbar bound | the bound of 8 x NumLanes + 3 cycles on the oldest waiting read of a lane is proved (`xbar_grant3`, `xbar_grant4`) and asserted; the bound of (k + 1) times that for a context behind k older waiting contexts is argued in the architecture, not proved, and the effect of the rotating priority lane on the read shares beside an adversary has not been measured separately from the isolation tests |
-| tests that fail only without coverage | `flowctx_epoch1` ("gap flag without a gap" at cycle 19,463, on this tree and on the tree before this round), and on the test-set branch before this round's RTL was merged `top_counters` (an unexpected report), `top_ring_fail` and `top_ring_fail_mid` ("written 1 cycles after its ring error"), fail when built with `COVERAGE=0` and pass in `make test`, which builds with coverage. Coverage changes the random initial state and the scheduling of the simulation, so there may be corner cases in the flow store, the report path or the benches that have not been found |
+| crossbar bound | the bound of 8 x NumLanes + 3 cycles on the oldest waiting read of a lane is proved (`xbar_grant2` to `xbar_grant4`). For every waiting context the proved bound is (k + 1) x (8 x NumLanes + 7) cycles from its first offer with k older contexts waiting, at 3 and 4 lanes with three contexts a lane (`xbar_ctx3`, `xbar_ctx4`, k-induction at depth 10), looser than the (k + 1) x (8 x NumLanes + 3) argued before; the tighter form was neither proved nor refuted in 3,000 s. The proofs and the assertion `ctx_grant_wait_bounded` see a context only from its first offer, so the wait of a ready context not yet offered (behind an older one on its bank half, or past the four request slots) is not covered, runs that a lane offers out of age order are not checked, twelve contexts are checked only in the rule-memory bench (the only simulation that builds the run monitor), and the effect of the rotating priority lane on the read shares beside an adversary has not been measured separately from the isolation tests |
+| seed-dependent bench faults | in Verilator the random initial state, `--x-assign unique` and the benches' `$urandom` share one generator, so a build with coverage draws other stimulus from the same seed. Two failures that showed only without coverage were faults of the benches: the flow-store bench expected a flow unpinned by the sweep of a drained slot to keep its chain when the slot became active again (fixed, with a directed case), and `top_counters` let a segment of the tenant it stops enter before a lane had found the damaged line (it now waits for the tenant to stop, so no test checks a segment admitted while a lane finds the damage). `top_ring_fail` and `top_ring_fail_mid` pass without coverage on this tree |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
 | planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 45 killed, five proved equivalent (M07, M33 and M48 with eqy, M34 and M35 from reset with PDR at reduced widths), and two waived with their reasons (M01, M15). M60 is now killed, because the architecture states that a piece takes its lane's lowest-numbered free context and the matcher bench checks it. M13 and M59 were retired because the report crossing rewrote their lines, and M67 and M68 were drawn from the same files to replace them. M35 did not finish at full widths in 3,000 s |
 | CI time | `.ci/run` was measured twice on clean clones with an empty HOME, both on this 8-core machine while eight other jobs (simulation builds, unit synthesis, a layout and gate-level builds) ran beside it at a load average of 10 to 37, so neither figure is that of an idle machine. Under `taskset -c 0,1`, on the test sets as split (commit 7ad53f9, before this round's RTL was merged), lint and elaboration took 402 s and `make test` had finished 117 of its 132 tests after 126 minutes, past the 100 minutes it must stay within; the run was left unfinished. On all cores, on the merged RTL (commit 4ca27ba), lint and elaboration took 363 s and `make test` had finished 33 of its 132 tests, none failed, 58 minutes in; it was not finished when this tree was committed. The CI set is about 13,000 to 15,000 CPU seconds on the loaded machine, which projects to roughly 25 to 30 minutes on an idle 8-core machine and 85 to 110 minutes on an idle 2-core one; that is a projection, not a measurement. The three top-level builds take about 4,000 CPU seconds and the planted-fault rebuilds about 3,000 |
