@@ -468,14 +468,16 @@ module imd_outwalk
           && (offer_q.n_reports == n_reports_q[offer_ctx_q])
           && (offer_q.n_drops == n_drops_q[offer_ctx_q]));
 
-  // No entry of a stale piece is taken after the cycle of its reset pulse
+  // No entry of a stale piece is taken after the cycle of its reset pulse.
+  // An offer made in the pulse cycle counts as stale, because stale_q only
+  // rises in the cycle after.
   logic sent_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_stale_q <= 1'b0;
     end else begin
-      sent_stale_q <= offer_valid_q && stale_q[offer_ctx_q];
+      sent_stale_q <= offer_valid_q && (stale_q[offer_ctx_q] || reset_now[offer_ctx_q]);
     end
   end
 

@@ -238,21 +238,31 @@ module tb_lanesmoke;
   lane_rpt_t take_rpt;  // offer of the cycle before, which rpt_take_i answers
   int rpt_count_of[int];  // by tenant, entries taken
   int reset_drops;  // entries whose take met their tenant's reset pulse
+  logic [Cfg.NumTenants-1:0] reset_prev;  // reset pulse of the cycle before
+  logic take_refused;  // entry of a tenant reset now or in the cycle before
+
+  assign take_refused = (rpt_o.kind == RptEntry)
+                        && (tenant_reset_i[TenIdxW'(rpt_o.tenant)]
+                            || reset_prev[TenIdxW'(rpt_o.tenant)]);
   bit trace;
 
   // The take is registered, answers the offer of the cycle before and never
   // takes the lane in two cycles running. An entry whose take meets its
   // tenant's reset pulse is not queued by the report path, so it is not
-  // counted as a report here.
+  // counted as a report here. As in the report path, an entry of a tenant is
+  // refused in the cycle of its reset pulse and in the cycle after it,
+  // because the lane chose those offers before it saw the pulse.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_en <= 1'b0;
+      reset_prev <= '0;
       rpt_take_i <= 1'b0;
       fstate_ready_i <= 1'b0;
       charge_ready_i <= 1'b0;
     end else begin
       take_en <= ($urandom_range(99) < take_pct);
-      rpt_take_i <= rpt_valid_o && take_en && !rpt_take_i;
+      reset_prev <= tenant_reset_i;
+      rpt_take_i <= rpt_valid_o && take_en && !rpt_take_i && !take_refused;
       take_rpt <= rpt_o;
       fstate_ready_i <= ($urandom_range(99) < ready_pct);
       charge_ready_i <= ($urandom_range(99) < ready_pct);
