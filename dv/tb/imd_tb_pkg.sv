@@ -1674,14 +1674,10 @@ package imd_tb_pkg;
       // First beat of a keep or length refusal, for the timing check below
       first_beat = keep_beat;
       if (r.len > SegLimit && (first_beat < 0 || SegLimit / 16 < first_beat)) first_beat = SegLimit / 16;
-      if (throttle && s.tenant < Tenants && !sb.loose[s.tenant])
-        while (sb.out_records[s.tenant] > 0 &&
-               (sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
-                blocks_held(s.tenant) + r.blocks > blk_budget[s.tenant] ||
-                pieces_held(s.tenant) + r.pieces > piece_budget[s.tenant])) begin
-          throttle_cycles[s.tenant]++;
-          @(posedge vif.clk);
-        end
+      while (budget_waits(s)) begin
+        throttle_cycles[s.tenant]++;
+        @(posedge vif.clk);
+      end
       if (held_by_release && s.tenant < Tenants && (blocks_held(s.tenant) < 0 || pieces_held(s.tenant) < 0))
         tb_error($sformatf("tenant %0d: more blocks or pieces returned than sent", s.tenant));
       if (s.tenant < Tenants) blk_sent[s.tenant] += r.blocks;
@@ -1725,6 +1721,17 @@ package imd_tb_pkg;
       if (len > StateThreshold) text = {text, $sformatf(", state: %0d", imd_ref_piece_reads(scans))};
       if (migrate) text = {text, $sformatf(", bridge: %0d", imd_ref_piece_reads(-1))};
       return text;
+    endfunction
+
+    // A segment waits in send while its tenant is over one of its budgets
+    function bit budget_waits(imd_segment s);
+      int len = s.data.size();
+      int blocks = len == 0 ? 1 : (len + 63) / 64;
+      int pieces = (len + PieceBytes - 1) / PieceBytes + (len > StateThreshold) + (len >= 64);
+      if (!throttle || s.tenant >= Tenants || sb.loose[s.tenant] || sb.out_records[s.tenant] == 0) return 0;
+      return sb.out_records[s.tenant] + 1 > rec_budget[s.tenant] ||
+             blocks_held(s.tenant) + blocks > blk_budget[s.tenant] ||
+             pieces_held(s.tenant) + pieces > piece_budget[s.tenant];
     endfunction
 
     // Held blocks and pieces, either until the record leaves or, when the
