@@ -240,6 +240,23 @@ module tb_lanesmoke;
   int reset_drops;  // entries whose take met their tenant's reset pulse
   bit trace;
 
+  // DIRECTED RESET PULSE
+  // The bench fires a tenant's reset pulse in the cycle the lane holds a
+  // chosen entry of the aimed record, either as a take arriving (aim_take)
+  // or as an offer the take would answer, and records what the pulse met.
+  int aim_tenant;  // -1 when no pulse is aimed
+  int aim_rec;
+  int aim_after;  // entries of the record queued before the pulse may fire
+  bit aim_take;
+  bit aim_fired;
+  int aim_cycle;  // cycle of the pulse
+  int aim_queued;  // entries of the record queued before the pulse
+  lane_rpt_t aim_lost[$];  // entries whose take met the pulse
+  int aim_offers[2];  // entries of the tenant on offer in the pulse cycle and the next
+  int aim_refused[2];  // of those, offers the take would have answered without the reset
+  bit aim_pulse_on;
+  int aim_hold_left;  // cycles of post-reset hold still to drive
+
   // The take is registered, answers the offer of the cycle before and never
   // takes the lane in two cycles running. An entry whose take meets its
   // tenant's reset pulse is not queued by the report path, so it is not
@@ -285,6 +302,17 @@ module tb_lanesmoke;
         if (disp_valid_i && disp_ready_o)
           $display("[%0d] dispatch rec %0d", cycle, disp_i.piece.rec);
       end
+      if (aim_fired && (cycle == aim_cycle || cycle == aim_cycle + 1)) begin
+        int k;
+        k = cycle - aim_cycle;
+        if (rpt_take_i && (k == 0) && (take_rpt.kind == RptEntry)
+            && (int'(take_rpt.tenant) == aim_tenant))
+          aim_lost.push_back(take_rpt);
+        if (rpt_valid_o && (rpt_o.kind == RptEntry) && (int'(rpt_o.tenant) == aim_tenant)) begin
+          aim_offers[k]++;
+          if (take_en && !rpt_take_i) aim_refused[k]++;
+        end
+      end
       if (rpt_take_i) begin
         int rec;
         rec = take_rpt.rec;
@@ -320,6 +348,40 @@ module tb_lanesmoke;
       if (u_dut.r1_q.valid && u_dut.u_step.path_pass) path_passes++;
       if (int'(busy_o) == NumCtx && !disp_ready_o) saw_full = 1;
       if (int'(busy_o) == NumCtx && disp_ready_o) fail("dispatch ready with every context busy");
+    end
+  end
+
+  // The pulse and the post-reset hold are driven on the falling edge, so the
+  // lane sees them at the next rising edge together with this cycle's take.
+  always @(negedge clk_i) begin
+    if (aim_pulse_on) begin
+      tenant_reset_i[aim_tenant] = 1'b0;
+      tenant_held_i[aim_tenant] = 1'b1;
+      tenant_wait_i[aim_tenant] = 1'b1;
+      aim_pulse_on = 1'b0;
+    end else if (aim_hold_left > 0) begin
+      aim_hold_left--;
+      if (aim_hold_left == 0) begin
+        tenant_held_i[aim_tenant] = 1'b0;
+        tenant_wait_i[aim_tenant] = 1'b0;
+      end
+    end else if (rst_ni && (aim_tenant >= 0) && !aim_fired) begin
+      int queued;
+      bit hit;
+      queued = got_rpt.exists(aim_rec) ? got_rpt[aim_rec].size() : 0;
+      if (aim_take)
+        hit = rpt_take_i && (take_rpt.kind == RptEntry) && (int'(take_rpt.rec) == aim_rec);
+      else
+        hit = !rpt_take_i && take_en && rpt_valid_o && (rpt_o.kind == RptEntry)
+              && (int'(rpt_o.rec) == aim_rec);
+      if (hit && (queued >= aim_after)) begin
+        tenant_reset_i[aim_tenant] = 1'b1;
+        aim_fired = 1'b1;
+        aim_cycle = cycle;
+        aim_queued = queued;
+        aim_pulse_on = 1'b1;
+        aim_hold_left = 20;
+      end
     end
   end
 
@@ -974,6 +1036,86 @@ module tb_lanesmoke;
     check_jobs(third_job);
   endtask
 
+  // A tenant's reset pulse fired in the cycle a take of an entry of its
+  // running piece reaches the lane (take), or in a cycle the entry is on
+  // offer and would be taken in the next (offer). The piece's reports
+  // queued before the pulse are written and every other one is dropped,
+  // the entry met by the pulse included. Tenant 3 runs beside it, or the
+  // piece runs alone, so that an offer refused in the pulse cycle stands
+  // again in the cycle after.
+  task automatic t_reset_pulse(int tenant, bit take, bit trunc, bit beside);
+    image_builder image = new();
+    int first_job = jobs.size();
+    int rec;
+    int n_exp;
+    int n_got;
+    string mode;
+    mode = "offer";
+    if (take) mode = "take";
+    image.add_str("a", 1);
+    image.add_str("ab", 2);
+    image.add_str("b", 3);
+    image.build(mem, 1800);
+    add_whole(image, tenant, random_text(300, "ab"), 1800, 0, trunc);
+    jobs[first_job].reset_mid = 1;
+    if (beside) add_whole(image, 3, random_text(300, "ab"), 1800, 0);
+    rec = jobs[first_job].disp.piece.rec;
+    n_exp = jobs[first_job].expect_m.size();
+    aim_lost.delete();
+    aim_offers = '{0, 0};
+    aim_refused = '{0, 0};
+    aim_fired = 1'b0;
+    aim_rec = rec;
+    aim_take = take;
+    aim_after = $urandom_range(20, 3);
+    if (n_exp < aim_after + 10) fail("reset pulse: too few reports in the aimed piece");
+    aim_tenant = tenant;
+    run_jobs(first_job, 200000);
+    while (aim_pulse_on || (aim_hold_left > 0)) @(posedge clk_i);
+    aim_tenant = -1;
+    check_jobs(first_job);
+
+    n_got = got_rpt.exists(rec) ? got_rpt[rec].size() : 0;
+    $display(
+        "reset pulse (%s, tenant %0d): pulse in cycle %0d after %0d of %0d entries, %0d takes met it, entries on offer %0d and %0d, refused %0d and %0d",
+        mode, tenant, aim_cycle, aim_queued, n_exp, aim_lost.size(),
+        aim_offers[0], aim_offers[1], aim_refused[0], aim_refused[1]);
+    if (!aim_fired) begin
+      fail("reset pulse: the aimed cycle was never reached");
+      return;
+    end
+    if (take) begin
+      if (aim_lost.size() != 1)
+        fail($sformatf("reset pulse: %0d takes met the pulse, want 1", aim_lost.size()));
+      else if (aim_lost[0].rule != RuleW'(jobs[first_job].expect_m[aim_queued].rule) ||
+               aim_lost[0].offset != off_t'(jobs[first_job].disp.piece.seg_off
+                                            + jobs[first_job].expect_m[aim_queued].e))
+        fail("reset pulse: the entry met by the pulse is not the next reference report");
+    end else begin
+      if (aim_lost.size() != 0)
+        fail($sformatf("reset pulse: %0d takes met the pulse, want 0", aim_lost.size()));
+      if (aim_refused[0] != 1) fail("reset pulse: no entry refused in the pulse cycle");
+      if (!beside && (aim_offers[1] != 1))
+        fail("reset pulse: the refused entry did not stand again in the cycle after the pulse");
+    end
+
+    // written and dropped counts from the bench's own queue and the reference
+    if (n_got != aim_queued)
+      fail($sformatf("reset pulse: %0d entries queued, %0d before the pulse", n_got, aim_queued));
+    if (got_marker.exists(rec)) begin
+      if (int'(got_marker[rec].n_reports) != aim_queued ||
+          int'(got_marker[rec].n_drops) != n_exp - aim_queued)
+        fail($sformatf(
+             "reset pulse: marker counts %0d written and %0d dropped, want %0d and %0d",
+             got_marker[rec].n_reports,
+             got_marker[rec].n_drops,
+             aim_queued,
+             n_exp - aim_queued
+             ));
+      if (got_marker[rec].trunc) fail("reset pulse: FlagTrunc for reports dropped by a reset");
+    end
+  endtask
+
   // More pieces than contexts, long enough that all are busy together
   task automatic t_busy();
     image_builder image = new();
@@ -1472,6 +1614,10 @@ module tb_lanesmoke;
     disp_i = '0;
     disp_stale_i = 1'b0;
     reset_drops = 0;
+    aim_tenant = -1;
+    aim_fired = 1'b0;
+    aim_pulse_on = 1'b0;
+    aim_hold_left = 0;
     fetch_rsp_valid_i = 1'b0;
     fetch_rsp_i = '0;
     mem = new();
@@ -1498,6 +1644,12 @@ module tb_lanesmoke;
     if (name == "all" || name == "stall") t_stall();
     if (name == "all" || name == "trunc") t_trunc();
     if (name == "all" || name == "stale") t_stale();
+    if (name == "all" || name == "reset_pulse") begin
+      t_reset_pulse(6, 1, 0, 1);
+      t_reset_pulse(7, 1, 1, 1);
+      t_reset_pulse(6, 0, 0, 0);
+      t_reset_pulse(7, 0, 1, 1);
+    end
     if (name == "all" || name == "busy") t_busy();
     if (name == "all" || name == "random") t_random();
     if (name == "all" || name == "chains") t_chains();
@@ -1508,8 +1660,8 @@ module tb_lanesmoke;
     if (name == "all" || name == "path_random") t_path_random();
 
     $display(
-        "lanesmoke %s: %0d pieces, %0d grants, %0d passes along chains, %0d cycles, %0d errors",
-        name, jobs.size(), rm_grants, path_passes, cycle, errors);
+        "lanesmoke %s: %0d pieces, %0d grants, %0d passes along chains, %0d takes met a reset pulse, %0d cycles, %0d errors",
+        name, jobs.size(), rm_grants, path_passes, reset_drops, cycle, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
