@@ -418,6 +418,7 @@ module tb_imd_report;
   logic        [NumT-1:0] reset_seen[2];  // tenant_reset one and two cycles ago
   logic        [NumT-1:0] force_reset;
   int unsigned takes_of_lane[NumL];  // reports and markers
+  int unsigned pulse_takes;  // entries whose take met their tenant's reset pulse
 
   // TAKES
   // A take is registered, so it answers the offer of the cycle before. An
@@ -442,6 +443,7 @@ module tb_imd_report;
             fail($sformatf("lane %0d: entry of tenant %0d taken in or right after its reset", l, t));
           end
           if (r.kind == RptEntry && tenant_reset[t]) begin
+            pulse_takes++;
             foreach (lanes[l].ctx_q[lanes[l].offer_ctx][i]) begin
               if (lanes[l].ctx_q[lanes[l].offer_ctx][i].kind == RptMarker) begin
                 lanes[l].ctx_q[lanes[l].offer_ctx][i].n_reports--;
@@ -964,8 +966,9 @@ module tb_imd_report;
   // or outstanding, and the tenant is reset lead cycles after the offer
   // first stands. The take must refuse it in the reset cycle and the cycle
   // after, and a take in the cycle before the reset is not queued.
-  task automatic reset_with_offer(int unsigned lead);
-    lane_rpt_t r;
+  task automatic reset_with_offer(int unsigned lead, inout int unsigned met);
+    lane_rpt_t   r;
+    int unsigned takes_before;
     drain_and_check($sformatf("reset %0d cycles after an offer, before", lead));
     draining = 1'b1;
     for (int unsigned l = 0; l < NumL; l++) begin
@@ -988,14 +991,19 @@ module tb_imd_report;
     r.status    = StOk;
     lanes[0].ctx_q[0].push_back(r);
     repeat (lead) step();
+    takes_before   = pulse_takes;
     force_reset[1] = 1'b1;
     repeat (20) step();
     for (int unsigned l = 0; l < NumL; l++) lanes[l].fixed = 1'b0;
     drain_and_check($sformatf("reset %0d cycles after an offer", lead));
+    $display("reset %0d cycles after an offer: %0d takes met the pulse", lead,
+             pulse_takes - takes_before);
+    met += pulse_takes - takes_before;
   endtask
 
   int unsigned others_before;
   int unsigned others_after;
+  int unsigned offer_met;
 
   initial begin
     host = new();
@@ -1008,6 +1016,7 @@ module tb_imd_report;
     takes_of_lane = '{default: 0};
     reset_seen    = '{default: '0};
     force_reset   = '0;
+    pulse_takes   = 0;
     err_pct       = 0;
     dma_ready_pct = 80;
     gen_rate      = 30;
@@ -1098,7 +1107,9 @@ module tb_imd_report;
     lane_rate(2);
 
     // a reset with nothing pending while a report of the tenant is on offer
-    for (int unsigned lead = 0; lead < 3; lead++) reset_with_offer(lead);
+    offer_met = 0;
+    for (int unsigned lead = 0; lead < 3; lead++) reset_with_offer(lead, offer_met);
+    if (offer_met == 0) fail("no take of the standing offer met the tenant's reset pulse");
     dma_ready_pct = 80;
 
     // reset in mid-traffic
@@ -1116,8 +1127,9 @@ module tb_imd_report;
     if (host.written < 2000 || pend_count < 200) begin
       fail($sformatf("too little traffic: %0d written, %0d markers", host.written, pend_count));
     end
-    $display("written %0d, dropped %0d, markers %0d, queued reports dropped %0d, count pulses %0d, held cycles t0 %0d",
-             host.written, host.dropped, pend_count, drop_msgs, count_pulses, held_cycles[0]);
+    $display("written %0d, dropped %0d, markers %0d, queued reports dropped %0d, count pulses %0d, held cycles t0 %0d, takes met a reset pulse %0d",
+             host.written, host.dropped, pend_count, drop_msgs, count_pulses, held_cycles[0],
+             pulse_takes);
     if (drop_msgs == 0) fail("no queued report dropped");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
