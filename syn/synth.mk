@@ -52,11 +52,12 @@ $(SYNTH_TOP)/timing.rpt: $(SYNTH_TOP)/imd_top.v $(foreach u,$(SYNTH_UNITS),$(cal
 
 # PORT BUDGETS
 # The linked run writes a budget file for every unit. make synth-budget
-# copies them into syn/synth/budget/, where the unit runs of make synth and
+# replaces syn/synth/budget/ with them, where the unit runs of make synth and
 # the layout SDC read them.
 synth-budget: $(SYNTH_TOP)/timing.rpt
 	@ls $(SYNTH_TOP)/budget/*.tcl > /dev/null
 	@mkdir -p syn/synth/budget
+	rm -f syn/synth/budget/*.tcl
 	cp $(SYNTH_TOP)/budget/*.tcl syn/synth/budget/
 
 # A unit netlist depends on the content of its own sources and imd_pkg

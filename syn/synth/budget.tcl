@@ -1,6 +1,7 @@
 # Sets the port delays of a budget file of syn/synth/budget/ on the current
-# design. An input bit takes its figure as its maximum input delay, and an
-# output bit the rest of the period as its maximum output delay. Bits past
+# design. An input bit takes its figure as its maximum input delay and its
+# transition as its input transition, and an output bit the rest of the
+# period as its maximum output delay and its load as its pin load. Bits past
 # the width of a reduced build are skipped, but a port the design lacks
 # stops the run, because its budget file is then out of date.
 proc imd_port_budget {file_name period} {
@@ -10,7 +11,11 @@ proc imd_port_budget {file_name period} {
     if {[regexp {^\s*(#|$)} $line]} {
       continue
     }
-    lassign $line direction port low high arrival
+    if {[llength $line] != 6} {
+      close $budget
+      error "$file_name: unparsed line: $line"
+    }
+    lassign $line direction port low high arrival extra
     if {$low eq "-"} {
       set names [list $port]
     } else {
@@ -29,8 +34,10 @@ proc imd_port_budget {file_name period} {
     }
     if {$direction eq "input"} {
       set_input_delay -max $arrival -clock clk $ports
+      set_input_transition $extra $ports
     } elseif {$direction eq "output"} {
       set_output_delay -max [expr {$period - $arrival}] -clock clk $ports
+      set_load -pin_load $extra $ports
     } else {
       close $budget
       error "$file_name: unparsed line: $line"

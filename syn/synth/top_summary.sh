@@ -34,6 +34,7 @@ ngroup=$(field "failing groups")
 ncross=$(field "unit crossing endpoints")
 wcross=$(field "worst crossing slack")
 ncgroup=$(field "crossing groups")
+nchain=$(field "unit chains")
 glue=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
 [ -n "$glue" ] || fail "no cell count in $stat"
 
@@ -47,11 +48,13 @@ echo "worst setup slack      $wns ps"
 echo "total negative slack   $tns ps"
 echo "failing endpoints      $nfail in $ngroup registers or macros"
 echo "crossing endpoints     $ncross, worst slack $wcross ps in $ncgroup registers or macros"
+echo "unit chains crossed    $nchain"
 echo "-- failing paths"
 sed -n '/^failing groups/,/^unit crossing endpoints/p' "$timing" | sed '1d;$d'
 echo "-- paths between units"
-sed -n '/^crossing groups/,/^end of report/p' "$timing" | sed '1d' \
-  | sed -n '/^slack_ps/,/^Startpoint/p' | sed '$d'
+sed -n '/^crossing groups/,/^unit chains/p' "$timing" | sed '1d;$d'
+echo "-- paths between units by the units they cross"
+sed -n '/^unit chains/,/^Startpoint/p' "$timing" | sed '1d;$d'
 
 if awk -v s="$wns" 'BEGIN { exit !(s < 0) }'; then
   fail "negative setup slack $wns ps"
