@@ -140,45 +140,68 @@ netlist before the link. Paths between units are taken as every path through
 a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
 summarizes `build/synth/imd_top/timing.rpt`.
 
-The rows below and the whole-block figures come from one run of `make synth`
-on the RTL before this round (commit 9874671, whose synthesized RTL equals
-that of commit ebd9360), except the rows of `imd_ingress` and `imd_flowctx`,
-which come from the unit runs of `make synth` on the front-end change alone
-(commit 0d6a339). The report path, the lanes, the rule memory and the
-completion unit changed this round and have not been synthesized again, and
-`make synth` has not linked the current RTL. The earlier run took about 2
-hours 40 minutes with four units at a time on a loaded machine, and its link
-of 2,865,474 leaf cells took about 13 minutes and 11.3 GB.
+The unit rows below come from the unit runs of `make synth` on this tree's
+RTL (commit 3fee777, whose synthesized RTL equals this tree's, because the
+later changes are assertions and a monitor that synthesis does not read).
+The units ran three at a time at low priority on a loaded machine, from about
+1 to 2 hours each. `imd_image` was still in ABC's technology mapping after
+about 90 minutes when this tree was committed, so its row gives the RTL before
+this round (commit 9874671). `imd_sched` is unchanged in its own logic, but
+misses alone by 78.3 ps at 7 endpoints, a single unbuffered stage of
+high fanout from `pick_head_q[0]` to `fl_push_entry` inside the unit (it met
+with +137.1 ps before this round).
 
 | Unit | Cells | Area (um2, with macros) | Worst slack, unit alone |
 | --- | --- | --- | --- |
-| `imd_sched` | 86,403 | 27,690 | +137.1 ps |
-| `imd_cpl` | 35,888 | 16,137 | +454.3 ps |
-| `imd_ingress` | 66,699 | | +82.0 ps |
-| `imd_report` | 147,275 | 27,273 | +67.5 ps |
-| `imd_flowctx` | 46,452 | | +703.9 ps |
-| `imd_lane` (one of 16) | 106,112 | 15,284 | +204.6 ps |
+| `imd_sched` | 88,032 | 30,050 | -78.3 ps |
+| `imd_cpl` | 37,298 | 16,200 | +461.4 ps |
+| `imd_ingress` | 67,207 | 11,427 | +46.1 ps |
+| `imd_report` | 148,554 | 27,444 | +90.4 ps |
+| `imd_flowctx` | 46,452 | 88,544 | +703.9 ps |
+| `imd_lane` (one of 16) | 109,549 | 15,766 | +418.7 ps |
 | `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps |
 | `imd_segbuf` | 86,702 | 36,453 | +645.2 ps |
 | `imd_dma` | 2,636 | 376 | +1,159.2 ps |
-| `imd_rulemem` | 305,619 | 214,807 | +693.9 ps |
-| `imd_image` | 115,059 | 14,906 | +655.8 ps |
-| `imd_top`, units linked | 2,865,474 | | -670.5 ps |
+| `imd_rulemem` | 302,255 | 214,737 | +680.9 ps |
+| `imd_image` (RTL before this round) | 115,059 | 14,906 | +655.8 ps |
 
 The unit runs constrain each port to a fifth of the period outside the
-unit. On the RTL before this round, the linked block failed at 4,707
-endpoints in 12 groups of registers, all on paths between units:
+unit. `make synth` has not linked this tree, because `imd_image` had no
+netlist yet. The STA script of its link was run with `imd_image` and
+`imd_ingress` as black boxes on the nine other netlists (2,758,855 leaf
+cells, 26 minutes, 12.4 GB). That partial link is not a `make synth` result,
+and it misses every path through those two units, but it times the two
+crossings registered this round:
 
-| Path between units | Worst slack | Endpoints | Change this round |
-| --- | --- | --- | --- |
-| output walker of one lane, report collection (`imd_report_take`), output walkers of every lane | -670.5 ps | 3,072 report counts, 432 phases, 768 list indices, 192 marker flags | the lane offers from a register and the take is registered |
-| output walker, report collection registers (take, charge, mask, refill) | -665.6 ps | 154 | the same |
-| lane context, crossbar accept and lane-done registers of the rule memory | -228.2 ps | 80 | the lane's requests reach the crossbar from a register |
-| flow store, ingress piece admission, flow store RAM write data | -25.8 ps | 9 | the flow store asks a cycle earlier and ingress answers from a flop |
+| Path between units | Partial link, this tree | Linked block before this round |
+| --- | --- | --- |
+| report collection: take register of `imd_report_take` to the output walkers of every lane | +717.6 ps | -670.5 ps (one loop, offer to take to walker) |
+| report collection: lane offer registers to `imd_report_take` | at least +1,590.9 ps (not among the 100,000 worst endpoints) | the same loop |
+| lane requests to the crossbar's accept and lane-done registers | +1,165.8 ps | -228.2 ps |
+| flow store, ingress piece admission, flow store | not timed (`imd_ingress` a black box) | -25.8 ps |
+| `bridge_ask` to `bridge_grant` in ingress | not timed (`imd_ingress` a black box) | not listed |
+| scheduler's dispatch register, the stale compare of `imd_top` (piece generation against `tenant_rgen`), every lane's output walker | -954.3 ps, 768 endpoints (and -942.0 to -881.8 ps into three other walker registers) | not present |
+| scheduler's dispatch register to the lanes' context phase registers | -204.7 ps, 576 endpoints | not listed |
 
-Every one of these crossings now starts and ends in a flop on at least one
-side of each unit boundary, but the linked figures of the new RTL do not
-exist yet (see Known issues).
+The partial link fails at 1,059 endpoints in 7 groups. The worst path is new
+this round: one dispatch register of the scheduler drives all 16 lanes
+through an unbuffered stage of 849.5 ps, and the compare of the piece's reset
+generation added for the tenant reset follows it in the same cycle. It is
+listed in Known issues with the fix we intend.
+
+Port budgets compose by one rule. `make synth-budget` budgets every port bit
+between units from the full link at its latest arrival plus half the worst
+slack through it (a negative slack counts as zero), inputs rounded up and
+outputs down to 10 ps, with the transition at an input's loads and the load
+outside the unit of an output. A driver within its output budget then reaches
+every load no later than the load's input budget, because the driver's slack
+is at most that of any path through it, so a unit that meets its budget in
+its own run and in its layout also meets in the block while the glue of
+`imd_top` is unchanged. The unit runs of `make synth` and the layout SDC read
+a unit's budget file in `syn/synth/budget/` where one exists. No budget file
+exists yet, because the full link of this tree has not been made, and the
+linked run stays the judge, because wires and buffering after placement are
+not in the budgets.
 
 ## Gate-level simulation
 
@@ -251,8 +274,8 @@ these units was started.
 
 | Item | Reason |
 | --- | --- |
-| whole-block timing | `make synth` has not been run on the current RTL. On the RTL before this round the linked block missed 2.222 ns by 670.5 ps, all on paths between units: the report collection loop (-670.5 ps), the lane contexts into the crossbar's accept registers (-228.2 ps) and the flow store through the ingress piece admission back into the flow store (-25.8 ps). All three crossings are now registered, and `imd_ingress` alone meets the flat port budget (+82.0 ps, was -145.7 ps), but no linked figure exists yet for the new crossings. Address nets of up to 48 macro pins are unbuffered before placement |
-| port budgets | the rule that composes the unit budgets from the linked run is built (`make synth-budget`), but its budget files come from a linked run of the current RTL, which has not been made, so the unit runs and the layout still use a fifth of the period on every port |
+| whole-block timing | `make synth` has not linked this tree, because the unit run of `imd_image` had not finished. In a partial link with `imd_image` and `imd_ingress` as black boxes, the report collection (+717.6 ps) and the crossbar requests (+1,165.8 ps) meet, but the block fails at 1,059 endpoints, worst -954.3 ps, from the scheduler's dispatch register through `imd_top`'s compare of the piece's reset generation into every lane's output walker. We intend to compute the stale bit in the scheduler's stage before the dispatch register, counting a reset pulse of that cycle, carry it in the register, and give each group of lanes its own copy of the register, so that no net drives all 16 lanes. The flow store and ingress crossing and `bridge_ask` to `bridge_grant` have no linked figure on this tree. `imd_sched` alone misses by 78.3 ps inside the unit. Address nets of up to 48 macro pins are unbuffered before placement |
+| port budgets | the rule that composes the unit budgets from the linked run is built (`make synth-budget`, with each input's transition and each output's load from the linked run besides its time), but its budget files come from a full link of this tree, which has not been made, so the unit runs and the layout still use a fifth of the period on every port |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays near 7.3 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
