@@ -143,10 +143,9 @@ summarizes `build/synth/imd_top/timing.rpt`.
 The unit rows below come from the unit runs of `make synth` on this tree's
 RTL (commit 3fee777, whose synthesized RTL equals this tree's, because the
 later changes are assertions and a monitor that synthesis does not read).
-The units ran three at a time at low priority on a loaded machine, from about
-1 to 2 hours each. `imd_image` was still in ABC's technology mapping after
-about 90 minutes when this tree was committed, so its row gives the RTL before
-this round (commit 9874671). `imd_sched` is unchanged in its own logic, but
+The units ran three at a time at low priority on a loaded machine, from
+about 1 to 2.5 hours each, `imd_image` the longest, in ABC's technology
+mapping. `imd_sched` is unchanged in its own logic, but
 misses alone by 78.3 ps at 7 endpoints, a single unbuffered stage of
 high fanout from `pick_head_q[0]` to `fl_push_entry` inside the unit (it met
 with +137.1 ps before this round).
@@ -163,31 +162,33 @@ with +137.1 ps before this round).
 | `imd_segbuf` | 86,702 | 36,453 | +645.2 ps |
 | `imd_dma` | 2,636 | 376 | +1,159.2 ps |
 | `imd_rulemem` | 302,255 | 214,737 | +680.9 ps |
-| `imd_image` (RTL before this round) | 115,059 | 14,906 | +655.8 ps |
+| `imd_image` | 115,059 | 14,906 | +655.8 ps |
 
 The unit runs constrain each port to a fifth of the period outside the
-unit. `make synth` has not linked this tree, because `imd_image` had no
-netlist yet. The STA script of its link was run with `imd_image` and
-`imd_ingress` as black boxes on the nine other netlists (2,758,855 leaf
-cells, 26 minutes, 12.4 GB). That partial link is not a `make synth` result,
-and it misses every path through those two units, but it times the two
-crossings registered this round:
+unit. `make synth` (its link step, with `SYNTH_PATHS=100000`) then linked
+the eleven netlists of this tree's RTL: 2,941,119 leaf cells, 53 minutes and
+13.3 GB on a loaded machine. The block misses 2.222 ns by 954.3 ps at 1,195
+endpoints in 9 groups of registers:
 
-| Path between units | Partial link, this tree | Linked block before this round |
+| Path between units | Linked block, this tree | Linked block before this round |
 | --- | --- | --- |
 | report collection: take register of `imd_report_take` to the output walkers of every lane | +717.6 ps | -670.5 ps (one loop, offer to take to walker) |
-| report collection: lane offer registers to `imd_report_take` | at least +1,590.9 ps (not among the 100,000 worst endpoints) | the same loop |
+| report collection: lane offer registers to `imd_report_take` | not among the 100,000 worst endpoints of paths between units | the same loop |
 | lane requests to the crossbar's accept and lane-done registers | +1,165.8 ps | -228.2 ps |
-| flow store, ingress piece admission, flow store | not timed (`imd_ingress` a black box) | -25.8 ps |
-| `bridge_ask` to `bridge_grant` in ingress | not timed (`imd_ingress` a black box) | not listed |
+| flow store to ingress, and ingress to the flow store | +1,285.5 ps and +635.3 ps, no path from the flow store through ingress back into it | -25.8 ps (flow store, piece admission, flow store) |
+| `bridge_ask` to `bridge_grant` in ingress | registered; `bridge_grant_o` meets with +576.9 ps | not listed |
 | scheduler's dispatch register, the stale compare of `imd_top` (piece generation against `tenant_rgen`), every lane's output walker | -954.3 ps, 768 endpoints (and -942.0 to -881.8 ps into three other walker registers) | not present |
-| scheduler's dispatch register to the lanes' context phase registers | -204.7 ps, 576 endpoints | not listed |
+| scheduler's dispatch register to the lanes' context phase and status registers | -204.7 ps and -71.1 ps | not listed |
+| tenant reset pulse of the image unit to the take and charge registers of `imd_report_take` | -44.0 ps and -43.0 ps | not present |
+| inside `imd_sched`, `pick_head_q` to `fl_push_entry` | -78.3 ps | met |
 
-The partial link fails at 1,059 endpoints in 7 groups. The worst path is new
-this round: one dispatch register of the scheduler drives all 16 lanes
-through an unbuffered stage of 849.5 ps, and the compare of the piece's reset
-generation added for the tenant reset follows it in the same cycle. It is
-listed in Known issues with the fix we intend.
+So the report collection, the crossbar requests and the flow store and
+ingress crossing meet, and the block fails on paths that this round's
+tenant reset added or lengthened: one dispatch register of the scheduler
+drives all 16 lanes through an unbuffered stage of 849.5 ps, the compare of
+the piece's reset generation follows it in the same cycle, and the take
+refuses a reset tenant's entries in the cycle of the pulse. They are listed
+in Known issues with the fix we intend.
 
 Port budgets compose by one rule. `make synth-budget` budgets every port bit
 between units from the full link at its latest arrival plus half the worst
@@ -198,9 +199,9 @@ every load no later than the load's input budget, because the driver's slack
 is at most that of any path through it, so a unit that meets its budget in
 its own run and in its layout also meets in the block while the glue of
 `imd_top` is unchanged. The unit runs of `make synth` and the layout SDC read
-a unit's budget file in `syn/synth/budget/` where one exists. No budget file
-exists yet, because the full link of this tree has not been made, and the
-linked run stays the judge, because wires and buffering after placement are
+a unit's budget file in `syn/synth/budget/` where one exists. The full link of
+this tree wrote the budget files, but they are not committed, because the
+units have not been timed against them yet, and the linked run stays the judge, because wires and buffering after placement are
 not in the budgets.
 
 ## Gate-level simulation
@@ -274,8 +275,8 @@ these units was started.
 
 | Item | Reason |
 | --- | --- |
-| whole-block timing | `make synth` has not linked this tree, because the unit run of `imd_image` had not finished. In a partial link with `imd_image` and `imd_ingress` as black boxes, the report collection (+717.6 ps) and the crossbar requests (+1,165.8 ps) meet, but the block fails at 1,059 endpoints, worst -954.3 ps, from the scheduler's dispatch register through `imd_top`'s compare of the piece's reset generation into every lane's output walker. We intend to compute the stale bit in the scheduler's stage before the dispatch register, counting a reset pulse of that cycle, carry it in the register, and give each group of lanes its own copy of the register, so that no net drives all 16 lanes. The flow store and ingress crossing and `bridge_ask` to `bridge_grant` have no linked figure on this tree. `imd_sched` alone misses by 78.3 ps inside the unit. Address nets of up to 48 macro pins are unbuffered before placement |
-| port budgets | the rule that composes the unit budgets from the linked run is built (`make synth-budget`, with each input's transition and each output's load from the linked run besides its time), but its budget files come from a full link of this tree, which has not been made, so the unit runs and the layout still use a fifth of the period on every port |
+| whole-block timing | `make synth` links this tree at -954.3 ps (1,195 endpoints). The report collection (+717.6 ps), the crossbar requests (+1,165.8 ps) and the flow store and ingress crossing (+635.3 ps) meet, but the scheduler's dispatch register drives all 16 lanes unbuffered and `imd_top`'s compare of the piece's reset generation follows it (-954.3 ps into the output walkers, -204.7 ps into the context phases), the image unit's tenant reset pulse reaches the take registers of the report path in one cycle (-44.0 ps), and `imd_sched` misses inside the unit (-78.3 ps). We intend to compute the stale bit in the scheduler's stage before the dispatch register, counting a reset pulse of that cycle, carry it in the register, give each group of lanes its own copy of the register, and register the reset pulse before the take. Address nets of up to 48 macro pins are unbuffered before placement |
+| port budgets | the rule that composes the unit budgets from the linked run is built (`make synth-budget`, with each input's transition and each output's load from the linked run besides its time), and the full link of this tree wrote the budget files, but they are not committed and the units have not been timed against them, so the unit runs and the layout still use a fifth of the period on every port |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays near 7.3 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
@@ -292,7 +293,7 @@ these units was started.
 | seed-dependent bench faults | in Verilator the random initial state, `--x-assign unique` and the benches' `$urandom` share one generator, so a build with coverage draws other stimulus from the same seed. Two failures that showed only without coverage were faults of the benches: the flow-store bench expected a flow unpinned by the sweep of a drained slot to keep its chain when the slot became active again (fixed, with a directed case), and `top_counters` let a segment of the tenant it stops enter before a lane had found the damaged line (it now waits for the tenant to stop, so no test checks a segment admitted while a lane finds the damage). `top_ring_fail` and `top_ring_fail_mid` pass without coverage on this tree |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
 | planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 45 killed, five proved equivalent (M07, M33 and M48 with eqy, M34 and M35 from reset with PDR at reduced widths), and two waived with their reasons (M01, M15). M60 is now killed, because the architecture states that a piece takes its lane's lowest-numbered free context and the matcher bench checks it. M13 and M59 were retired because the report crossing rewrote their lines, and M67 and M68 were drawn from the same files to replace them. M35 did not finish at full widths in 3,000 s |
-| CI time | `.ci/run` was measured twice on clean clones with an empty HOME, both on this 8-core machine while eight other jobs (simulation builds, unit synthesis, a layout and gate-level builds) ran beside it at a load average of 10 to 37, so neither figure is that of an idle machine. Under `taskset -c 0,1`, on the test sets as split (commit 7ad53f9, before this round's RTL was merged), lint and elaboration took 402 s and `make test` had finished 117 of its 132 tests after 126 minutes, past the 100 minutes it must stay within; the run was left unfinished. On all cores, on the merged RTL (commit 4ca27ba), lint and elaboration took 363 s and `make test` had finished 33 of its 132 tests, none failed, 58 minutes in; it was not finished when this tree was committed. The CI set is about 13,000 to 15,000 CPU seconds on the loaded machine, which projects to roughly 25 to 30 minutes on an idle 8-core machine and 85 to 110 minutes on an idle 2-core one; that is a projection, not a measurement. The three top-level builds take about 4,000 CPU seconds and the planted-fault rebuilds about 3,000 |
+| CI time | `.ci/run` is over both of its time targets. On a clean clone of this tree with an empty HOME, on all 8 cores, with only the full link of `make synth` beside it at the lowest priority, it took 64 minutes 57 seconds (lint and elaboration 236 s, `make test` 3,535 s, coverage 7 s, formal 113 s, the planted faults finished within `make test`'s time), 361 CPU minutes of user time and 26 of system time, and passed: every test, 98.5% of lines and 97.8% of branches with every cover point hit, every proof, and 45 of 52 planted faults killed with the rest equivalent or waived as in the table. Under `taskset -c 0,1`, on a clean clone of commit 3fee777 (the test sets of this tree less `top_reset_old_tail`), while other jobs at the lowest priority loaded the other six cores (load average 15 to 40), lint and elaboration took 244 s and `make test` had finished 94 of its tests, none failed, after 124 minutes, when the run was stopped. Its planted-fault stage had already failed: it waits at most 7,200 s for the unmutated run of each fault's test to pass, and those runs had not been reached, and the two faults on top-level tests ran into their 3,600 s wall-clock limit. The 94 tests took 5,438 CPU seconds, 4,591 of them in top-level tests (`top_latency` 413 s, `top_epoch_random` 263 s, `top_full_smoke` 251 s, `top_trunc_lists` 222 s). A run on two cores therefore needs both a smaller CI set and a planted-fault stage that does not wait on `make test` |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve on the eight-stage loop, because the loop model gives 13.4 reads per cycle with eight (design review R1 and F12) |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
