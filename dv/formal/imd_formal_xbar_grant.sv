@@ -1,21 +1,22 @@
-// Proof harness of the request crossbar's grant bound, with free offers and spaced write holds.
+// Proof harness of the request crossbar's grant bounds, with free offers and spaced write holds.
 module imd_formal_xbar_grant
   import imd_pkg::*;
 #(
-    parameter int unsigned NumLanes = 3
+    parameter int unsigned NumLanes = 3,
+    parameter int unsigned NumCtx   = 2
 ) (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       valid_i     [NumLanes][CandPerLane],
-    input logic [1:0] half_i      [NumLanes][CandPerLane],
-    input logic       ctx_i       [NumLanes][CandPerLane],
-    input logic [1:0] hold_half_i,
-    input logic       hold_valid_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       valid_i     [NumLanes][CandPerLane],
+    input logic [                1:0] half_i      [NumLanes][CandPerLane],
+    input logic [$clog2(NumCtx)-1:0]  ctx_i       [NumLanes][CandPerLane],
+    input logic [                1:0] hold_half_i,
+    input logic                       hold_valid_i
 );
 
   localparam imd_cfg_t Cfg = '{
       NumLanes: NumLanes,
-      NumCtx: 2,
+      NumCtx: NumCtx,
       NumBanks: 2,
       NumTenants: 2,
       NumFlows: 16,
@@ -44,7 +45,7 @@ module imd_formal_xbar_grant
 
   // LANE SIDE
   // Only the fields that decide grants are free. A lane offers at most one
-  // candidate per half, and contexts 0 and 1 are the ones watched.
+  // candidate per half, and contexts 0 to NumCtx - 1 are the ones watched.
   rm_req_t req[NumLanes][CandPerLane];
 
   always_comb begin
@@ -62,6 +63,9 @@ module imd_formal_xbar_grant
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     for (genvar c = 0; c < CandPerLane; c++) begin : g_cand
+      always_comb begin
+        assume (!valid_i[l][c] || (32'(ctx_i[l][c]) < NumCtx));
+      end
       for (genvar d = c + 1; d < CandPerLane; d++) begin : g_pair
         always_comb begin
           assume (!(valid_i[l][c] && valid_i[l][d] && (half_i[l][c] == half_i[l][d])));
