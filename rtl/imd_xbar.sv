@@ -493,8 +493,7 @@ module imd_xbar
   // offered as candidate 0 within OfferGap cycles of taking the lead, and so
   // is granted within CtxWaitStep cycles. A context that found k older runs
   // open in its lane is therefore granted within (k + 1) x CtxWaitStep
-  // cycles. Only the proofs of that bound read this block in formal, because
-  // it adds state to every lane.
+  // cycles.
   localparam int unsigned CtxWaitStep = PriorityCycles * NumLanes + OfferGap + 3;
   localparam int unsigned CtxWaitMax = Cfg.NumCtx * CtxWaitStep;
   localparam int unsigned CtxWaitW = $clog2(CtxWaitMax + 2);
