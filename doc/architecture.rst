@@ -603,10 +603,22 @@ next pointer instead.
   so no limit can be overrun by a stale view.
 - In the second cycle the piece, its start state and its next pointer come
   back, the head moves on and the slot base and limit are merged in. The
+  piece's reset generation is compared with its tenant's current one, and a
+  reset pulse of the tenant in this cycle also makes the piece stale. The
   lane is chosen in the same cycle from the lanes' busy counts and
   registered.
 - In the third cycle the piece is offered to that lane. Only a dispatch can
   fill a lane, so the lane is still ready.
+
+The dispatch register and its stale bit are kept once per lane, and every
+copy loads the merged piece. One register driving the dispatch inputs of all
+16 lanes missed 2.222 ns by 954.3 ps in the linked block, most of it in its
+first, unbuffered stage. Synthesis merges registers with equal inputs, so
+each copy also loads in one cycle of its own after reset, taken from a chain
+of boot bits. Only the copy of the lane with ``disp_valid_o`` high matters.
+The freed entry goes to the free list from a copy of the registered head
+address as well, because the address itself drives every macro of the three
+stores.
 
 The tenant choice and the lane choice are balanced trees of compare and
 select nodes, six levels for 64 tenants with a two-bit key (below the
@@ -753,18 +765,29 @@ the choice among lanes and back into a lane.
   cycle before a ring change, so no entry is taken that the lanes should
   have dropped.
 - A piece is stale when its tenant has been reset since the piece was
-  admitted. Ingress stamps every piece with its tenant's reset generation,
-  and ``imd_top`` compares it with the tenant's current generation beside
-  each dispatch (``disp_stale``). The walker keeps a stale bit per context,
-  set at dispatch from that comparison and set when the tenant's reset pulse
-  comes while the piece runs, including the cycle of its dispatch. A stale
+  admitted. Ingress stamps every piece with its tenant's reset generation
+  and moves the generation on in the cycle after each reset pulse. The
+  scheduler compares the piece's generation with the tenant's in the cycle
+  before the dispatch, adds a reset pulse of that cycle, and registers the
+  result beside the dispatch (``disp_stale``). The lane adds a pulse in the
+  cycle of the dispatch itself, and the walker keeps a stale bit per
+  context, set at dispatch from these and set when the tenant's reset pulse
+  comes while the piece runs. A pulse in any cycle up to the dispatch
+  therefore makes the piece stale, as a comparison in the dispatch cycle
+  would. A stale
   context drops and counts its reports as a context of a ring-off tenant
   does, in either mode and without ``FlagTrunc``, and its marker still goes
   to the report path, so the record can leave.
-- No report of a stale piece reaches the report queue. The take refuses
-  every entry of a tenant in the cycle of its reset pulse and in the cycle
-  after it, whatever is pending, because the offers of those two cycles were
-  chosen before the lanes saw the pulse. The second cycle is covered by the
+- No report of a stale piece reaches the report queue. The offers of the
+  cycle of a tenant's reset pulse and of the cycle after it were chosen
+  before the lanes saw the pulse, so no entry of the tenant chosen in those
+  two cycles is kept. The take registers the pulse per lane, and an entry
+  chosen in the pulse cycle has its take held back in the next cycle. The
+  report path neither queues it nor charges it, and its lane, which sees no
+  take, treats it as a refused offer and drops and counts it with the rest
+  of its stale output. The take is voided rather than refused in the lane
+  choice, because the pulse on the path through the choice missed 2.222 ns
+  by 44.0 ps in the linked block. The second cycle is covered by the
   post-reset hold, which starts in the cycle after the pulse in every case
   and refuses the tenant's entries while it lasts. An entry taken in the
   cycle before the pulse is still in the take register during the pulse. The

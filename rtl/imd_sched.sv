@@ -9,6 +9,8 @@ module imd_sched
     output logic                              init_done_o,
     input  tenant_cfg_t                       tenant_cfg_i       [Cfg.NumTenants],
     input  logic         [Cfg.NumTenants-1:0] tenant_stop_i,
+    input  logic         [Cfg.NumTenants-1:0] tenant_reset_i,
+    input  rgen_t                             tenant_rgen_i      [Cfg.NumTenants],
     input  slot_info_t                        slot_info_i        [Cfg.NumTenants][2],
     // from the flow store
     input  logic                              sp_valid_i,
@@ -20,6 +22,7 @@ module imd_sched
     // to the lanes
     output logic                              disp_valid_o       [  Cfg.NumLanes],
     output dispatch_t                         disp_o             [  Cfg.NumLanes],
+    output logic                              disp_stale_o       [  Cfg.NumLanes],
     input  logic                              disp_ready_i       [  Cfg.NumLanes],
     input  logic         [            CtxW:0] lane_busy_i        [  Cfg.NumLanes],
     input  logic                              charge_valid_i     [  Cfg.NumLanes],
@@ -316,6 +319,7 @@ module imd_sched
   logic                 pick_valid_q;  // tenant chosen, head address registered
   logic   [TenIdxW-1:0] pick_idx_q;
   entry_t               pick_head_q;
+  entry_t               pick_entry_q;  // copy of pick_head_q off the macro pins
   logic                 deq_valid;  // A: entry read
   logic   [TenIdxW-1:0] deq_tenant;
   logic                 stage_b_q;  // B: data back, merged
@@ -552,15 +556,22 @@ module imd_sched
   assign pick_head_next = !pick_head.moving ? pick_head.entry
                         : fwd_valid_q ? fwd_entry_q : next_rdata;
 
+  // The head address drives every macro of the three stores, so the entry
+  // that goes on to the free list is taken from a copy. The copy loads only
+  // with a valid choice, which keeps synthesis from merging it back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_idx_q   <= '0;
       pick_head_q  <= '0;
+      pick_entry_q <= '0;
     end else begin
       pick_valid_q <= pick_valid;
       pick_idx_q   <= pick_idx;
       pick_head_q  <= pick_head_next;
+      if (pick_valid) begin
+        pick_entry_q <= pick_head_next;
+      end
     end
   end
 
@@ -625,9 +636,13 @@ module imd_sched
   end
 
   // DISPATCH OUTPUT
+  // A piece is stale when its tenant was reset after its admission. The
+  // generation seen here counts every reset pulse up to the cycle before, so
+  // a pulse of this cycle is added. The lane adds a pulse in the cycle of
+  // the dispatch itself.
   logic      out_valid_q;
-  dispatch_t out_q;
   dispatch_t merged;
+  logic      merged_stale;
   logic      piece_slot;
 
   always_comb begin
@@ -639,6 +654,8 @@ module imd_sched
     merged.base        = slot_info_i[stage_b_tenant_q][piece_slot].base;
     merged.limit       = slot_info_i[stage_b_tenant_q][piece_slot].limit;
     merged.trunc       = tenant_cfg_i[stage_b_tenant_q].trunc;
+    merged_stale       = (piece_rdata.rgen != tenant_rgen_i[stage_b_tenant_q])
+                      || tenant_reset_i[stage_b_tenant_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -647,25 +664,47 @@ module imd_sched
       stage_b_tenant_q <= '0;
       stage_b_entry_q  <= '0;
       out_valid_q      <= 1'b0;
-      out_q            <= '0;
     end else begin
       stage_b_q <= deq_valid;
       if (deq_valid) begin
         stage_b_tenant_q <= deq_tenant;
-        stage_b_entry_q  <= pick_head_q;
+        stage_b_entry_q  <= pick_entry_q;
       end
       out_valid_q <= stage_b_q;
-      if (stage_b_q) begin
-        out_q <= merged;
-      end
     end
   end
 
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      disp_valid_o[l] = out_valid_q && (lane_pick_q == LaneIdxW'(l));
-      disp_o[l]       = out_q;
+  // Every lane has its own copy of the dispatch register, because one
+  // register cannot drive the inputs of all lanes within the cycle.
+  // Synthesis merges registers with equal inputs, so each copy also loads in
+  // one cycle of its own after reset, from a chain of boot bits. A load
+  // outside a dispatch is harmless, as disp_valid_o is low then.
+  logic      [NumLanes-1:0] boot_q;
+  dispatch_t                out_q      [NumLanes];
+  logic      [NumLanes-1:0] out_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q <= '1;
+    end else begin
+      boot_q <= boot_q << 1;
     end
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_out
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_q[l]       <= '0;
+        out_stale_q[l] <= 1'b0;
+      end else if (stage_b_q || boot_q[l]) begin
+        out_q[l]       <= merged;
+        out_stale_q[l] <= merged_stale;
+      end
+    end
+
+    assign disp_valid_o[l] = out_valid_q && (lane_pick_q == LaneIdxW'(l));
+    assign disp_o[l]       = out_q[l];
+    assign disp_stale_o[l] = out_stale_q[l];
   end
 
   assign fl_push             = stage_b_q;
@@ -831,6 +870,14 @@ module imd_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !out_valid_q || (lane_pick_valid_q && disp_ready_i[lane_pick_q]))
   else $error("imd_sched: no lane with a free context for a dispatch");
+  // The stale bit matches the generation of the dispatch cycle, which ingress
+  // moves on in the cycle after each reset pulse.
+  stale_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !out_valid_q || (disp_stale_o[lane_pick_q]
+                 == (disp_o[lane_pick_q].piece.rgen
+                     != tenant_rgen_i[TenIdxW'(disp_o[lane_pick_q].piece.tenant)])))
+  else $error("imd_sched: dispatch to lane %0d with a wrong stale bit", lane_pick_q);
   held_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(charge_any && charge_sel.ctx_free) || (held_q[TenIdxW'(charge_sel.tenant)] != '0))
@@ -850,8 +897,8 @@ module imd_sched
   else $error("imd_sched: state hand-off to entry %0d, which is not parked", park_rdata);
   start_from_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !out_valid_q || ((out_q.piece.start == shadow_out_start.state)
-                 && (out_q.piece.gap == shadow_out_start.gap)))
+    !out_valid_q || ((disp_o[lane_pick_q].piece.start == shadow_out_start.state)
+                 && (disp_o[lane_pick_q].piece.gap == shadow_out_start.gap)))
   else $error("imd_sched: dispatch of entry %0d with a stale start state", out_entry_q);
   tenant_chosen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,7 +27,6 @@ module imd_top
 
   localparam int unsigned NumLanes   = Cfg.NumLanes;
   localparam int unsigned NumTenants = Cfg.NumTenants;
-  localparam int unsigned TenantIdxW = clog2_min1(NumTenants);
 
   // CONFIGURATION AND STATUS
   global_cfg_t            global_cfg;
@@ -106,6 +105,7 @@ module imd_top
   // LANES
   logic        disp_valid     [NumLanes];
   dispatch_t   disp           [NumLanes];
+  logic        disp_stale     [NumLanes];  // admitted before a tenant reset
   logic        disp_ready     [NumLanes];
   logic [CtxW:0] lane_busy    [NumLanes];
   rm_req_t     rm_req         [NumLanes][CandPerLane];
@@ -342,6 +342,8 @@ module imd_top
     .init_done_o         (sched_init_done),
     .tenant_cfg_i        (tenant_cfg),
     .tenant_stop_i       (tenant_stop),
+    .tenant_reset_i      (tenant_reset),
+    .tenant_rgen_i       (tenant_rgen),
     .slot_info_i         (slot_info),
     .sp_valid_i          (sp_valid),
     .sp_i                (sp),
@@ -351,6 +353,7 @@ module imd_top
     .sgo_ready_o         (sgo_ready),
     .disp_valid_o        (disp_valid),
     .disp_o              (disp),
+    .disp_stale_o        (disp_stale),
     .disp_ready_i        (disp_ready),
     .lane_busy_i         (lane_busy),
     .charge_valid_i      (charge_valid),
@@ -364,13 +367,7 @@ module imd_top
   );
 
   // MATCHER LANES
-  // A piece whose tenant was reset after its admission drops its reports.
-  logic        disp_stale     [NumLanes];
-
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    assign disp_stale[lane] =
-      disp[lane].piece.rgen != tenant_rgen[TenantIdxW'(disp[lane].piece.tenant)];
-
     imd_lane #(
       .Cfg     (Cfg),
       .LaneIdx (lane)

@@ -27,12 +27,14 @@ module imd_formal_sched
     input logic [        2:0] ctx_max_i      [Tenants],
     input logic [        1:0] quantum_i      [Tenants],
     input logic [Tenants-1:0] tenant_stop_i,
+    input logic [Tenants-1:0] tenant_reset_i,
     input logic               sp_valid_i,
     input logic [TenIdxW-1:0] sp_tenant_i,
     input logic [RecIdxW-1:0] sp_rec_i,
     input logic               sp_park_i,
     input logic [        1:0] sp_start_i,
     input logic               sp_gap_i,
+    input logic               sp_old_i,  // admitted a generation back
     input logic               sgo_valid_i,
     input logic [TenIdxW-1:0] sgo_tenant_i,
     input logic [RecIdxW-1:0] sgo_rec_i,
@@ -61,6 +63,22 @@ module imd_formal_sched
     end
   end
 
+  // TENANT RESETS
+  // Generations move on in the cycle after each reset pulse, as in ingress.
+  rgen_t tenant_rgen[NumTenants];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        tenant_rgen[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        tenant_rgen[t] <= tenant_rgen[t] + rgen_t'(tenant_reset_i[t]);
+      end
+    end
+  end
+
   // INPUTS
   // Only the fields the scheduler decides on are free. The rest stay zero.
   tenant_cfg_t  tenant_cfg[NumTenants];
@@ -83,6 +101,7 @@ module imd_formal_sched
     sp.piece.rec        = rec_t'(sp_rec_i);
     sp.piece.start.line = line_t'(sp_start_i);
     sp.piece.gap        = sp_gap_i;
+    sp.piece.rgen       = tenant_rgen[TenIdxW'(sp_tenant_i)] - rgen_t'(sp_old_i);
     sp.park             = sp_park_i;
     sgo                 = '0;
     sgo.tenant          = tenant_t'(sgo_tenant_i);
@@ -182,6 +201,8 @@ module imd_formal_sched
       .init_done_o        (),
       .tenant_cfg_i       (tenant_cfg),
       .tenant_stop_i      (tenant_stop_i),
+      .tenant_reset_i     (tenant_reset_i),
+      .tenant_rgen_i      (tenant_rgen),
       .slot_info_i        (slot_info),
       .sp_valid_i         (sp_valid_i),
       .sp_i               (sp),
@@ -191,6 +212,7 @@ module imd_formal_sched
       .sgo_ready_o        (sgo_ready),
       .disp_valid_o       (dispatch_valid),
       .disp_o             (dispatch),
+      .disp_stale_o       (),
       .disp_ready_i       (lane_ready),
       .lane_busy_i        (lane_busy),
       .charge_valid_i     (charge_valid_i),

@@ -9,6 +9,8 @@ interface sched_if;
   logic         init_done;
   tenant_cfg_t  tenant_cfg [Cfg.NumTenants];
   logic [Cfg.NumTenants-1:0] tenant_stop;
+  logic [Cfg.NumTenants-1:0] tenant_reset;
+  rgen_t        tenant_rgen [Cfg.NumTenants];
   slot_info_t   slot_info  [Cfg.NumTenants][2];
   logic         sp_valid;
   sched_piece_t sp;
@@ -18,6 +20,7 @@ interface sched_if;
   logic         sgo_ready;
   logic         disp_valid [Cfg.NumLanes];
   dispatch_t    disp       [Cfg.NumLanes];
+  logic         disp_stale [Cfg.NumLanes];
   logic         disp_ready [Cfg.NumLanes];
   logic [CtxW:0] lane_busy [Cfg.NumLanes];
   logic         charge_valid [Cfg.NumLanes];
@@ -408,6 +411,14 @@ package tb_sched_pkg;
     int unsigned  n_charges;
     int unsigned  n_stopped_disp;
     int unsigned  max_held [NumTenants];
+    int unsigned  n_stale;
+
+    // Tenant resets as ingress makes them: a pulse, then the generation
+    // moves on in the next cycle. A piece takes its tenant's generation when
+    // the bench makes it, so it is stale once a pulse follows.
+    int unsigned  reset_pct;  // chance of a pulse per cycle, in tenths of a percent
+    bit           pulse    [NumTenants];
+    rgen_t        rgen     [NumTenants];
 
     function new(virtual sched_if vif);
       this.vif = vif;
@@ -422,6 +433,12 @@ package tb_sched_pkg;
       go_delay_max = 150;
       margin = 2;
       window = 32;
+      reset_pct = 20;
+      n_stale = 0;
+      foreach (rgen[t]) begin
+        rgen[t] = '0;
+        pulse[t] = 0;
+      end
       order_slack = 8;
       queue_latency = 6;
       free_lead = 2;
@@ -579,6 +596,7 @@ package tb_sched_pkg;
       tp.serial = serial++;
       p.tenant = tenant_t'(tenant);
       p.rec = rec_t'(rec);
+      p.rgen = rgen[tenant];
       p.kind = PieceScan;
       p.index = 5'(index);
       p.dep = (index == 0);
@@ -670,9 +688,17 @@ package tb_sched_pkg;
       end
       foreach (lanes[l]) lanes[l].tick(cycle, stop);
 
+      foreach (rgen[t]) begin
+        rgen[t] += rgen_t'(pulse[t]);
+        pulse[t] = 0;
+      end
+      if ($urandom_range(0, 999) < reset_pct) pulse[$urandom_range(0, NumTenants - 1)] = 1;
+
       foreach (tcfg[t]) begin
         vif.tenant_cfg[t] = tcfg[t];
         vif.tenant_stop[t] = stop[t];
+        vif.tenant_reset[t] = pulse[t];
+        vif.tenant_rgen[t] = rgen[t];
         vif.slot_info[t][0] = sinfo[t][0];
         vif.slot_info[t][1] = sinfo[t][1];
       end
@@ -960,6 +986,11 @@ package tb_sched_pkg;
             $sformatf("piece %0d base/limit %0d/%0d, expected %0d/%0d from slot %0d", key, d.base, d.limit,
                       sinfo[t][p.slot].base, sinfo[t][p.slot].limit, p.slot));
       check(d.trunc == tcfg[t].trunc, $sformatf("piece %0d trunc %0d, expected %0d", key, d.trunc, tcfg[t].trunc));
+      // stale against the generation of this cycle, a pulse of this cycle is the lane's
+      check(vif.disp_stale[lane] == (p.rgen != rgen[t]),
+            $sformatf("piece %0d (tenant %0d generation %0d) stale %0d, tenant at generation %0d", key, t,
+                      p.rgen, vif.disp_stale[lane], rgen[t]));
+      if (p.rgen != rgen[t]) n_stale++;
 
       // tenant order
       foreach (queue[t][i]) if (queue[t][i] == tp) pos = i;
@@ -1090,6 +1121,8 @@ module tb_sched;
     .init_done_o        (vif.init_done),
     .tenant_cfg_i       (vif.tenant_cfg),
     .tenant_stop_i      (vif.tenant_stop),
+    .tenant_reset_i     (vif.tenant_reset),
+    .tenant_rgen_i      (vif.tenant_rgen),
     .slot_info_i        (vif.slot_info),
     .sp_valid_i         (vif.sp_valid),
     .sp_i               (vif.sp),
@@ -1099,6 +1132,7 @@ module tb_sched;
     .sgo_ready_o        (vif.sgo_ready),
     .disp_valid_o       (vif.disp_valid),
     .disp_o             (vif.disp),
+    .disp_stale_o       (vif.disp_stale),
     .disp_ready_i       (vif.disp_ready),
     .lane_busy_i        (vif.lane_busy),
     .charge_valid_i     (vif.charge_valid),
@@ -1672,6 +1706,8 @@ module tb_sched;
     $display("checks %0d, dispatches %0d (%0d above the minimum, %0d of stopped tenants), parked %0d, hand-offs offered ahead of their piece %0d (%0d taken early), discarded %0d, charges %0d",
              e.checks, e.n_disp, e.n_lend, e.n_stopped_disp, e.n_parked, e.n_go_ahead, e.n_early_go, e.n_discard,
              e.n_charges);
+    $display("stale dispatches %0d of %0d", e.n_stale, e.n_disp);
+    e.check(e.n_stale != 0 && e.n_stale != e.n_disp, "dispatches were all stale or all fresh");
     for (int unsigned t = 0; t < NumTenants; t++)
       $display("  tenant %0d: most contexts held %0d (min %0d, max %0d)", t, e.max_held[t], e.tcfg[t].ctx_min,
                e.tcfg[t].ctx_max);
