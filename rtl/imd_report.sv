@@ -150,20 +150,21 @@ module imd_report
   // COLLECTION
   logic                     mark_room;
   logic      [MarkCntW-1:0] mark_count;
-  logic                     take_valid_q;
+  logic                     take_valid;
   lane_rpt_t                take_q;
   tidx_t                    take_tenant;
 
-  assign mark_room = (32'(mark_count) + 32'(take_valid_q && take_q.kind == RptMarker)) < MarkDepth;
+  assign mark_room = (32'(mark_count) + 32'(take_valid && take_q.kind == RptMarker)) < MarkDepth;
 
   // An entry waits on its lane while the reports of before a tenant reset
   // are still unresolved, which starts in the cycle after the reset pulse.
-  // An entry of a tenant whose ring is off is never taken, because its lane
-  // drops it. No entry waits for room, because of the hold level.
+  // The take itself voids an entry chosen in the pulse cycle. An entry of a
+  // tenant whose ring is off is never taken, because its lane drops it. No
+  // entry waits for room, because of the hold level.
   always_comb begin
     for (int unsigned t = 0; t < NumT; t++) begin
       err_coming[t] = wr_done_valid_i && wr_done_i.err && (32'(wr_done_i.tenant) == t);
-      entry_block[t] = rebase_q[t] || tenant_reset_i[t] || err_coming[t]
+      entry_block[t] = rebase_q[t] || err_coming[t]
                        || (tenant_cfg_i[t].ring_en != ring_en_q[t]) || ring_off[t];
     end
   end
@@ -175,11 +176,12 @@ module imd_report
       .rst_ni       (rst_ni),
       .tenant_cfg_i (tenant_cfg_i),
       .entry_block_i(entry_block),
+      .tenant_reset_i(tenant_reset_i),
       .mark_room_i  (mark_room),
       .rpt_valid_i  (rpt_valid_i),
       .rpt_i        (rpt_i),
       .rpt_take_o   (rpt_take_o),
-      .take_valid_o (take_valid_q),
+      .take_valid_o (take_valid),
       .take_o       (take_q)
   );
 
@@ -195,7 +197,7 @@ module imd_report
 
   // An entry taken in the cycle before its tenant's reset pulse is not
   // queued. Its lane sees the take with the pulse and counts it as dropped.
-  assign enq_entry = take_valid_q && (take_q.kind == RptEntry) && !tenant_reset_i[take_tenant];
+  assign enq_entry = take_valid && (take_q.kind == RptEntry) && !tenant_reset_i[take_tenant];
   assign enq_write = enq_entry;
   assign enq_word = '{
           rec: take_q.rec,
@@ -204,7 +206,7 @@ module imd_report
           flow : take_q.flow,
           rule: take_q.rule
       };
-  assign mark_push = take_valid_q && (take_q.kind == RptMarker);
+  assign mark_push = take_valid && (take_q.kind == RptMarker);
 
   always_comb begin
     mark_in           = '0;

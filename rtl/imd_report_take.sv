@@ -8,6 +8,7 @@ module imd_report_take
     input logic rst_ni,
     input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] entry_block_i,  // entries of these tenants wait
+    input logic [Cfg.NumTenants-1:0] tenant_reset_i,
     input logic mark_room_i,
     // lanes, registered offers and takes
     input logic rpt_valid_i[Cfg.NumLanes],
@@ -49,6 +50,7 @@ module imd_report_take
   // registered before it saw the take and may repeat the taken report.
   logic      [ NumT-1:0] credit_q;  // deficit above zero
   logic      [ NumL-1:0] taken_q;
+  logic      [ NumL-1:0] void_q;  // offer of the cycle before met its tenant's reset
   logic      [ NumL-1:0] lane_req;
   logic      [ NumL-1:0] lane_first;
   logic      [ NumL-1:0] lane_waits;  // passed over after a take, with credit
@@ -71,7 +73,20 @@ module imd_report_take
       end
       lane_first[l] = lane_req[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
       lane_waits[l] = live_q && rpt_valid_i[l] && taken_q[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
-      rpt_take_o[l] = taken_q[l];
+      rpt_take_o[l] = taken_q[l] && !void_q[l];
+    end
+  end
+
+  // An entry chosen in its tenant's reset cycle is dropped by its lane, so
+  // its take is held back in the next cycle and nothing of it is counted
+  // here. The pulse is registered per lane to keep it off the lane choice.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      void_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumL; l++) begin
+        void_q[l] <= (rpt_i[l].kind == RptEntry) && tenant_reset_i[tidx_t'(rpt_i[l].tenant)];
+      end
     end
   end
 
@@ -110,7 +125,7 @@ module imd_report_take
     end
   end
 
-  assign take_valid_o = take_valid_q;
+  assign take_valid_o = take_valid_q && ((taken_q & void_q) == '0);
   assign take_o       = take_q;
 
   // DEFICITS
@@ -125,7 +140,7 @@ module imd_report_take
   logic  charge_valid;
   tidx_t charge_tenant;
 
-  assign charge_valid  = take_valid_q && (take_q.kind == RptEntry);
+  assign charge_valid  = take_valid_o && (take_q.kind == RptEntry);
   assign charge_tenant = tidx_t'(take_q.tenant);
 
   for (genvar t = 0; t < NumT; t++) begin : g_deficit
@@ -174,6 +189,21 @@ module imd_report_take
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_gnt & taken_q) == '0);
   take_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (taken_q != '0) == take_valid_q);
+  // No entry is taken whose tenant was reset in the cycle of its choice
+  logic [NumT-1:0] reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= '0;
+    end else begin
+      reset_seen_q <= tenant_reset_i;
+    end
+  end
+
+  void_at_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !take_valid_o || (take_o.kind != RptEntry) || !reset_seen_q[tidx_t'(take_o.tenant)])
+  else $error("imd_report_take: entry of tenant %0d taken after its reset cycle", take_o.tenant);
   take_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !lane_any || (rpt_valid_i[lane_idx] && lane_req[lane_idx]));

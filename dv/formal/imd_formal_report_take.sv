@@ -21,6 +21,7 @@ module imd_formal_report_take
     input logic                             rst_ni,
     input tenant_cfg_t                      tenant_cfg_i [Cfg.NumTenants],
     input logic        [Cfg.NumTenants-1:0] entry_block_i,
+    input logic        [Cfg.NumTenants-1:0] tenant_reset_i,
     input logic                             mark_room_i,
     input logic                             rpt_valid_i  [  Cfg.NumLanes],
     input lane_rpt_t                        rpt_i        [  Cfg.NumLanes]
@@ -85,6 +86,7 @@ module imd_formal_report_take
       .rst_ni       (rst_ni),
       .tenant_cfg_i (tenant_cfg_i),
       .entry_block_i(entry_block_i),
+      .tenant_reset_i(tenant_reset_i),
       .mark_room_i  (mark_room_i),
       .rpt_valid_i  (rpt_valid_i),
       .rpt_i        (rpt_i),
