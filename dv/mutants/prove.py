@@ -66,6 +66,34 @@ write_rtlil miter.il
 write_json miter.json
 """
 
+# REGISTERS MATCHED BY NAME
+# Both designs are flattened, their registers are paired by name with
+# equiv_make, and every pair is proved by equiv_simple and equiv_induct, as
+# in one eqy partition but over the whole module at once. Undefined bits are
+# kept and modelled (-keepdc, -undef). Without that an out-of-range select
+# reads as a free value, and M01 is wrongly proved equivalent.
+EQUIV_READ = """\
+read_slang {defines} {sources} {extra} --top {top}
+prep -top {top}
+chformal -remove
+memory_map
+flatten
+async2sync
+opt -keepdc
+rename {top} {side}
+design -stash {side}
+"""
+
+EQUIV_PROVE = """\
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -undef
+equiv_induct -undef
+equiv_status -assert
+"""
+
 SBY = """\
 [options]
 mode prove
@@ -159,13 +187,24 @@ def prove_from_reset(work, options, gold, gate, top, extra, files, timeout):
     return status == 0 and "DONE (PASS" in text, text
 
 
+def prove_by_names(work, options, gold, gate, top, extra, files, timeout):
+    script = ""
+    for side, tree in (("gold", gold), ("gate", gate)):
+        script += EQUIV_READ.format(defines=options, sources=sources(tree, files), top=top, side=side,
+                                    extra=" ".join(os.path.join(tree, e) for e in extra))
+    with open(os.path.join(work, "equiv.ys"), "w") as f:
+        f.write(script + EQUIV_PROVE)
+    status, text = run_limited(["yosys", "-s", "equiv.ys"], work, timeout)
+    return status == 0 and "Equivalence successfully proven!" in text, text
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("id")
     parser.add_argument("top", help="module holding the mutated line")
     parser.add_argument("--small", action="store_true", help="reduced configuration")
     parser.add_argument("--depth", type=int, default=2)
-    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset"], default="sat")
+    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset", "names"], default="sat")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--param", action="append", default=[],
                         help="NAME=VALUE of the top module, as the instance sets it")
@@ -177,7 +216,7 @@ def main():
     parser.add_argument("--extra", action="append", default=[],
                         help="more source files, relative to the tree")
     parser.add_argument("--files", action="append", default=[],
-                        help="sources to read instead of rtl/imd.f, relative to the tree (reset strategy)")
+                        help="sources to read instead of rtl/imd.f, relative to the tree (reset and names strategies)")
     parser.add_argument("--narrow", action="append", default=[],
                         help="FILE:NAME=VALUE, a localparam set to a smaller value in both copies")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
@@ -214,6 +253,14 @@ def main():
         if args.no_implicit_memories:
             options += " --no-implicit-memories"
         log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
+        if args.strategy == "names":
+            proved, text = prove_by_names(work, options, gold, gate, args.top, args.extra, args.files, args.timeout)
+            with open(log, "w") as f:
+                f.write(text)
+            print(f"{args.id}: {'equivalent' if proved else 'not proved'} ({args.top}, registers matched by name, "
+                  f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
+                  f"log {log}")
+            return 0 if proved else 1
         if args.strategy == "reset":
             proved, text = prove_from_reset(work, options, gold, gate, args.top, args.extra, args.files, args.timeout)
             with open(log, "w") as f:
