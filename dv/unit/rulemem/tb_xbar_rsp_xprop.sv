@@ -1,4 +1,4 @@
-// Four-state bench of the response crossbar: every response line against its half, free of X and Z.
+// Four-state bench of the response crossbar that checks every response line and that it holds no X or Z.
 module tb_xbar_rsp_xprop;
   import imd_pkg::*;
 

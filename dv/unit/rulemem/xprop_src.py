@@ -20,13 +20,13 @@ def fail(text):
 
 
 def width(kind):
-    """Width of a member type as a constant expression."""
+    """Width of a member type as a constant expression, or None when not understood."""
     kind = re.sub(r"\s+", " ", kind.strip())
     if kind == "int unsigned":
         return "32"
     parts = re.fullmatch(r"(\w+)((?: ?\[[^:\[\]]+:[^:\[\]]+\])*)", kind)
     if not parts:
-        fail(f"member type not handled: {kind}")
+        return None
     factors = [] if parts.group(1) in ("logic", "bit") else [f"$bits({parts.group(1)})"]
     for high, low in re.findall(r"\[([^:\[\]]+):([^:\[\]]+)\]", parts.group(2)):
         factors.append(f"(({high}) - ({low}) + 1)")
@@ -57,6 +57,8 @@ def part_select(members, member):
     if member not in names:
         return None
     index = names.index(member)
+    if any(size is None for _, size in members[index:]):
+        fail(f"member type not handled below {member}")
     low = " + ".join(size for _, size in members[index + 1:]) or "0"
     return f"({low}) +: {members[index][1]}"
 
