@@ -94,6 +94,33 @@ equiv_induct -undef
 equiv_status -assert
 """
 
+# LATCHES CUT
+# Each design is mapped to an AIG on its own, and ABC's cec compares the two
+# with every latch output taken as an input and every latch input as an
+# output. Latches are paired by their order, so the two latch maps must be
+# the same. An AIG has no X, so a design that still holds an undefined or
+# undriven bit after opt is not proved, because tying the bit to a value
+# could hide a fault such as M01.
+AIG = """\
+read_slang {defines} {sources} {extra} --top {top}
+prep -top {top}
+chformal -remove
+memory_map
+flatten
+async2sync
+dffunmap
+opt -keepdc
+techmap
+opt -fast -keepdc
+dffunmap
+opt_clean
+check -assert
+write_rtlil {side}.il
+aigmap
+opt_clean
+write_aiger -map {side}.map -zinit {side}.aig
+"""
+
 SBY = """\
 [options]
 mode prove
@@ -198,13 +225,37 @@ def prove_by_names(work, options, gold, gate, top, extra, files, timeout):
     return status == 0 and "Equivalence successfully proven!" in text, text
 
 
+def prove_by_cec(work, options, gold, gate, top, extra, files, timeout):
+    text = ""
+    for side, tree in (("gold", gold), ("gate", gate)):
+        with open(os.path.join(work, f"{side}.ys"), "w") as f:
+            f.write(AIG.format(defines=options, sources=sources(tree, files), top=top, side=side,
+                               extra=" ".join(os.path.join(tree, e) for e in extra)))
+        status, out = run_limited(["yosys", "-s", f"{side}.ys"], work, timeout)
+        text += out
+        if status != 0:
+            return False, text
+        with open(os.path.join(work, f"{side}.il")) as f:
+            if re.search(r"\b\d+'[01]*[xz]", f.read()):
+                return False, text + f"\n{side} holds undefined bits, which an AIG cannot carry\n"
+    with open(os.path.join(work, "gold.map")) as f:
+        gold_map = f.read()
+    with open(os.path.join(work, "gate.map")) as f:
+        gate_map = f.read()
+    if gold_map != gate_map:
+        return False, text + "\nthe latch maps of the two designs differ\n"
+    status, out = run_limited(["yosys-abc", "-c", "cec gold.aig gate.aig"], work, timeout)
+    text += out
+    return status == 0 and "Networks are equivalent" in out, text
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("id")
     parser.add_argument("top", help="module holding the mutated line")
     parser.add_argument("--small", action="store_true", help="reduced configuration")
     parser.add_argument("--depth", type=int, default=2)
-    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset", "names"], default="sat")
+    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset", "names", "cec"], default="sat")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--param", action="append", default=[],
                         help="NAME=VALUE of the top module, as the instance sets it")
@@ -216,7 +267,7 @@ def main():
     parser.add_argument("--extra", action="append", default=[],
                         help="more source files, relative to the tree")
     parser.add_argument("--files", action="append", default=[],
-                        help="sources to read instead of rtl/imd.f, relative to the tree (reset and names strategies)")
+                        help="sources to read instead of rtl/imd.f, relative to the tree (reset, names and cec strategies)")
     parser.add_argument("--narrow", action="append", default=[],
                         help="FILE:NAME=VALUE, a localparam set to a smaller value in both copies")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
@@ -253,11 +304,13 @@ def main():
         if args.no_implicit_memories:
             options += " --no-implicit-memories"
         log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
-        if args.strategy == "names":
-            proved, text = prove_by_names(work, options, gold, gate, args.top, args.extra, args.files, args.timeout)
+        if args.strategy in ("names", "cec"):
+            prove = prove_by_names if args.strategy == "names" else prove_by_cec
+            proved, text = prove(work, options, gold, gate, args.top, args.extra, args.files, args.timeout)
             with open(log, "w") as f:
                 f.write(text)
-            print(f"{args.id}: {'equivalent' if proved else 'not proved'} ({args.top}, registers matched by name, "
+            method = "registers matched by name" if args.strategy == "names" else "cec with latches cut"
+            print(f"{args.id}: {'equivalent' if proved else 'not proved'} ({args.top}, {method}, "
                   f"{'reduced' if args.small else 'full'} configuration{''.join(', ' + p for p in args.param)}), "
                   f"log {log}")
             return 0 if proved else 1
