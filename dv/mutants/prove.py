@@ -20,13 +20,13 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 EQY = """\
 [gold]
 read_slang {defines} -f {gold}/rtl/imd.f {gold_extra} --top {top}{hierarchy}
-{blackbox}prep -top {top}
+{gold_boxes}{blackbox}prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang {defines} -f {gate}/rtl/imd.f {gate_extra} --top {top}{hierarchy}
-{blackbox}prep -top {top}
+read_slang {defines}{gate_flags} -f {gate}/rtl/imd.f {gate_extra} --top {top}{hierarchy}
+{gate_boxes}{blackbox}prep -top {top}
 memory_map
 opt_clean
 
@@ -51,7 +51,7 @@ memory_map
 opt_clean
 rename {top} gold
 design -stash gold
-read_slang {defines} {gate_sources} {gate_extra} --top {top}
+read_slang {defines}{gate_flags} {gate_sources} {gate_extra} --top {top}
 prep -top {top}
 chformal -remove
 memory_map
@@ -82,6 +82,41 @@ prep -top reset_top
 miter.il
 reset_top.sv
 """
+
+# INDUCTION
+# A harness module holds the RTL module beside its mutated copy, renamed with
+# the suffix _gate, and asserts an invariant that relates their registers and
+# RAM rows. SymbiYosys proves it by k-induction, which scales to full widths
+# where PDR on the plain miter does not finish.
+INDUCT = """\
+[options]
+mode prove
+depth {depth}
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --no-implicit-memories {options} {sources} --top {top}
+prep -top {top}
+"""
+
+
+def prove_by_induction(work, options, gate_flags, gold, gate, row, top, module, extra, files, depth, timeout):
+    """Reads the mutated file with its module renamed beside the gold sources."""
+    path = os.path.join(gate, row["file"])
+    with open(path) as f:
+        text = f.read()
+    text, hits = re.subn(rf"^module {re.escape(module)}\b", f"module {module}_gate", text, flags=re.M)
+    if hits != 1:
+        return False, f"module {module} found {hits} times in {row['file']}"
+    with open(path, "w") as f:
+        f.write(text)
+    names = [os.path.join(gold, f) for f in files] + [path] + [os.path.join(gold, e) for e in extra]
+    with open(os.path.join(work, "induct.sby"), "w") as f:
+        f.write(INDUCT.format(depth=depth, options=options + gate_flags, sources=" ".join(names), top=top))
+    status, text = run_limited(["sby", "-f", "induct.sby"], work, timeout)
+    return status == 0 and "DONE (PASS" in text, text
 
 
 def reset_top(ports):
@@ -140,9 +175,9 @@ def narrow(tree, setting):
     return None
 
 
-def prove_from_reset(work, options, gold, gate, top, extra, files, timeout):
+def prove_from_reset(work, options, gate_flags, gold, gate, top, extra, files, timeout):
     with open(os.path.join(work, "miter.ys"), "w") as f:
-        f.write(MITER.format(defines=options, gold=gold, gate=gate, top=top,
+        f.write(MITER.format(defines=options, gate_flags=gate_flags, gold=gold, gate=gate, top=top,
                              gold_sources=sources(gold, files), gate_sources=sources(gate, files),
                              gold_extra=" ".join(os.path.join(gold, e) for e in extra),
                              gate_extra=" ".join(os.path.join(gate, e) for e in extra)))
@@ -165,7 +200,7 @@ def main():
     parser.add_argument("top", help="module holding the mutated line")
     parser.add_argument("--small", action="store_true", help="reduced configuration")
     parser.add_argument("--depth", type=int, default=2)
-    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset"], default="sat")
+    parser.add_argument("--strategy", choices=sorted(STRATEGIES) + ["reset", "induct"], default="sat")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--param", action="append", default=[],
                         help="NAME=VALUE of the top module, as the instance sets it")
@@ -180,6 +215,14 @@ def main():
                         help="sources to read instead of rtl/imd.f, relative to the tree (reset strategy)")
     parser.add_argument("--narrow", action="append", default=[],
                         help="FILE:NAME=VALUE, a localparam set to a smaller value in both copies")
+    parser.add_argument("--boxes", action="append", default=[],
+                        help="stubs marked (* blackbox *), relative to the tree, kept as cells of one type in both copies")
+    parser.add_argument("--flatten", action="store_true",
+                        help="flatten all but the black boxes, so a module that only the mutant adds is no unmatched module")
+    parser.add_argument("--demote", action="append", default=[],
+                        help="slang error, such as index-oob, read as a warning in the mutated copy only")
+    parser.add_argument("--gate-module", help="module of the mutated line, renamed NAME_gate in the copy (induct strategy)")
+    parser.add_argument("--log", help="log file, by default imd_eqy_ID.log in the temporary folder")
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
     args = parser.parse_args()
 
@@ -213,9 +256,23 @@ def main():
         # that no simulator has.
         if args.no_implicit_memories:
             options += " --no-implicit-memories"
-        log = os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
+        # A constant index past the end is legal SystemVerilog, which slang
+        # rejects by default. Demoted, yosys-slang drops such a write and
+        # reads such a select as x, as the LRM asks.
+        gate_flags = "".join(f" -Wno-error={d}" for d in args.demote)
+
+        log = args.log or os.path.join(tempfile.gettempdir(), f"imd_eqy_{args.id}.log")
+        if args.strategy == "induct":
+            proved, text = prove_by_induction(work, options, gate_flags, gold, gate, row, args.top, args.gate_module,
+                                              args.extra, args.files, args.depth, args.timeout)
+            with open(log, "w") as f:
+                f.write(text)
+            settings = "".join([f", {p}" for p in args.param] + [f", {n.split(':', 1)[1]}" for n in args.narrow])
+            print(f"{args.id}: {'equivalent by induction' if proved else 'not proved'} ({args.top}, "
+                  f"{'reduced' if args.small else 'full'} configuration{settings}), log {log}")
+            return 0 if proved else 1
         if args.strategy == "reset":
-            proved, text = prove_from_reset(work, options, gold, gate, args.top, args.extra, args.files, args.timeout)
+            proved, text = prove_from_reset(work, options, gate_flags, gold, gate, args.top, args.extra, args.files, args.timeout)
             with open(log, "w") as f:
                 f.write(text)
             settings = [f", {p}" for p in args.param] + [f", {n.split(':', 1)[1]}" for n in args.narrow]
@@ -226,11 +283,15 @@ def main():
         config = os.path.join(work, "mutant.eqy")
         with open(config, "w") as f:
             # A black box needs its own module, so the hierarchy is kept
-            blackbox = "".join(f"blackbox {m}*\n" for m in args.blackbox)
+            blackbox = "".join(f"blackbox {m}*\n" for m in args.blackbox) + ("flatten\n" if args.flatten else "")
             hierarchy = " --keep-hierarchy" if args.blackbox else ""
-            f.write(EQY.format(defines=options, gold=gold, gate=gate, top=args.top, blackbox=blackbox, hierarchy=hierarchy,
-                               gold_extra=" ".join(os.path.join(gold, e) for e in args.extra),
-                               gate_extra=" ".join(os.path.join(gate, e) for e in args.extra),
+            # Yosys needs the stubs' port directions to cut the designs at the boxes
+            boxes = {tree: "".join(f"read_verilog -sv -lib {os.path.join(tree, b)}\n" for b in args.boxes)
+                     for tree in (gold, gate)}
+            f.write(EQY.format(defines=options, gate_flags=gate_flags, gold=gold, gate=gate, top=args.top, blackbox=blackbox, hierarchy=hierarchy,
+                               gold_boxes=boxes[gold], gate_boxes=boxes[gate],
+                               gold_extra=" ".join(os.path.join(gold, e) for e in args.extra + args.boxes),
+                               gate_extra=" ".join(os.path.join(gate, e) for e in args.extra + args.boxes),
                                strategy=STRATEGIES[args.strategy].format(depth=args.depth)))
         status, text = run_limited(["eqy", "-f", config, "-d", os.path.join(work, "eqy")], work,
                                    args.timeout)
