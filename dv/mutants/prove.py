@@ -86,8 +86,8 @@ reset_top.sv
 # INDUCTION
 # A harness module holds the RTL module beside its mutated copy, renamed with
 # the suffix _gate, and asserts an invariant that relates their registers and
-# RAM rows. SymbiYosys proves it by k-induction, which scales to full widths
-# where PDR on the plain miter does not finish.
+# RAM rows. SymbiYosys proves it by k-induction, so no engine has to find the
+# invariant, which PDR on the plain miter did not do at full widths.
 INDUCT = """\
 [options]
 mode prove
