@@ -118,6 +118,15 @@ def read_seconds(test_dir):
         return None
 
 
+def checked_run(row, settings):
+    """The row, once its unmutated test passes, because a kill says nothing
+    otherwise."""
+    if settings.baseline and not baseline_passes(row["test"], settings):
+        state = baseline_state(settings.baseline, row["test"]) or "missing"
+        return row, "error", f"unmutated {row['test']} is not passing ({state})", None
+    return run_one(row, settings)
+
+
 def run_one(row, settings):
     tree = tempfile.mkdtemp(prefix=f"imd_mutant_{row['id']}_")
     log = os.path.join(settings.logs, f"{row['id']}.log")
@@ -194,19 +203,28 @@ baseline_guard = threading.Lock()
 
 
 def baseline_passes(test, settings):
-    """Result of the unmutated test, run in the baseline folder when missing."""
+    """Result of the unmutated test, run in the baseline folder when missing.
+    While the make named by --beside runs, it writes the result instead."""
     with baseline_guard:
         lock = baseline_locks.setdefault(test, threading.Lock())
     with lock:
-        # With --wait another make writes the results, so none is run here
-        result_file = os.path.join(settings.baseline, test, "result")
-        deadline = time.monotonic() + settings.wait
-        while settings.wait and baseline_state(settings.baseline, test) is None and time.monotonic() < deadline:
+        while baseline_state(settings.baseline, test) is None and alive(settings.beside):
             time.sleep(5)
-        if not settings.wait and not os.path.exists(result_file):
+        if baseline_state(settings.baseline, test) is None:
             log = os.path.join(settings.logs, f"baseline_{test}.log")
-            run_make(ROOT, [f"test-{test}"], settings.baseline, settings.timeout, log, settings)
+            run_make(ROOT, [f"test-{test}"], settings.baseline, None, log, settings)
         return baseline_state(settings.baseline, test) == "pass"
+
+
+def alive(pid):
+    """Whether the process runs and is not a zombie."""
+    if not pid:
+        return False
+    try:
+        with open(f"/proc/{pid}/stat") as f:
+            return f.read().rsplit(")", 1)[1].split()[0] != "Z"
+    except (OSError, IndexError):
+        return False
 
 
 def survey(row, tree, build, seconds, detail, log, settings):
@@ -280,8 +298,9 @@ def main():
     # either way, and a loaded machine builds a top-level row slowly.
     parser.add_argument("--timeout", type=int, default=3600, help="wall clock per mutant, seconds")
     parser.add_argument("--baseline", help="build directory holding unmutated results")
-    parser.add_argument("--wait", type=int, default=0,
-                        help="seconds to wait for the unmutated results, which another make writes")
+    parser.add_argument("--beside", type=int, default=0,
+                        help="process id of a make test that writes the unmutated results; rows wait for "
+                             "them while it runs, and once it has ended a missing result is run here")
     parser.add_argument("--survey", action="store_true",
                         help="also run the other tests of each killed row's bench to find its fastest killer")
     parser.add_argument("--survey-jobs", type=int, default=2)
@@ -356,14 +375,15 @@ def main():
         jobs = []
         waiting = list(pending)
         while waiting:
-            # An unmutated test must pass, otherwise a kill says nothing
+            # A row starts once its unmutated test has passed, which the make
+            # beside writes or, once that has ended, the row's job runs itself
             for row in list(waiting):
                 state = baseline_state(args.baseline, row["test"])
-                if state == "pass":
-                    jobs.append(pool.submit(run_one, row, args))
+                if state == "pass" or (state is None and not alive(args.beside)):
+                    jobs.append(pool.submit(checked_run, row, args))
                     waiting.remove(row)
-                elif state is not None or not args.wait or time.monotonic() - begin > args.wait:
-                    outcome[row["id"]] = ("error", f"unmutated {row['test']} is not passing ({state or 'missing'})")
+                elif state is not None:
+                    outcome[row["id"]] = ("error", f"unmutated {row['test']} is not passing ({state})")
                     print(f"{row['id']} {row['test']:22} error     {outcome[row['id']][1]}", flush=True)
                     waiting.remove(row)
             if waiting:
