@@ -5,7 +5,7 @@ TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/t
   dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_cover.sv dv/tb/imd_tb_top.sv \
   dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
   dv/model/imd_naive.c
-TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+$(CURDIR)/dv/tb
+TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+dv/tb
 
 # build name, file list, extra Verilator arguments. TOP_JOBS compiles these
 # builds on more cores than the unit benches, because the first runs wait
