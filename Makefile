@@ -22,6 +22,14 @@ VSIM_BASE := --main --exe --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -CFLAGS -std=c++17 \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
 VSIM_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Unit benches are compiled at -O0, which takes about a third of the CPU
+# time of -O1. Their runs take a few seconds and are about six times slower,
+# which costs far less than it saves. A bench whose runs take minutes adds
+# its top module to FAST_BENCHES and keeps -O1, and so do the top-level
+# builds.
+VSIM_MAKE_UNIT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+FAST_BENCHES   :=
 VSIM_FLAGS = --binary -j $(JOBS) $(VSIM_BASE) -MAKEFLAGS "$(VSIM_MAKE)"
 VRUN_FLAGS := +verilator+rand+reset+2
 
@@ -58,7 +66,8 @@ define vbuild
 $(BUILD)/$(1)/V$(2): $(3) $(wildcard rtl/*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VSIM_BASE) --top-module $(2) -Mdir $(BUILD)/$(1) $(4) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
-	  && $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk -j $(JOBS) $(VSIM_MAKE) >> $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk -j $(JOBS) $(if $(filter $(2),$(FAST_BENCHES)),$(VSIM_MAKE),$(VSIM_MAKE_UNIT)) \
+	  >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 BUILT_$(1) := 1
 endef

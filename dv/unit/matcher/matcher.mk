@@ -5,6 +5,7 @@ MATCHER_RTL := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_ram_1r1w.sv rtl/imd_fifo
 MATCHER_TB  := dv/model/imd_dpi_pkg.sv dv/unit/matcher/matcher_tb_pkg.sv dv/unit/matcher/tb_matcher.sv
 MATCHER_SRC := $(MATCHER_RTL) $(MATCHER_TB) $(MATCHER_C)
 MATCHER_SMALL := +define+IMD_SMALL -CFLAGS -Wno-unused
+FAST_BENCHES  += tb_matcher
 
 # Images with path nodes
 $(eval $(call vtest,matcher_path_random,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),21,+mode=random +segments=300))
