@@ -15,7 +15,7 @@ define topbuild
 $(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h dv/tb/imd_tb_tests_*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VSIM_BASE) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
-	  > $(BUILD)/$(1)/build.log 2>&1 && $(MAKE) -C $(BUILD)/$(1) -f Vimd_tb_top.mk -j $(TOP_JOBS) $(VSIM_MAKE) \
+	  > $(BUILD)/$(1)/build.log 2>&1 && $(MAKE) -C $(BUILD)/$(1) -f Vimd_tb_top.mk -j $(TOP_JOBS) $(or $(TOP_MAKE_$(1)),$(VSIM_MAKE)) \
 	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
@@ -27,6 +27,11 @@ endef
 # The full-size build tiles the arrays over the flop limit from the RAM macro
 # models, as the layout does
 MACRO_MODELS := dv/macros/fakeram_models.sv
+
+# The narrow build runs one test of half a minute, so it is compiled at -O0
+# as the unit benches are
+TOP_MAKE_top_build_narrow := $(VSIM_MAKE_UNIT)
+
 $(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
 $(eval $(call topbuild,top_build_full,$(RTL_FULL),+define+IMD_FAKERAM $(MACRO_MODELS)))
 $(eval $(call topbuild,top_build_narrow,$(RTL_SMALL),+define+IMD_TB_NARROW))
