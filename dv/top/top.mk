@@ -141,7 +141,7 @@ $(eval $(call toptest,top_reset_old_tail,top_build_small,63,+TEST=reset_old_tail
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
-# performance measurement, and a full-size run of several minutes. make test
+# performance measurement, and two runs of several minutes. make test
 # measures throughput, isolation and latency once each at full size
 # (top_throughput, top_isolation_reads, top_latency).
 LONG_TESTS += top_random_2 top_random_3
@@ -149,6 +149,11 @@ LONG_TESTS += top_throughput_short
 LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_matches_unequal \
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
+# Three swaps with random traffic, a run of several minutes. Swaps with
+# flows stopped inside patterns, drains, migrating segments and epochs that
+# wrap run in make test (top_swap, top_swap_image, top_drain, top_two_live,
+# top_bridge_block, top_bridge_slot, top_epoch_wrap).
+LONG_TESTS += top_epoch_random
 # Two full-size images in one tenant. Swaps with flows stopped inside
 # patterns, and both slots of a tenant live at once, run in make test on the
 # reduced build (top_swap, top_swap_image, top_two_live).
