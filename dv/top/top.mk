@@ -141,7 +141,8 @@ $(eval $(call toptest,top_reset_old_tail,top_build_small,63,+TEST=reset_old_tail
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
-# performance measurement, and two runs of several minutes. make test
+# performance measurement, two runs of several minutes, and the top-level
+# forms of image faults that unit benches check. make test
 # measures throughput, isolation and latency once each at full size
 # (top_throughput, top_isolation_reads, top_latency).
 LONG_TESTS += top_random_2 top_random_3
@@ -154,6 +155,13 @@ LONG_TESTS += top_latency_adversary top_latency_ring_fail
 # wrap run in make test (top_swap, top_swap_image, top_drain, top_two_live,
 # top_bridge_block, top_bridge_slot, top_epoch_wrap).
 LONG_TESTS += top_epoch_random
+# Path-node slots of undefined tag, runs of IDs past the last slot, and
+# failure slots that lead deeper, out of the region or to the header. The
+# lane's detection of each is checked by the matcher bench (matcher_pathcode,
+# matcher_pathptrs, matcher_slotdeeper, matcher_slotrange, matcher_slotkind),
+# and the block's stop of only that tenant and the reset after it by
+# top_malformed, top_loops and top_path_loops, which run the same sequence.
+LONG_TESTS += top_bad_tag top_bad_run top_bad_slot_deeper top_bad_slot_range top_bad_slot_kind
 # Two full-size images in one tenant. Swaps with flows stopped inside
 # patterns, and both slots of a tenant live at once, run in make test on the
 # reduced build (top_swap, top_swap_image, top_two_live).
