@@ -132,7 +132,7 @@ endif
 # test whose build is done, so the two top-level builds of the longest runs
 # come first, behind a .WAIT.
 SLOW_TESTS  := $(foreach t,top_latency top_head_wrap top_isolation_reads top_throughput top_full_smoke \
-  top_long top_long_path,$(filter $(t),$(CI_TESTS)))
+  top_long top_long_path rulemem_full lanesmoke_small lanesmoke_full,$(filter $(t),$(CI_TESTS)))
 FIRST_TESTS := $(SLOW_TESTS) $(filter $(MUTANT_TESTS),$(CI_TESTS))
 FIRST_BUILDS := $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_small/Vimd_tb_top
 
