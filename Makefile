@@ -21,13 +21,15 @@ VSIM_BASE := --main --exe --timing --assert \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -CFLAGS -std=c++17 \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
-VSIM_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VSIM_MAKE := OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# Unit benches are compiled at -O0, which takes about a third of the CPU
-# time of -O1. Their runs take a few seconds and are about six times slower,
-# which costs far less than it saves. A bench whose runs take minutes adds
-# its top module to FAST_BENCHES and keeps -O1, and so do the top-level
-# builds.
+# The code that runs often is compiled at -Og, which took 79% of the CPU
+# time of -O1 for the reduced top-level build and ran top_interleave 5%
+# slower. Unit benches are compiled at -O0, which takes about a third of
+# the CPU time of -O1. Their runs take a few seconds and are about six times
+# slower, which costs far less than it saves. A bench whose runs take
+# minutes adds its top module to FAST_BENCHES and is compiled as the
+# top-level builds are.
 VSIM_MAKE_UNIT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 FAST_BENCHES   :=
 VSIM_FLAGS = --binary -j $(JOBS) $(VSIM_BASE) -MAKEFLAGS "$(VSIM_MAKE)"
