@@ -27,9 +27,9 @@ VSIM_MAKE := OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # time of -O1 for the reduced top-level build and ran top_interleave 5%
 # slower. Unit benches are compiled at -O0, which takes about a third of
 # the CPU time of -O1. Their runs take a few seconds and are about six times
-# slower, which costs far less than it saves. A bench whose runs take
-# minutes adds its top module to FAST_BENCHES and is compiled as the
-# top-level builds are.
+# slower, which costs far less than it saves. A bench whose runs take ten
+# seconds or more at -Og adds its top module to FAST_BENCHES and is compiled
+# as the top-level builds are.
 VSIM_MAKE_UNIT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 FAST_BENCHES   :=
 VSIM_FLAGS = --binary -j $(JOBS) $(VSIM_BASE) -MAKEFLAGS "$(VSIM_MAKE)"

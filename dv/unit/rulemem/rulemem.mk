@@ -5,6 +5,7 @@ RM_TB := rtl/imd_pkg.sv rtl/imd_ram_sp.sv rtl/imd_bank.sv rtl/imd_xbar.sv rtl/im
 
 # The crossbar's per-context run monitor is built only into this bench
 RM_MON := +define+IMD_XBAR_CTX_MONITOR
+FAST_BENCHES += tb_rulemem
 
 $(eval $(call vtest,rulemem_small,tb_rulemem,$(RM_TB),+define+IMD_SMALL $(RM_MON),1,+window=8000))
 $(eval $(call vtest,rulemem_full,tb_rulemem,$(RM_TB),$(RM_MON),1,+window=20000))
