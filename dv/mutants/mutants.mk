@@ -13,7 +13,10 @@ MUTANT_BESIDE     ?=
 MUTANT_ARGS       ?=
 MUTANT_TESTS      := $(shell python3 dv/mutants/run.py --list-tests --units "$(MUTANT_UNITS)")
 
+# Python sets LC_CTYPE to C.UTF-8 for its children when the locale is C,
+# and ccache hashes LC_CTYPE, so the rows would find none of the objects of
+# make test. PYTHONCOERCECLOCALE=0 leaves the locale as make test had it.
 .PHONY: mutants
 mutants: $(if $(MUTANT_BESIDE),,$(addprefix $(BUILD)/,$(addsuffix /result,$(MUTANT_TESTS))))
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
+	PYTHONCOERCECLOCALE=0 python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
 	  --coverage $(COVERAGE) --baseline $(BUILD) $(if $(MUTANT_BESIDE),--beside $(MUTANT_BESIDE)) $(MUTANT_ARGS)
