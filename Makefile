@@ -21,7 +21,17 @@ VSIM_BASE := --main --exe --timing --assert \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -CFLAGS -std=c++17 \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
-VSIM_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VSIM_MAKE := OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# The code that runs often is compiled at -Og, which took 79% of the CPU
+# time of -O1 for the reduced top-level build and ran top_interleave 5%
+# slower. Unit benches are compiled at -O0, which takes about a third of
+# the CPU time of -O1. Their runs take a few seconds and are about six times
+# slower, which costs far less than it saves. A bench whose runs take ten
+# seconds or more at -Og adds its top module to FAST_BENCHES and is compiled
+# as the top-level builds are.
+VSIM_MAKE_UNIT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+FAST_BENCHES   :=
 VSIM_FLAGS = --binary -j $(JOBS) $(VSIM_BASE) -MAKEFLAGS "$(VSIM_MAKE)"
 VRUN_FLAGS := +verilator+rand+reset+2
 
@@ -58,7 +68,8 @@ define vbuild
 $(BUILD)/$(1)/V$(2): $(3) $(wildcard rtl/*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VSIM_BASE) --top-module $(2) -Mdir $(BUILD)/$(1) $(4) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
-	  && $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk -j $(JOBS) $(VSIM_MAKE) >> $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk -j $(JOBS) $(if $(filter $(2),$(FAST_BENCHES)),$(VSIM_MAKE),$(VSIM_MAKE_UNIT)) \
+	  >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 BUILT_$(1) := 1
 endef
@@ -123,7 +134,7 @@ endif
 # test whose build is done, so the two top-level builds of the longest runs
 # come first, behind a .WAIT.
 SLOW_TESTS  := $(foreach t,top_latency top_head_wrap top_isolation_reads top_throughput top_full_smoke \
-  top_long top_long_path,$(filter $(t),$(CI_TESTS)))
+  top_long top_long_path rulemem_full lanesmoke_small lanesmoke_full,$(filter $(t),$(CI_TESTS)))
 FIRST_TESTS := $(SLOW_TESTS) $(filter $(MUTANT_TESTS),$(CI_TESTS))
 FIRST_BUILDS := $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_small/Vimd_tb_top
 

@@ -5,7 +5,7 @@ TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/t
   dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_cover.sv dv/tb/imd_tb_top.sv \
   dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
   dv/model/imd_naive.c
-TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+$(CURDIR)/dv/tb
+TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+dv/tb
 
 # build name, file list, extra Verilator arguments. TOP_JOBS compiles these
 # builds on more cores than the unit benches, because the first runs wait
@@ -15,7 +15,7 @@ define topbuild
 $(BUILD)/$(1)/Vimd_tb_top: $(TOP_SRC) $(wildcard rtl/*.sv rtl/*.f dv/model/*.h dv/tb/imd_tb_tests_*.sv) | $(BUILD)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VSIM_BASE) --top-module imd_tb_top -Mdir $(BUILD)/$(1) $(TOP_ARGS) $(3) -f $(2) $(TOP_SRC) \
-	  > $(BUILD)/$(1)/build.log 2>&1 && $(MAKE) -C $(BUILD)/$(1) -f Vimd_tb_top.mk -j $(TOP_JOBS) $(VSIM_MAKE) \
+	  > $(BUILD)/$(1)/build.log 2>&1 && $(MAKE) -C $(BUILD)/$(1) -f Vimd_tb_top.mk -j $(TOP_JOBS) $(or $(TOP_MAKE_$(1)),$(VSIM_MAKE)) \
 	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
@@ -27,6 +27,11 @@ endef
 # The full-size build tiles the arrays over the flop limit from the RAM macro
 # models, as the layout does
 MACRO_MODELS := dv/macros/fakeram_models.sv
+
+# The narrow build runs one test of half a minute, so it is compiled at -O0
+# as the unit benches are
+TOP_MAKE_top_build_narrow := $(VSIM_MAKE_UNIT)
+
 $(eval $(call topbuild,top_build_small,$(RTL_SMALL)))
 $(eval $(call topbuild,top_build_full,$(RTL_FULL),+define+IMD_FAKERAM $(MACRO_MODELS)))
 $(eval $(call topbuild,top_build_narrow,$(RTL_SMALL),+define+IMD_TB_NARROW))
@@ -136,7 +141,8 @@ $(eval $(call toptest,top_reset_old_tail,top_build_small,63,+TEST=reset_old_tail
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
-# performance measurement, and a full-size run of several minutes. make test
+# performance measurement, two runs of several minutes, and the top-level
+# forms of image faults that unit benches check. make test
 # measures throughput, isolation and latency once each at full size
 # (top_throughput, top_isolation_reads, top_latency).
 LONG_TESTS += top_random_2 top_random_3
@@ -144,6 +150,18 @@ LONG_TESTS += top_throughput_short
 LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_matches_unequal \
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
+# Three swaps with random traffic, a run of several minutes. Swaps with
+# flows stopped inside patterns, drains, migrating segments and epochs that
+# wrap run in make test (top_swap, top_swap_image, top_drain, top_two_live,
+# top_bridge_block, top_bridge_slot, top_epoch_wrap).
+LONG_TESTS += top_epoch_random
+# Path-node slots of undefined tag, runs of IDs past the last slot, and
+# failure slots that lead deeper, out of the region or to the header. The
+# lane's detection of each is checked by the matcher bench (matcher_pathcode,
+# matcher_pathptrs, matcher_slotdeeper, matcher_slotrange, matcher_slotkind),
+# and the block's stop of only that tenant and the reset after it by
+# top_malformed, top_loops and top_path_loops, which run the same sequence.
+LONG_TESTS += top_bad_tag top_bad_run top_bad_slot_deeper top_bad_slot_range top_bad_slot_kind
 # Two full-size images in one tenant. Swaps with flows stopped inside
 # patterns, and both slots of a tenant live at once, run in make test on the
 # reduced build (top_swap, top_swap_image, top_two_live).
