@@ -774,10 +774,9 @@ the choice among lanes and back into a lane.
   context, set at dispatch from these and set when the tenant's reset pulse
   comes while the piece runs. A pulse in any cycle up to the dispatch
   therefore makes the piece stale, as a comparison in the dispatch cycle
-  would. A stale
-  context drops and counts its reports as a context of a ring-off tenant
-  does, in either mode and without ``FlagTrunc``, and its marker still goes
-  to the report path, so the record can leave.
+  would. A stale context drops and counts its reports as a context of a
+  ring-off tenant does, in either mode and without ``FlagTrunc``, and its
+  marker still goes to the report path, so the record can leave.
 - No report of a stale piece reaches the report queue. The offers of the
   cycle of a tenant's reset pulse and of the cycle after it were chosen
   before the lanes saw the pulse, so no entry of the tenant chosen in those
