@@ -140,22 +140,21 @@ netlist before the link. Paths between units are taken as every path through
 a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
 summarizes `build/synth/imd_top/timing.rpt`.
 
-The unit rows below come from the unit runs of `make synth` on this tree's
-RTL (commit 3fee777, whose synthesized RTL equals this tree's, because the
-later changes are assertions and a monitor that synthesis does not read).
-The units ran three at a time at low priority on a loaded machine, from
-about 1 to 2.5 hours each, `imd_image` the longest, in ABC's technology
-mapping. `imd_sched` is unchanged in its own logic, but
-misses alone by 78.3 ps at 7 endpoints, a single unbuffered stage of
-high fanout from `pick_head_q[0]` to `fl_push_entry` inside the unit (it met
-with +137.1 ps before this round).
+The unit rows below come from the unit runs of `make synth`, each on the
+last RTL that changed the unit. `imd_sched` and `imd_report` were run on
+commit 911c87e, whose RTL equals this tree's, and the other units on commit
+3fee777, whose synthesized RTL of those units equals this tree's. The units
+ran two or three at a time at low priority on a loaded machine, from about
+1 to 2.5 hours each, `imd_image` the longest, in ABC's technology mapping.
+Every port is constrained to a fifth of the period outside the unit in
+these rows.
 
 | Unit | Cells | Area (um2, with macros) | Worst slack, unit alone |
 | --- | --- | --- | --- |
-| `imd_sched` | 88,032 | 30,050 | -78.3 ps |
+| `imd_sched` | 104,183 | 32,671 | +173.8 ps |
 | `imd_cpl` | 37,298 | 16,200 | +461.4 ps |
 | `imd_ingress` | 67,207 | 11,427 | +46.1 ps |
-| `imd_report` | 148,554 | 27,444 | +90.4 ps |
+| `imd_report` | 153,506 | 27,954 | +148.1 ps |
 | `imd_flowctx` | 46,452 | 88,544 | +703.9 ps |
 | `imd_lane` (one of 16) | 109,549 | 15,766 | +418.7 ps |
 | `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps |
@@ -164,31 +163,35 @@ with +137.1 ps before this round).
 | `imd_rulemem` | 302,255 | 214,737 | +680.9 ps |
 | `imd_image` | 115,059 | 14,906 | +655.8 ps |
 
-The unit runs constrain each port to a fifth of the period outside the
-unit. `make synth` (its link step, with `SYNTH_PATHS=100000`) then linked
-the eleven netlists of this tree's RTL: 2,941,119 leaf cells, 53 minutes and
-13.3 GB on a loaded machine. The block misses 2.222 ns by 954.3 ps at 1,195
-endpoints in 9 groups of registers:
+`make synth` (its link step, with `SYNTH_PATHS=100000`) then linked the
+eleven netlists of commit 911c87e, whose RTL equals this tree's:
+2,949,701 leaf cells, 15 minutes and 13.3 GB. The whole block meets
+2.222 ns with a worst setup slack of +134.7 ps and no failing endpoint. The
+worst path between units has +141.4 ps, from the image unit's tenant reset
+output to the credit registers of the report path.
 
-| Path between units | Linked block, this tree | Linked block before this round |
+| Path between units | Linked block, this tree | Linked block of the previous round's RTL |
 | --- | --- | --- |
-| report collection: take register of `imd_report_take` to the output walkers of every lane | +717.6 ps | -670.5 ps (one loop, offer to take to walker) |
+| report collection: take register of `imd_report_take` to the output walkers of every lane | +695.4 ps (into the walkers' report outputs), +971.9 ps (into their other registers) | -670.5 ps (one loop, offer to take to walker) |
 | report collection: lane offer registers to `imd_report_take` | not among the 100,000 worst endpoints of paths between units | the same loop |
-| lane requests to the crossbar's accept and lane-done registers | +1,165.8 ps | -228.2 ps |
+| lane requests to the crossbar's accept and lane-done registers | +1,165.8 ps and +1,240.8 ps | -228.2 ps |
+| rule memory to the lanes | +817.0 ps | not listed |
 | flow store to ingress, and ingress to the flow store | +1,285.5 ps and +635.3 ps, no path from the flow store through ingress back into it | -25.8 ps (flow store, piece admission, flow store) |
 | `bridge_ask` to `bridge_grant` in ingress | registered; `bridge_grant_o` meets with +576.9 ps | not listed |
-| scheduler's dispatch register, the stale compare of `imd_top` (piece generation against `tenant_rgen`), every lane's output walker | -954.3 ps, 768 endpoints (and -942.0 to -881.8 ps into three other walker registers) | not present |
-| scheduler's dispatch register to the lanes' context phase and status registers | -204.7 ps and -71.1 ps | not listed |
-| tenant reset pulse of the image unit to the take and charge registers of `imd_report_take` | -44.0 ps and -43.0 ps | not present |
-| inside `imd_sched`, `pick_head_q` to `fl_push_entry` | -78.3 ps | met |
+| scheduler to ingress | +148.7 ps | not listed |
+| scheduler's dispatch registers (one per lane, stale bit computed before them) to every lane's output walker | +1,305.7 ps | not present |
+| scheduler's dispatch registers to the lanes' context phase, position and line registers | +1,476 ps | not present |
+| lane charge through the scheduler to the lanes' context phase | +984.5 ps | not listed |
+| tenant reset pulse of the image unit to the take's void register in `imd_report_take` | +1,058.2 ps | not present |
+| tenant reset pulse of the image unit to the credit registers of the report path | +141.4 ps (the worst path between units) | not listed |
 
-So the report collection, the crossbar requests and the flow store and
-ingress crossing meet, and the block fails on paths that this round's
-tenant reset added or lengthened: one dispatch register of the scheduler
-drives all 16 lanes through an unbuffered stage of 849.5 ps, the compare of
-the piece's reset generation follows it in the same cycle, and the take
-refuses a reset tenant's entries in the cycle of the pulse. They are listed
-in Known issues with the fix we intend.
+The first link of this round's RTL missed by 954.3 ps, because one dispatch
+register of the scheduler drove all 16 lanes through an unbuffered stage and
+`imd_top` compared the piece's reset generation after it in the same cycle.
+The scheduler now computes the stale bit in the stage before the dispatch
+register and keeps one copy of that register per lane, and the take
+registers the tenant reset pulse and voids a take chosen in the cycle of
+the pulse (doc/architecture.rst, Report path).
 
 Port budgets compose by one rule. `make synth-budget` budgets every port bit
 between units from the full link at its latest arrival plus half the worst
@@ -198,10 +201,10 @@ outside the unit of an output. A driver within its output budget then reaches
 every load no later than the load's input budget, because the driver's slack
 is at most that of any path through it, so a unit that meets its budget in
 its own run and in its layout also meets in the block while the glue of
-`imd_top` is unchanged. The unit runs of `make synth` and the layout SDC read
-a unit's budget file in `syn/synth/budget/` where one exists. The full link of
-this tree wrote the budget files, but they are not committed, because the
-units have not been timed against them yet, and the linked run stays the judge, because wires and buffering after placement are
+`imd_top` is unchanged. The budget files in `syn/synth/budget/` were written
+by `make synth-budget` from the link of commit 911c87e, and the unit runs of
+`make synth` and the layout SDC read a unit's file where one exists. The
+linked run stays the judge, because wires and buffering after placement are
 not in the budgets.
 
 ## Gate-level simulation
@@ -211,8 +214,10 @@ one with undefined constants tied low, as the synthesis flow does, keeps the
 RAM wrappers as black boxes over the macro models of `dv/macros/`, and joins
 the units under a netlist of `imd_top`'s own logic (483,262 cells). It runs
 `top_single` on the netlist in Verilator, built without coverage from the
-cells' Liberty functions, and a reset check from X in Icarus. Both pass on
-this tree's RTL. The run is outside CI, and its times below were taken on a
+cells' Liberty functions, and a reset check from X in Icarus. Both passed on
+the RTL of commit cdee50d, before the scheduler's per-lane dispatch registers
+and the voided take of this tree, which have not been simulated at gate
+level. The run is outside CI, and its times below were taken on a
 machine loaded by other jobs (load average 25 to 41 on 8 cores).
 
 | Step | Result | Wall time | Peak memory |
@@ -275,8 +280,7 @@ these units was started.
 
 | Item | Reason |
 | --- | --- |
-| whole-block timing | `make synth` links this tree at -954.3 ps (1,195 endpoints). The report collection (+717.6 ps), the crossbar requests (+1,165.8 ps) and the flow store and ingress crossing (+635.3 ps) meet, but the scheduler's dispatch register drives all 16 lanes unbuffered and `imd_top`'s compare of the piece's reset generation follows it (-954.3 ps into the output walkers, -204.7 ps into the context phases), the image unit's tenant reset pulse reaches the take registers of the report path in one cycle (-44.0 ps), and `imd_sched` misses inside the unit (-78.3 ps). We intend to compute the stale bit in the scheduler's stage before the dispatch register, counting a reset pulse of that cycle, carry it in the register, give each group of lanes its own copy of the register, and register the reset pulse before the take. Address nets of up to 48 macro pins are unbuffered before placement |
-| port budgets | the rule that composes the unit budgets from the linked run is built (`make synth-budget`, with each input's transition and each output's load from the linked run besides its time), and the full link of this tree wrote the budget files, but they are not committed and the units have not been timed against them, so the unit runs and the layout still use a fifth of the period on every port |
+| port budgets | the budget files written by `make synth-budget` from the link of commit 911c87e are in `syn/synth/budget/`, but no unit has yet been synthesized and timed against them: the unit rows of Synthesis were timed with a fifth of the period on every port. The link, which stays the judge, meets |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays near 7.3 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
@@ -286,13 +290,13 @@ these units was started.
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
 | tenant reset generation | the reset generation that a segment carries is eight bits wide, so a segment still in flight at the 256th reset of its tenant after its first beat is taken for a segment of after the last reset, its reports are written and its record has no `FlagReset`; the block does not detect this (see the interface's Records across a tenant reset) |
 | ring tail after a tenant reset | software must write the tail to 0 after a tenant reset without waiting for the records of before it, because a record of before the reset whose segment ended after it can wait for the new ring's credit (`top_reset_old_tail`). A tail of before the reset can also give the new ring credit before software writes it (a tail of 0 with unread entries), and those entries are then overwritten; the interface states both, and the second case is not tested |
-| stale entries at the reset pulse | an entry of a stale piece taken in the cycle of its tenant's reset pulse is not queued, its lane counts it as dropped, and it is still charged to its tenant's collection deficit. `lanesmoke_small` now drives that take and an offer standing in the pulse cycle on purpose (`reset_pulse`, two takes meeting the pulse in every run) and `report_unit` fails if its standing-offer resets never meet one. The lane bench's own take does not refuse a held tenant's entries as the report path does, and no case dispatches a new piece during the hold after a reset |
+| stale entries at the reset pulse | an entry of a stale piece chosen in the cycle of its tenant's reset pulse is voided in the take register, neither queued nor charged, and its lane drops and counts it. `lanesmoke_small` (`reset_pulse`) and `report_unit` drive a take and an offer standing in the pulse cycle, but no top-level test is shown to make an offer stand in that cycle. The lane bench's own take does not refuse a held tenant's entries as the report path does, and no case dispatches a new piece during the hold after a reset |
 | issued bursts across a tenant reset | a ring burst counts as issued before a reset when the report path fires it, before its AW handshake, so a burst of reports of before the reset can raise AWVALID after the reset; the interface gives no bound on that delay in port cycles, and `top_tenant_reset` accepts such a burst only at the old ring's next position |
 | records beside a held tenant | the specification gives no bound on how long a free tenant's records wait beside a tenant held on the same lanes; `top_stall_shared` checks its own bound (twice the slowest record of the same segments sent alone, plus 1,000 cycles) |
 | crossbar bound | the bound of 8 x NumLanes + 3 cycles on the oldest waiting read of a lane is proved (`xbar_grant2` to `xbar_grant4`). For every waiting context the proved bound is (k + 1) x (8 x NumLanes + 7) cycles from its first offer with k older contexts waiting, at 3 and 4 lanes with three contexts a lane (`xbar_ctx3`, `xbar_ctx4`, k-induction at depth 10), looser than the (k + 1) x (8 x NumLanes + 3) argued before; the tighter form was neither proved nor refuted in 3,000 s. The proofs and the assertion `ctx_grant_wait_bounded` see a context only from its first offer, so the wait of a ready context not yet offered (behind an older one on its bank half, or past the four request slots) is not covered, runs that a lane offers out of age order are not checked, twelve contexts are checked only in the rule-memory bench (the only simulation that builds the run monitor), and the effect of the rotating priority lane on the read shares beside an adversary has not been measured separately from the isolation tests |
 | seed-dependent bench faults | in Verilator the random initial state, `--x-assign unique` and the benches' `$urandom` share one generator, so a build with coverage draws other stimulus from the same seed. Two failures that showed only without coverage were faults of the benches: the flow-store bench expected a flow unpinned by the sweep of a drained slot to keep its chain when the slot became active again (fixed, with a directed case), and `top_counters` let a segment of the tenant it stops enter before a lane had found the damaged line (it now waits for the tenant to stop, so no test checks a segment admitted while a lane finds the damage). `top_ring_fail` and `top_ring_fail_mid` pass without coverage on this tree |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
-| planted faults | 52 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 45 killed, five proved equivalent (M07, M33 and M48 with eqy, M34 and M35 from reset with PDR at reduced widths), and two waived with their reasons (M01, M15). M60 is now killed, because the architecture states that a piece takes its lane's lowest-numbered free context and the matcher bench checks it. M13 and M59 were retired because the report crossing rewrote their lines, and M67 and M68 were drawn from the same files to replace them. M35 did not finish at full widths in 3,000 s |
+| planted faults | 55 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 46 killed, seven proved equivalent (M07, M33, M48, M69, M70 and M71 with eqy, M15 with ABC's cec), and two waived with their reasons (M34, M35). M34 and M35 are equivalent by argument, a zero update of row 0 after reset, and their tool proofs cover only some banks and configurations: PDR from reset and k-induction at the reduced configuration's real widths and on the full configuration's single-field banks, not on the record banks or the full load bank. M69, M70 and M71 bring back the faults of the retired rows M45, M49 and M52, which slang rejects and Verilator builds; their proofs read the past-the-end access with slang's index and range errors demoted in the mutated copy only. M01 is killed by the four-state crossbar bench in Icarus (`rulemem_xprop_small`), because Verilator reads the past-the-end bit as zero. Earlier proofs run with `prove.py --small` only defined `IMD_SMALL`, so a module whose `Cfg` defaults to the full configuration (the crossbars) was proved at full size there, and the reduced-configuration claims of those rows were not checked again |
 | CI time | `.ci/run` is over both of its time targets. On a clean clone of this tree with an empty HOME, on all 8 cores, with only the full link of `make synth` beside it at the lowest priority, it took 64 minutes 57 seconds (lint and elaboration 236 s, `make test` 3,535 s, coverage 7 s, formal 113 s, the planted faults finished within `make test`'s time), 361 CPU minutes of user time and 26 of system time, and passed: every test, 98.5% of lines and 97.8% of branches with every cover point hit, every proof, and 45 of 52 planted faults killed with the rest equivalent or waived as in the table. Under `taskset -c 0,1`, on a clean clone of commit 3fee777 (the test sets of this tree less `top_reset_old_tail`), while other jobs at the lowest priority loaded the other six cores (load average 15 to 40), lint and elaboration took 244 s and `make test` had finished 94 of its tests, none failed, after 124 minutes, when the run was stopped. Its planted-fault stage had already failed: it waits at most 7,200 s for the unmutated run of each fault's test to pass, and those runs had not been reached, and the two faults on top-level tests ran into their 3,600 s wall-clock limit. The 94 tests took 5,438 CPU seconds, 4,591 of them in top-level tests (`top_latency` 413 s, `top_epoch_random` 263 s, `top_full_smoke` 251 s, `top_trunc_lists` 222 s). A run on two cores therefore needs both a smaller CI set and a planted-fault stage that does not wait on `make test` |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve on the eight-stage loop, because the loop model gives 13.4 reads per cycle with eight (design review R1 and F12) |
 
