@@ -645,9 +645,10 @@ share follows its weight only while the tenant has pieces waiting. A
 context, once dispatched, keeps reading until its piece ends, whatever the
 deficit of its tenant.
 
-With every tenant on its own 300-pattern image the reads adversary takes
-about 135% of an equal split of the reads made, and every other tenant keeps
-at least 93.6%. We traced the scheduler in that run with ``make
+With every tenant on its own 300-pattern image the reads adversary took
+about 135% of an equal split of the reads made on an earlier RTL, before the
+scheduler's per-lane dispatch registers, and every other tenant kept at
+least 93.6% (94.3% on this RTL). We traced the scheduler in that run with ``make
 test-top_isolation_reads_own VRUN_FLAGS='+verilator+rand+reset+2
 +SCHED_TRACE=2000 +TRACE=2000'``. ``+SCHED_TRACE`` prints, every 2,000
 cycles and per tenant, the cycles it was backlogged (a piece queued, its
@@ -893,7 +894,7 @@ Budgets
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 14.74 per cycle
+     - 14.73 per cycle
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
@@ -901,12 +902,12 @@ Budgets
      - ``make test-matcher_throughput_min2``
    * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
      - at least 14 per cycle
-     - 14.40 per cycle (one image attached by 16 tenants)
+     - 14.36 per cycle (one image attached by 16 tenants)
      - ``make test-top_throughput``
    * - ingress
      - 16 bytes per cycle for segments of 64 bytes and more
-     - 16.0 bytes per cycle
-     - ``make test-ingress_small``
+     - 16.0 bytes per cycle (15.96 for 1,500-byte segments)
+     - ``make test-ingress_full``
    * - flow store
      - one segment every four cycles
      - 3.99 cycles per segment
@@ -917,9 +918,9 @@ Budgets
      - ``make test-image_budget``
    * - segment latency
      - 8,000 cycles from the last beat at the 99th percentile, 70% load
-     - 4,909 cycles, 5,631 beside the reads adversary
+     - 5,029 cycles, 6,100 beside the reads adversary
      - ``make test-top_latency``, ``make test-top_latency_adversary``
    * - isolation
      - every other tenant at least 90% of its weighted read share
-     - at least 96.7% beside the reads adversary
+     - at least 97.7% beside the reads adversary
      - ``make test-top_isolation_reads``

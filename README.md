@@ -80,50 +80,48 @@ order.
 ## Measured results
 
 Every figure comes from the make target in its row. Timing is at the slow
-corner, 2.222 ns, data pins only, before placement. The last column says on
-which RTL the figure was measured: this tree, the crossbar and lane-request
-change alone before it was merged with the report-path change ("crossbar"),
-the report-path change alone ("report path"), the flow-store and ingress
-change alone ("front end"), or the RTL before this round's changes to the
-crossbar, the lanes' request and report ports, the report path, the
-completion unit and the front end ("previous", commit ebd9360), which has
-not been measured again.
+corner, 2.222 ns, data pins only, before placement. The figures of `make
+test` come from a CI run of commit 04c6b02 (`.ci/run` on a clean clone, with
+coverage), whose RTL and tests equal this tree's. The figures of the long set
+come from runs without coverage on commit 911c87e, whose RTL equals this
+tree's. The last column names the set.
 
-| Figure | Target | Measured | Make target | RTL |
+| Figure | Target | Measured | Make target | Set |
 | --- | --- | --- | --- | --- |
-| node reads per cycle, uniform random lines, 192 contexts busy, the bench's lane loop of eight stages with denied contexts offered again after three cycles | 14 | 14.74 | `make test-rulemem_full` | crossbar |
-| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 14.64 | `make test-matcher_throughput_min2` (long set) | crossbar |
-| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.24, bound by the report path at 0.99 reports per cycle | `make test-matcher_throughput` (long set) | previous |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes, on the RAM macro models | 14 | 14.36 (12.77 bytes per cycle) | `make test-top_throughput` | this tree |
-| the same with segments of 64 to 256 bytes | 14 | 15.14 (15.04 bytes per cycle) | `make test-top_throughput_short` (long set) | previous |
-| lowest share of weighted node reads beside a reads adversary, 20,000 cycles, by the design's read counters, on the RAM macro models | 90% | 97.7% (97.7% by the granted reads), at 14.43 reads per cycle | `make test-top_isolation_reads` | this tree |
-| the same with unequal weights | 90% | 96.9% | `make test-top_isolation_reads_unequal` (long set) | previous |
-| the same over 100,000 cycles, equal and unequal weights | 90% | 99.3% and 99.4% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` (long set) | previous |
-| the same with every tenant on its own 300-pattern image | 90% | 93.5% (93.9% by the granted reads), at 11.3 reads per cycle | `make test-top_isolation_reads_own` (long set) | previous |
-| the same beside a matches adversary, equal and unequal weights | 90% | 111.4% and 105.6% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` (long set) | previous |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,029 at 70.0% load, 11 samples above the percentile | `make test-top_latency` | this tree |
-| the same beside the reads adversary | 8,000 cycles | 5,578 | `make test-top_latency_adversary` (long set) | previous |
-| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,478, with 2.30 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` (long set) | previous |
-| reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.85 drops per cycle, every record's count exact | `make test-top_ring_fail` | report path |
-| read shares of the scheduler alone, four phases of weights | 90% | at least 93.5% | `make test-sched_share` | previous (scheduler unchanged) |
-| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` | front end |
-| flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` | front end |
-| reports collected per tenant beside tenants that offer a report every cycle on most lanes, phases of weights and rates, and one lane against all the others | 90% of the weighted share | at least 94.8% | `make test-report_unit`, `make test-report_unit_full` | report path |
-| reports collected from one lane alone, and from two lanes | one per cycle from two or more lanes | 0.500 and 1.000 per cycle | `make test-report_unit`, `make test-report_unit_full` | report path |
-| wait of a lane's oldest read for a bank half wanted by every other lane for ever, against the bound of 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | crossbar |
-| line and branch coverage of `rtl/` over the runs of `make test`, every cover point of the test plan | 90% | 98.4% and 97.7% over the previous `make test`, which also held the tests now in the long set | `make coverage` | previous |
-| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | this tree (the builder is unchanged) |
-| node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` | previous |
-| worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` | an RTL before the previous one |
+| node reads per cycle, uniform random lines, 192 contexts busy, the bench's lane loop of eight stages with denied contexts offered again after three cycles | 14 | 14.73 | `make test-rulemem_full` | CI |
+| node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 14.64 | `make test-matcher_throughput_min2` | long |
+| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25, bound by the report path (Known issues) | `make test-matcher_throughput` | long |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes, on the RAM macro models | 14 | 14.36 (12.77 bytes per cycle) | `make test-top_throughput` | CI |
+| the same with segments of 64 to 256 bytes | 14 | 14.53 (15.07 bytes per cycle) | `make test-top_throughput_short` | long |
+| lowest share of weighted node reads beside a reads adversary, 20,000 cycles, by the design's read counters, on the RAM macro models | 90% | 97.7% (97.7% by the granted reads), at 14.43 reads per cycle | `make test-top_isolation_reads` | CI |
+| the same with unequal weights | 90% | 98.6% (98.8% by the granted reads), at 14.43 reads per cycle | `make test-top_isolation_reads_unequal` | long |
+| the same over 100,000 cycles, equal and unequal weights | 90% | 99.1% and 99.5% | `make test-top_isolation_reads_long`, `test-top_isolation_reads_unequal_long` | long |
+| the same with every tenant on its own 300-pattern image | 90% | 94.3% (94.4% by the granted reads), at 11.21 reads per cycle | `make test-top_isolation_reads_own` | long |
+| the same beside a matches adversary, equal and unequal weights | 90% | 109.2% and 105.8% | `make test-top_isolation_matches`, `test-top_isolation_matches_unequal` | long |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,029 at 70.0% load, 11 samples above the percentile | `make test-top_latency` | CI |
+| the same beside the reads adversary | 8,000 cycles | 6,100 at 70.0% load, 11 samples above the percentile | `make test-top_latency_adversary` | long |
+| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,844, with 2.18 reports per cycle of the failed tenant dropped in the lanes | `make test-top_latency_ring_fail` | long |
+| reports dropped by a failed and a disabled ring, with the report path's one entry per cycle | exact counts | 5.62 drops per cycle, every record's count exact | `make test-top_ring_fail` | CI |
+| read shares of the scheduler alone, four phases of weights | 90% | at least 90.5% (a tenant of ten-times-longer pieces when idle tenants return), 93.3% for every other tenant | `make test-sched_share` | CI |
+| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (64 and 512 bytes), 15.96 (1,500 bytes) | `make test-ingress_full` | CI |
+| flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` | CI |
+| reports collected per tenant beside tenants that offer a report every cycle on most lanes, phases of weights and rates, and one lane against all the others | 90% of the weighted share | at least 94.8% | `make test-report_unit`, `make test-report_unit_full` | CI |
+| reports collected from one lane alone, and from two lanes | one per cycle from two or more lanes | 0.500 and 1.000 per cycle | `make test-report_unit`, `make test-report_unit_full` | CI |
+| wait of a lane's oldest read for a bank half wanted by every other lane for ever, against the bound of 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | CI |
+| line and branch coverage of `rtl/` over the runs of `make test`, every cover point of the test plan | 90% | 98.5% and 97.8%, every cover point hit | `make coverage` | CI |
+| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | CI |
+| node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` | CI |
+| worst setup slack, whole block, unit netlists linked | 0 | +134.7 ps | `make synth` | commit 911c87e |
+| worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` | an earlier RTL, not measured again |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
 about 15 node reads per cycle. With every tenant on its own 300-pattern image
 about a third of the bytes are root steps without a read, and the nearly
 full context pool limits the other tenants at about 11 reads per cycle. The
-reads adversary takes about 134% of an equal split of the reads, because each
+reads adversary takes more than an equal split of the reads, because each
 context it holds reads about 1.6 times as often as another tenant's, while
-every other tenant keeps at least 93.5% (traced in the architecture's
-Scheduler section).
+every other tenant keeps at least 94.3% (traced on an earlier RTL in the
+architecture's Scheduler section).
 
 `make synth` synthesizes each unit alone with the stock OpenROAD flow on
 ASAP7 and times it with OpenSTA, because the whole `imd_top` did not reach
