@@ -359,7 +359,7 @@ because each takes longer than CI allows (see Known issues).
 `.ci/run` installs ccache from the distribution's packages and keeps its
 cache in `build/ccache`, so builds share their compiled objects. It sizes its
 parallelism from the cores and the available memory it finds (one job per
-core, at most one per 2 GB, at least two). Lint and elaboration run first
+core, at most one per GB of available memory, at least two). Lint and elaboration run first
 and alone. Then `make test` and `make mutants` run side by side to keep
 every core busy: `make test` builds the top-level testbenches and starts
 the longest runs first, and `make mutants` runs at a lower priority, where
