@@ -6,8 +6,8 @@ and who got only the requirements and the plan. They worked concrete cases
 through it, recomputed its budgets and reported faults they could show. A
 second reading of the plan against the requirements added cases S1 to S5.
 The table keeps each finding with its case, severity, the fix taken and the
-test or run that covers it. Where a test does not exist yet, the last column
-says so.
+test or run that covers it. Where no test covers a case, the last column
+says so after "Open".
 
 First review
 ------------
@@ -93,7 +93,7 @@ Second reading
      - Block 0 of a migrating segment is read by the bridge piece, but its reference count covers only the scan piece. Scan piece 0 runs at once on the new image, frees the block, and the block is reused by another tenant before the bridge piece reads it.
      - data corruption
      - Every segment of 64 bytes or more takes one extra reference on block 0 at cutting, dropped by the flow store when the segment does not migrate
-     - Built: ``imd_ingress_cut`` takes the reference and cuts the bridge piece, ``imd_flowctx_stamp`` passes or empties it. ``flowctx_migrate`` and ``flowctx_random`` check that the bridge piece of every segment of 64 bytes or more is either sent on the old slot or emptied. ``top_bridge_block`` sends a 1,500-byte segment right after activation while the flow's previous segment is still scanning, beside another tenant's traffic.
+     - Built: ``imd_ingress_cut`` takes the reference, and ``imd_flowctx_stamp`` makes the bridge piece for a migrating segment and gives the reference back for every other one (C1, C2). ``flowctx_migrate`` and ``flowctx_random`` check that a bridge piece comes only for a migrating segment, over block 0 on the old slot and ahead of the segment's pieces, and that block 0 of every other segment of 64 bytes or more is given back once, in order. ``top_bridge_block`` sends a 1,500-byte segment right after activation while the flow's previous segment is still scanning, beside another tenant's traffic.
    * - S2
      - One tenant reads a single hot line from many contexts of each lane. With four candidates per lane taken oldest first, its contexts fill the candidate slots and another tenant gets 2 to 3 reads per cycle against a share of 7.
      - isolation breach
@@ -166,7 +166,7 @@ the changed interface sections.
      - Quantum 1 for tenants on 15 lanes and on 1 lane. A refill lands at most every third cycle, so a single quantum gives shares of 2/3 and 1/3, and the deficit of the first tenant sits at its floor.
      - isolation breach
      - A refill adds twice the quantum and clips at twice the quantum
-     - ``report_unit`` fairness phases at quanta 4 to 16. Quantum 1 is not covered, because the quantum also sets the burst length, so at quantum 1 the ring writes and not the collection port limit the takes in that bench.
+     - ``report_unit`` fairness phases at quanta 4 to 16. Open: quantum 1 is not covered, because the quantum also sets the burst length, so at quantum 1 the ring writes and not the collection port limit the takes in that bench.
 
 Review of the image format with tagged slots
 --------------------------------------------
@@ -194,12 +194,12 @@ findings F1 to F12 follow.
      - A leaf s_3 with a run of two IDs and a list pointer to a list line of depth 4, on a node whose ``depth`` field is 1. "A first list line deeper than the node" stops the tenant if read as the line's depth.
      - false stop, missed matches
      - The first list line is compared with the depth of the state whose output it starts (``depth + i``, and 1 for an implicit output).
-     - ``image_walk`` (60 random sets with leaves and list pointers on states past s_0), the top-level tests on images with path nodes
+     - ``image_walk`` (60 random sets with leaves and list pointers on states past s_0, in the model's walk), ``matcher_path_random`` (images with long match lists compared with the model), ``top_path`` and ``top_random_path``
    * - F3
      - A failure slot pointing at the header, a ``next`` pointing at a list line, a list pointer at a bitmap node, and a failure to a second node of depth 0. Kinds 3 and 4 were not invalid, so none of these was a malformed image.
      - malformed image not found
      - Each use names the kind it expects (a node for gotos, ``next``, failures and start states, a bitmap node for the root and an implicit output, a list line for list pointers), and a node of depth 0 other than the root is malformed.
-     - ``image_walk`` and ``top_bad_slot_kind`` (a failure slot to the header line). The model's walk checks the other cases, for which the image builder has no corruption yet.
+     - ``matcher_slotkind`` and ``top_bad_slot_kind`` (a failure slot to the header line), ``image_walk``. Open: a ``next`` pointing at a list line, a list pointer at a bitmap node and a failure to a second node of depth 0 are checked only in the model's walk. The image builder has no corruption for them, so no test drives the lane with them.
    * - F4
      - 600 IDs on one byte string need 74 list lines, past the 6-bit ``cont``. Patterns a^k with 33 IDs each make the output of a^52 read 259 list lines, past the cap of 256.
      - unencodable rule set, false stop
@@ -219,7 +219,7 @@ findings F1 to F12 follow.
      - A child base of 8,190 and a rank of 5 give line 8,195. Formed in 13 bits it wraps to line 3 inside the region.
      - malformed image not found
      - ``child + rank(b)`` is formed in 14 bits and the region check is made on the sum.
-     - The model's walk. ``matcher_badrange`` and ``top_malformed`` cover a child base past the region.
+     - ``matcher_badrange`` (a child base at the first line past the image). Open: no test gives a child base whose sum with the rank passes line 8,191, so the 14-bit sum is checked only in the model's walk.
    * - F8
      - A 64-byte pattern ends on a state of depth 64, while the requirements say no state is deeper than 63. A 6-bit depth in the saved state would break the next segment of the flow.
      - false stop
@@ -234,7 +234,7 @@ findings F1 to F12 follow.
      - High bits of a line slot, an out bit past the states of the line, a bitmap node with ``out`` clear and inline IDs, a list line with ``n_ids`` 0 or with ``cont`` above 0 and ``next_vld`` clear had no stated outcome.
      - model and design may differ
      - Reserved fields and unused positions are ignored. A bitmap node with ``out`` clear reports nothing. A list line may hold 0 to 8 IDs, and ``next_vld`` clear ends the output.
-     - The model's walk
+     - Open: the outcomes are defined in the model's walk, but no test builds an image with high slot bits set, an out bit past the states of the line, inline IDs under ``out`` clear, or a list line with ``n_ids`` 0 or with ``cont`` above 0 and ``next_vld`` clear, so the lane is not compared with the model on them.
    * - F11
      - Eleven reading contexts fill every cycle with a granted offer, so a twelfth context walking a chain without reads finds no free RANK1 slot.
      - starvation, latency
@@ -271,17 +271,17 @@ nine-stage loop.
      - A tenant on two lanes with no ring credit is taken once per cycle. The hold passes through the occupancy, the hold register, the walker's view and the offer register, so five takes are unseen when the hold comes, and 33 entries reach a 32-entry queue.
      - queue overflow
      - The hold register loads the occupancy's next value and every stage is counted in the architecture. A tenant is held while more than ``RptQueueDepth`` - 5 entries are used, which leaves one entry of margin. The take no longer checks for room.
-     - ``report_queue`` in ``make formal`` (``enq_with_room``, ``entry_kept_until_read`` with lanes that see the hold two cycles late, failing with a margin cut to three), ``queue_no_overflow`` in ``report_unit`` and ``report_unit_full``
+     - ``report_queue`` in ``make formal`` (``enq_with_room``, ``entry_kept_until_read`` with lanes that see the hold two cycles late), ``queue_no_overflow`` in ``report_unit`` and ``report_unit_full``. At the proof's four entries a tenant the hold level is 0 with the built room of five, so the proof covers the four entries in flight but not the margin. With the room cut to three in a copy of ``imd_report``, a bounded run of the ``report_queue`` harness to depth 14 fails both assertions at step 8.
    * - X2
      - A tenant with nothing pending is reset while a lane's offer of a report of before the reset is refused. The lane offers it again in the next cycle, before it sees the reset, and the refusal has already ended, so the report is written at position 0 of the new ring.
      - report of before a reset written after it
-     - The take refuses every entry of a reset tenant in the cycle of the pulse and the next, whatever is pending. An entry in the take register during the pulse is not queued, and its lane counts it as dropped.
-     - ``report_unit`` (``reset_with_offer``, an offer standing 0, 1 and 2 cycles before the reset), ``lanesmoke_small`` (stale pieces), ``top_tenant_reset``
+     - No entry of a reset tenant chosen in the cycle of the pulse or the next is kept, whatever is pending. The take of an entry chosen in the pulse cycle is voided, so it is neither queued nor charged, and its lane drops and counts it with the rest of its stale output. The post-reset hold refuses the tenant's entries from the cycle after the pulse. An entry in the take register during the pulse is not queued, and its lane counts it as dropped.
+     - ``report_take`` in ``make formal`` (``void_at_reset``), ``report_unit`` (``reset_with_offer``, an offer standing 0, 1 and 2 cycles before the reset, failing when no take meets the pulse), ``lanesmoke_small`` (stale pieces, and takes and standing offers in the pulse cycle), ``top_tenant_reset``
    * - X3
      - Three lanes on one bank half. The first offer of a context falls in the fifth cycle of its lane's priority period and meets a load write, so that period holds one offer. A second load write 23 cycles later gives a grant 27 cycles after the first offer against a stated 24.
      - wrong bound, assertion and model differ
-     - The bound is 8 x ``NumLanes`` + 3 cycles from the REQ cycle of the first offer to that of the granted one, and 1,572 cycles at full size for a context with eleven older ones. ``grant_wait_bounded``, the interface's Ordering table and the bench watchdog use it.
-     - ``rulemem_grant3`` and ``rulemem_grant4`` in ``make formal``, ``rulemem_starve`` and ``rulemem_starve_full`` (the starvation schedule of the old rule), ``rulemem_small``, ``rulemem_full``
+     - The bound is 8 x ``NumLanes`` + 3 cycles from the REQ cycle of the first offer as candidate 0 to that of the granted one. ``grant_wait_bounded``, the interface's Ordering table and the bench watchdog use it. A context with k older waiting contexts is granted within (k + 1) x (8 x ``NumLanes`` + 7) cycles of its first offer, 1,620 cycles at full size with eleven older ones, checked by ``ctx_grant_wait_bounded``.
+     - ``xbar_grant2``, ``xbar_grant3`` and ``xbar_grant4`` in ``make formal`` (``grant_wait_bounded`` at 2, 3 and 4 lanes), ``xbar_ctx3`` and ``xbar_ctx4`` (``ctx_grant_wait_bounded`` at 3 and 4 lanes with three contexts a lane), ``rulemem_starve`` and ``rulemem_starve_full`` (the starvation schedule of the old rule), ``rulemem_small``, ``rulemem_full``. Open: the wait of a ready context before its first offer is not covered by the proofs or the assertions.
    * - X4
      - Tenant A offers on 15 lanes and tenant B on one, with equal quanta. While both have credit the round robin over lanes gives A 15 takes of 16, and A's takes past its credit cost nothing below a floor of -4, so B gets about 34% of the reports instead of half.
      - isolation of report bandwidth
@@ -301,12 +301,12 @@ nine-stage loop.
      - The register on the lane's requests makes the loop nine stages long, one more than the requirements allow.
      - deviation from the requirements
      - The loop keeps eight stages. The lane chooses its candidates a cycle ahead of REQ into its request register, and a pass whose result is a read is offered from NEXT.
-     - The matcher unit tests, ``rulemem_full``, ``matcher_throughput_min2``, ``top_throughput``
+     - ``matcher_random`` and ``matcher_path_random`` (scan results against the model), ``matcher_throughput_min2`` and ``top_throughput`` (reads per cycle of the lanes), ``rulemem_full`` (the bench's own lane loop of eight cycles)
    * - X8
      - The nine-stage loop gives 14.36 node reads per cycle on uniform lines, a thin margin over 14, and the budget table still gave the eight-stage figures.
      - target at risk
-     - The loop stays at eight stages (X7), and the budget rows are measured again on the final loop.
-     - ``rulemem_full``, ``matcher_throughput_min2``, ``top_throughput`` (figures in the README)
+     - The loop stays at eight stages (X7), and the read rows of the budget table are measured again on the final loop.
+     - ``rulemem_full``, ``matcher_throughput_min2``, ``top_throughput`` (figures in the README). Open: the clock row of the budget table (``make synth-core``) was measured before the lane's request register and has not been run again.
    * - X9
      - A 1,500-byte segment has its first beat before the reset and its last after it. If its pieces took the generation when they are cut, its reports would reach the new ring while its record is flagged.
      - report of before a reset written after it
@@ -316,7 +316,7 @@ nine-stage loop.
      - The reset sets the head to 0 and says nothing of the tail. With head and tail at 1,000 before the reset, the credit is either too large, overwriting unread entries, or none, stalling the tenant.
      - data loss or hang
      - The reset keeps the tail register, and software writes the tail to 0 after the command ends. While head - tail is a ring size or more the tenant has no credit, so an old tail never gives more credit than the new ring has.
-     - ``top_reset_old_tail`` (a stalling and a truncating tenant reset with the tail of before the reset left in place, no entry of the new ring written before the tail write, exact counts). The test showed that records of before the reset can wait for the tail write, and the credit rule lets an old tail give credit (a tail of 0 with unread entries, not tested). The interface now states both.
+     - ``top_reset_old_tail`` (a stalling and a truncating tenant reset with the tail of before the reset left in place, no entry of the new ring written before the tail write, exact counts). The test showed that records of before the reset can wait for the tail write, and the credit rule lets an old tail give credit. The interface now states both. Open: an old tail that gives the new ring credit (a tail of 0 with unread entries) is not tested.
    * - X11
      - Entries already read from the queue for a burst whose AW has not been issued at a reset are missed by the reset's walk of the queue, and the interface counts them as dropped.
      - count mismatch
