@@ -65,7 +65,7 @@ First review
      - A 1,500 B segment costs about 1.12 reads per payload byte, so 14 reads per cycle is about 45 Gb/s. Patterns of 1 to 64 bytes match about 11% of random bytes, more reports than one per cycle.
      - overstated capacity, report-bound test
      - Capacity restated. The throughput test states its pattern lengths and keeps the match rate under one report per cycle. The report path takes one report per cycle and issues a tenant's burst once a full quantum is queued or its oldest entry has waited 32 cycles.
-     - ``report_unit`` and ``report_unit_full`` (one tenant on every lane: 148 of 152 and 146 of 152 bursts carry 16 entries, and every shorter burst is checked against the ring end, the 4 KiB boundary, the credits and the 32-cycle age). The top-level throughput tests use text that avoids the byte values of the one-byte patterns.
+     - ``report_unit`` and ``report_unit_full`` (one tenant on every lane: 146 of 151 and 147 of 151 bursts carry 16 entries, and every shorter burst is checked against the ring end, the 4 KiB boundary, the credits and the 32-cycle age). In both runs every shorter burst met the ring end, a 4 KiB boundary or low credits, so the age check found none to judge. The top-level throughput tests use text that avoids the byte values of the one-byte patterns.
    * - R10
      - One line per node with a 17-bit failure pointer per chain byte puts a 2,000-pattern image at 447 to 472 KiB.
      - capacity shortfall
