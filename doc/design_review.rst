@@ -93,7 +93,7 @@ Second reading
      - Block 0 of a migrating segment is read by the bridge piece, but its reference count covers only the scan piece. Scan piece 0 runs at once on the new image, frees the block, and the block is reused by another tenant before the bridge piece reads it.
      - data corruption
      - Every segment of 64 bytes or more takes one extra reference on block 0 at cutting, dropped by the flow store when the segment does not migrate
-     - Built: ``imd_ingress_cut`` takes the reference, and ``imd_flowctx_stamp`` makes the bridge piece for a migrating segment and gives the reference back for every other one (C1, C2). ``flowctx_migrate`` and ``flowctx_random`` check that a bridge piece comes only for a migrating segment, over block 0 on the old slot and ahead of the segment's pieces, and that block 0 of every other segment of 64 bytes or more is given back once, in order. ``top_bridge_block`` sends a 1,500-byte segment right after activation while the flow's previous segment is still scanning, beside another tenant's traffic.
+     - Built: ``imd_ingress_cut`` takes the reference, ``imd_flowctx_stamp`` makes the bridge piece for a migrating segment, and the flow store gives the reference back for every other one (C1, C2). ``flowctx_migrate`` and ``flowctx_random`` check that a bridge piece comes only for a migrating segment, over block 0 on the old slot and ahead of the segment's pieces, and that block 0 of every other segment of 64 bytes or more is given back once, in order. ``top_bridge_block`` sends a 1,500-byte segment right after activation while the flow's previous segment is still scanning, beside another tenant's traffic.
    * - S2
      - One tenant reads a single hot line from many contexts of each lane. With four candidates per lane taken oldest first, its contexts fill the candidate slots and another tenant gets 2 to 3 reads per cycle against a share of 7.
      - isolation breach
