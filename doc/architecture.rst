@@ -709,8 +709,8 @@ the choice among lanes and back into a lane.
   cycle a take reaches the lane, the walker chooses as if the taken report
   were gone, so a lane can be taken every second cycle. Two or more lanes
   with reports or markers give one take per cycle, and a lone lane gives one
-  take every two cycles. ``make test-report_unit`` and ``make test-
-  report_unit_full`` measure 0.500 takes per cycle for one busy lane and
+  take every two cycles. ``make test-report_unit`` and ``make
+  test-report_unit_full`` measure 0.500 takes per cycle for one busy lane and
   1.000 for two, over 2,000 cycles each with bench lanes that offer whenever
   they may.
 - The walker's choice among its contexts is round robin and moves past
@@ -890,7 +890,7 @@ Budgets
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - worst slack +188.6 ps at the slow corner, data pins only, before placement, on the RTL before the lane's request register (not run again)
+     - worst slack +359.1 ps at the slow corner, data pins only, before placement, on the RTL before the lane's request register (not run again)
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle

@@ -56,7 +56,8 @@ order.
 - Rule memory of 16 banks in 32 halves with the two-iteration crossbar, the
   region check on every read, and a priority lane that rotates every eight
   cycles, so that a lane's oldest waiting read is granted within
-  8 x NumLanes + 3 cycles at any number of lanes. The lanes' requests reach
+  8 x NumLanes + 3 cycles (proved at 2, 3 and 4 lanes, checked in simulation
+  at 4 and 16). The lanes' requests reach
   the crossbar from a register, and the node-read loop keeps eight stages.
 - Report path with collection from the lanes weighted by tenant (a deficit
   in reports), through a register in each direction: every lane offers from
@@ -325,7 +326,8 @@ The test command is
 make lint elab test
 ```
 
-which is what `.ci/run` calls first. `make test` runs the CI set of unit
+which `.ci/run` runs as its first two stages (`make lint elab`, then `make
+test`). `make test` runs the CI set of unit
 and top-level tests, which checks every function and measures throughput,
 isolation and latency once each at full size. `make test-long` runs the
 long and repeated forms outside CI: the extra seeds, the 100,000-cycle
