@@ -296,7 +296,6 @@ these units was started.
 | seed-dependent bench faults | in Verilator the random initial state, `--x-assign unique` and the benches' `$urandom` share one generator, so a build with coverage draws other stimulus from the same seed. Two failures that showed only without coverage were faults of the benches: the flow-store bench expected a flow unpinned by the sweep of a drained slot to keep its chain when the slot became active again (fixed, with a directed case), and `top_counters` let a segment of the tenant it stops enter before a lane had found the damaged line (it now waits for the tenant to stop, so no test checks a segment admitted while a lane finds the damage). `top_ring_fail` and `top_ring_fail_mid` pass without coverage on this tree |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
 | planted faults | 55 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 46 killed, seven proved equivalent (M07, M33, M48, M69, M70 and M71 with eqy, M15 with ABC's cec), and two waived with their reasons (M34, M35). M34 and M35 are equivalent by argument, a zero update of row 0 after reset, and their tool proofs cover only some banks and configurations: PDR from reset and k-induction at the reduced configuration's real widths and on the full configuration's single-field banks, not on the record banks or the full load bank. M69, M70 and M71 bring back the faults of the retired rows M45, M49 and M52, which slang rejects and Verilator builds; their proofs read the past-the-end access with slang's index and range errors demoted in the mutated copy only. M01 is killed by the four-state crossbar bench in Icarus (`rulemem_xprop_small`), because Verilator reads the past-the-end bit as zero. Earlier proofs run with `prove.py --small` only defined `IMD_SMALL`, so a module whose `Cfg` defaults to the full configuration (the crossbars) was proved at full size there, and the reduced-configuration claims of those rows were not checked again |
-| CI time | `.ci/run` is over both of its time targets. On a clean clone of this tree with an empty HOME, on all 8 cores, with only the full link of `make synth` beside it at the lowest priority, it took 64 minutes 57 seconds (lint and elaboration 236 s, `make test` 3,535 s, coverage 7 s, formal 113 s, the planted faults finished within `make test`'s time), 361 CPU minutes of user time and 26 of system time, and passed: every test, 98.5% of lines and 97.8% of branches with every cover point hit, every proof, and 45 of 52 planted faults killed with the rest equivalent or waived as in the table. Under `taskset -c 0,1`, on a clean clone of commit 3fee777 (the test sets of this tree less `top_reset_old_tail`), while other jobs at the lowest priority loaded the other six cores (load average 15 to 40), lint and elaboration took 244 s and `make test` had finished 94 of its tests, none failed, after 124 minutes, when the run was stopped. Its planted-fault stage had already failed: it waits at most 7,200 s for the unmutated run of each fault's test to pass, and those runs had not been reached, and the two faults on top-level tests ran into their 3,600 s wall-clock limit. The 94 tests took 5,438 CPU seconds, 4,591 of them in top-level tests (`top_latency` 413 s, `top_epoch_random` 263 s, `top_full_smoke` 251 s, `top_trunc_lists` 222 s). A run on two cores therefore needs both a smaller CI set and a planted-fault stage that does not wait on `make test` |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve on the eight-stage loop, because the loop model gives 13.4 reads per cycle with eight (design review R1 and F12) |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
@@ -365,10 +364,28 @@ core, at most one per GB of available memory, at least two). Lint and elaboratio
 and alone. Then `make test` and `make mutants` run side by side to keep
 every core busy: `make test` builds the top-level testbenches and starts
 the longest runs first, and `make mutants` runs at a lower priority, where
-each planted fault starts as soon as the unmutated run of its test has
-passed. Every Verilator and compiler run waits until 2 GB of memory are
+each planted fault starts as soon as `make test` has written a passing
+unmutated run of its test, and runs that test itself once `make test` has
+ended without it. Every Verilator and compiler run waits until 2 GB of memory are
 available (`.ci/memgate`), and Verilator exits before the C++ build of its
 output starts. Every stage runs even after an earlier one has failed, the
 run prints the start of each stage, and it fails at the end, naming every
 failed stage. A missing tool fails the run. The logs of the background
 stages are in `build/ci/`.
+
+Two runs of `.ci/run` on clean clones of commit d1989af with an empty HOME
+both passed, while other jobs at the lowest priority ran on the machine.
+Each stage's time is the wall-clock time printed by `.ci/run`, and the
+planted-fault stage runs beside `make test`.
+
+| Stage | 8 cores (load average 18 to 22) | `taskset -c 0,1` (other jobs on cores 2 to 7) |
+| --- | --- | --- |
+| lint and elaboration | 101 s | 140 s |
+| `make test` | 1,030 s (5,640 CPU seconds) | 2,637 s (5,062 CPU seconds) |
+| `make coverage` | 4 s | 4 s |
+| `make formal` | 70 s | 94 s |
+| `make mutants`, from the start of `make test` | 1,167 s (1,401 CPU seconds) | 3,072 s (878 CPU seconds) |
+| whole run | 21 min 11 s, 7,406 CPU seconds | 53 min 36 s, 6,304 CPU seconds |
+
+The 8-core run spends more CPU seconds than the 2-core one for the same
+work, because its jobs share the cores' hyperthreads with the other jobs.
