@@ -387,5 +387,6 @@ planted-fault stage runs beside `make test`.
 | `make mutants`, from the start of `make test` | 1,167 s (1,401 CPU seconds) | 3,072 s (878 CPU seconds) |
 | whole run | 21 min 11 s, 7,406 CPU seconds | 53 min 36 s, 6,304 CPU seconds |
 
-The 8-core run spends more CPU seconds than the 2-core one for the same
-work, because its jobs share the cores' hyperthreads with the other jobs.
+The 8-core run counted more CPU seconds than the 2-core one for the same
+work. It shared every core with the other jobs, and the 2-core run had its
+two cores to itself.
