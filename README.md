@@ -388,5 +388,5 @@ planted-fault stage runs beside `make test`.
 | whole run | 21 min 11 s, 7,406 CPU seconds | 53 min 36 s, 6,304 CPU seconds |
 
 The 8-core run counted more CPU seconds than the 2-core one for the same
-work. It shared every core with the other jobs, and the 2-core run had its
-two cores to itself.
+work. It shared every core with the other jobs, which were held to cores 2
+to 7 during the 2-core run.
