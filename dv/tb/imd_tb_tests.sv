@@ -1761,6 +1761,7 @@ package imd_tb_tests_pkg;
 `include "dv/tb/imd_tb_tests_report.sv"
 `include "imd_tb_tests_image.sv"
 `include "imd_tb_tests_tail.sv"
+`include "dv/top/imd_tb_tests_reset_offers.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1808,6 +1809,7 @@ package imd_tb_tests_pkg;
       "tenant_reset": begin test_tenant_reset t = new(env); test = t; end
       "tenant_reset_drops": begin test_tenant_reset_drops t = new(env); test = t; end
       "reset_old_tail": begin test_reset_old_tail t = new(env); test = t; end
+      "reset_offers": begin test_reset_offers t = new(env); test = t; end
       "head_wrap": begin test_head_wrap t = new(env); test = t; end
       "two_live": begin test_two_live t = new(env); test = t; end
       "refusals": begin test_refusals t = new(env); test = t; end

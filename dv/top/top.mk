@@ -2,7 +2,7 @@
 # Every top-level test runs on one of three shared builds of the testbench,
 # so the design is compiled once per configuration.
 TOP_SRC := dv/tb/imd_tb_if.sv dv/tb/imd_tb_cover_pkg.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_tests.sv \
-  dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_cover.sv dv/tb/imd_tb_top.sv \
+  dv/tb/imd_tb_rm_check.sv dv/tb/imd_tb_cover.sv dv/tb/imd_tb_top.sv dv/top/imd_tb_offer_probe.sv \
   dv/model/imd_model.c dv/model/imd_model_dpi.c dv/model/imd_image.c dv/model/imd_walk.c \
   dv/model/imd_naive.c
 TOP_ARGS := -CFLAGS -I$(CURDIR)/dv/model +incdir+dv/tb
@@ -138,6 +138,11 @@ $(eval $(call toptest,top_tenant_reset_drops,top_build_small,58,+TEST=tenant_res
 # Resets of a stall-mode and a truncating tenant whose tails of before the
 # reset stay in place while new segments match
 $(eval $(call toptest,top_reset_old_tail,top_build_small,63,+TEST=reset_old_tail))
+# Resets swept across the cycles in which the tenant's reports are offered
+# to the report path
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_reset_offers.sv
+$(eval $(call toptest,top_tenant_reset_offers,top_build_small,64,+TEST=reset_offers))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
