@@ -1810,6 +1810,7 @@ package imd_tb_tests_pkg;
       "tenant_reset_drops": begin test_tenant_reset_drops t = new(env); test = t; end
       "reset_old_tail": begin test_reset_old_tail t = new(env); test = t; end
       "reset_offers": begin test_reset_offers t = new(env); test = t; end
+      "reset_straddle_flow": begin test_reset_straddle_flow t = new(env); test = t; end
       "head_wrap": begin test_head_wrap t = new(env); test = t; end
       "two_live": begin test_two_live t = new(env); test = t; end
       "refusals": begin test_refusals t = new(env); test = t; end

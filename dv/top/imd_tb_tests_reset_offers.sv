@@ -20,7 +20,8 @@
   // round's pieces have ended, so that each lane holds pieces of the current
   // generation, and the rounds between start at once, so that the new
   // sequence numbers meet those in flight. The last beat of a round is
-  // taken before its reset.
+  // taken before its reset, because a segment that straddles the reset is
+  // the case of test_reset_straddle_flow.
   class test_reset_offers extends imd_top_test;
     localparam int Step = 5;  // cycles added to the delay at every reset
 
@@ -284,5 +285,56 @@
         tb_error($sformatf("reset offers: the stall-mode tenant 1 wrote %0d of %0d reports and dropped %0d", env.sb.reports_written[1],
                            env.sb.model_reports[1], env.sb.drops[1]));
       for (int t = 0; t < 4; t++) env.check_counters(t);
+    endtask
+  endclass
+
+  // A SEGMENT THAT CONTINUES ITS FLOW ACROSS A TENANT RESET
+  // The segment's first beat is taken before the reset and its last after
+  // it, so it is a segment of before the reset in every respect. Its flow
+  // was opened by an earlier segment whose record has left, by one still in
+  // flight, and, for comparison, by the segment itself.
+  class test_reset_straddle_flow extends imd_top_test;
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    task straddle(int flow, bit opener_done, bit self_open);
+      imd_segment opener, s;
+      int waited = 0;
+      longint edge_time;
+      string opened = "by a segment still in flight";
+      if (self_open) opened = "by the segment itself";
+      if (opener_done) opened = "by a segment whose record had left";
+      if (!self_open) begin
+        opener = env.make(0, flow, 1, 0, 600, 4);
+        env.send(opener);
+        if (opener_done) env.wait_tenant(0);
+      end
+      s = env.make(0, flow, self_open, 0, 1500, 4);
+      env.seg.gap_pct = 60;
+      env.send(s);
+      while (!s.first_taken && waited++ < 20000) @(posedge env.vif.clk);
+      env.tenant_reset(0);
+      edge_time = 10 * env.sb.reset_edges[0][$] - 5;
+      env.wait_tenant(0);
+      env.seg.gap_pct = 20;
+      if (s.rec == null) return;
+      if (s.rec.last_beat <= edge_time)
+        tb_error($sformatf("straddle: the segment on flow %0d ended at %0t, before the reset edge at %0t", flow, s.rec.last_beat, edge_time));
+      $display("[%0t] straddle: flow %0d opened %s: model status %0d with %0d reports, record flags 0x%02x with %0d written and %0d dropped",
+               $time, flow, opened, s.rec.status, s.rec.n_reports, s.rec.seen_flags, s.rec.seen_written, s.rec.seen_dropped);
+    endtask
+
+    task body();
+      imd_tenant_cfg c = new();
+      bring_up();
+      set = fixed_set('{"ab", "ba", "cd", "dc"}, 91);
+      c.ring_log2 = 10;
+      c.blk_floor = 80;
+      c.blk_cap = 120;
+      tenant(0, set, c);
+      straddle(1, 0, 1);
+      straddle(2, 1, 0);
+      straddle(3, 0, 0);
     endtask
   endclass

@@ -143,6 +143,9 @@ $(eval $(call toptest,top_reset_old_tail,top_build_small,63,+TEST=reset_old_tail
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_reset_offers.sv
 $(eval $(call toptest,top_tenant_reset_offers,top_build_small,64,+TEST=reset_offers))
+# A segment whose first beat comes before a tenant reset and its last after
+# it, on a flow that an earlier segment opened
+$(eval $(call toptest,top_tenant_reset_straddle_flow,top_build_small,65,+TEST=reset_straddle_flow))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
