@@ -15,7 +15,7 @@ fail() {
 [ -s "$stat" ] || fail "no $stat"
 [ -s "$timing" ] || fail "no $timing"
 grep -q "^end of report" "$timing" || fail "timing report cut short"
-! grep -qE "^(Error|Warning: .*(not found|unknown))" "$timing" || fail "sta errors in $timing"
+! grep -qE "^(Error|Warning( [0-9]+)?: .*(not found|unknown))" "$timing" || fail "sta errors in $timing"
 
 cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
 area=$(sed -n "s/^ *Chip area for module .*: \([0-9.]*\)$/\1/p" "$stat" | head -n 1)
@@ -36,5 +36,5 @@ echo "area                  $area um2 with macros"
 grep "^macro " "$timing" || echo "macros                none"
 echo "worst setup slack     $wns ps"
 echo "total negative slack  $tns ps"
-echo "failing endpoints     $nfail in $ngroup registers or macros"
+echo "failing endpoints     $nfail in $ngroup registers, macros or output ports"
 sed -n '/^slack_ps depth/,/^end of report/p' "$timing" | sed '$d'
