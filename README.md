@@ -139,28 +139,37 @@ netlist before the link. Paths between units are taken as every path through
 a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
 summarizes `build/synth/imd_top/timing.rpt`.
 
-The unit rows below come from the unit runs of `make synth`, each on the
-last RTL that changed the unit. `imd_sched` and `imd_report` were run on
-commit 911c87e, whose RTL equals this tree's, and the other units on commit
-3fee777, whose synthesized RTL of those units equals this tree's. The units
-ran two or three at a time at low priority on a loaded machine, from about
-1 to 2.5 hours each, `imd_image` the longest, in ABC's technology mapping.
-Every port is constrained to a fifth of the period outside the unit in
-these rows.
+The unit rows below come from the unit runs of `make synth`. The last
+column was measured on this tree's RTL against the committed port budgets,
+with the units synthesized two at a time at low priority beside other jobs
+(load average 17 to 23), from 8 seconds (`imd_dma`) to 32 minutes
+(`imd_image`) each and at most 4.9 GB (`imd_rulemem`). The column before it
+comes from earlier runs with every port constrained to a fifth of the
+period: `imd_sched` and `imd_report` on commit 911c87e and the other units
+on commit 3fee777, whose synthesized RTL of those units equals this tree's.
+Every unit's cell count and area were the same in both runs.
 
-| Unit | Cells | Area (um2, with macros) | Worst slack, unit alone |
-| --- | --- | --- | --- |
-| `imd_sched` | 104,183 | 32,671 | +173.8 ps |
-| `imd_cpl` | 37,298 | 16,200 | +461.4 ps |
-| `imd_ingress` | 67,207 | 11,427 | +46.1 ps |
-| `imd_report` | 153,506 | 27,954 | +148.1 ps |
-| `imd_flowctx` | 46,452 | 88,544 | +703.9 ps |
-| `imd_lane` (one of 16) | 109,549 | 15,766 | +418.7 ps |
-| `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps |
-| `imd_segbuf` | 86,702 | 36,453 | +645.2 ps |
-| `imd_dma` | 2,636 | 376 | +1,159.2 ps |
-| `imd_rulemem` | 302,255 | 214,737 | +680.9 ps |
-| `imd_image` | 115,059 | 14,906 | +655.8 ps |
+| Unit | Cells | Area (um2, with macros) | Worst slack, a fifth of the period on each port | Worst slack against the budgets |
+| --- | --- | --- | --- | --- |
+| `imd_sched` | 104,183 | 32,671 | +173.8 ps | -15.5 ps (1 endpoint) |
+| `imd_cpl` | 37,298 | 16,200 | +461.4 ps | +67.0 ps |
+| `imd_ingress` | 67,207 | 11,427 | +46.1 ps | -8.5 ps (1 endpoint) |
+| `imd_report` | 153,506 | 27,954 | +148.1 ps | +23.9 ps |
+| `imd_flowctx` | 46,452 | 88,544 | +703.9 ps | +294.4 ps |
+| `imd_lane` (one of 16) | 109,549 | 15,766 | +418.7 ps | +87.9 ps |
+| `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps | +94.8 ps |
+| `imd_segbuf` | 86,702 | 36,453 | +645.2 ps | -33.7 ps (17 endpoints) |
+| `imd_dma` | 2,636 | 376 | +1,159.2 ps | -14.1 ps (3 endpoints) |
+| `imd_rulemem` | 302,255 | 214,737 | +680.9 ps | +405.6 ps |
+| `imd_image` | 115,059 | 14,906 | +655.8 ps | +69.1 ps |
+
+Every failing path against the budgets runs straight through its unit from
+an input port to an output port, mostly a ready signal of a handshake that
+crosses several units in one cycle (`sgo_i` to `sgo_ready_o` in the
+scheduler, `ref_ready_i` to `hdr_valid_o` in ingress, `fetch_req_i` to
+`fetch_ready_o` in the segment buffer, and the block's AXI ready and
+response inputs to `m_axi_req_o` and the write ready outputs in the DMA).
+No path that starts or ends at a register inside a unit fails.
 
 `make synth` (its link step, with `SYNTH_PATHS=100000`) then linked the
 eleven netlists of commit 911c87e, whose RTL equals this tree's:
@@ -205,6 +214,17 @@ by `make synth-budget` from the link of commit 911c87e, and the unit runs of
 `make synth` and the layout SDC read a unit's file where one exists. The
 linked run stays the judge, because wires and buffering after placement are
 not in the budgets.
+
+The rule does not yet hold for a path that runs through a unit from an
+input port to an output port and is the worst path through both. Half of
+its slack goes to each port, which leaves it no margin in the unit's own
+run, and the rounding to 10 ps (up to 20 ps against it), the single figure
+per port for the rising and the falling edge (the two edges of one path
+differ by up to 85 ps in the unit runs) and the worst transition at the
+input then make it fail by up to 33.7 ps, although the linked block meets.
+The block's own ports are budgeted from the link too, which is stricter
+than the fifth of the period that the block's SDC gives them. Both are in
+Known issues.
 
 ## Gate-level simulation
 
@@ -279,7 +299,7 @@ these units was started.
 
 | Item | Reason |
 | --- | --- |
-| port budgets | the budget files written by `make synth-budget` from the link of commit 911c87e are in `syn/synth/budget/`, but no unit has yet been synthesized and timed against them: the unit rows of Synthesis were timed with a fifth of the period on every port. The link, which stays the judge, meets |
+| port budgets | four units miss their committed budgets in their own runs of `make synth`, on paths straight from an input port to an output port: `imd_segbuf` -33.7 ps (17 endpoints), `imd_sched` -15.5 ps, `imd_dma` -14.1 ps (3 endpoints), `imd_ingress` -8.5 ps. The linked block, which is the judge, meets with +134.7 ps. Per-edge budgets without outward rounding, or registered ready outputs, would give those paths their share; neither is built. The block's own ports take budgets from the link that are stricter than the block's SDC. 616 port bits with timed paths inside their unit keep the default fifth of the period, each driven by a constant or unused on the other side |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays near 7.3 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
