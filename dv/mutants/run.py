@@ -425,8 +425,22 @@ def main():
         if retired:
             write_table(args.retired, retired)
 
-    print(f"mutants: {sum(1 for r in outcome.values() if r[0] == 'killed')} of {len(picked)} killed "
-          f"in {time.monotonic() - begin:.0f} s, logs in {args.logs}")
+    # Counts of the whole selection
+    counts = {"killed": 0, "proved equivalent": 0, "waived": 0, "known survivors": 0, "other": 0}
+    for row in picked:
+        result = outcome[row["id"]][0]
+        if result == "killed":
+            counts["killed"] += 1
+        elif row["result"] == "equivalent" and result in ("survived", "equivalent"):
+            counts["proved equivalent"] += 1
+        elif row["note"].startswith("waived:") and result == "survived":
+            counts["waived"] += 1
+        elif result == "survived" and row["id"] in known:
+            counts["known survivors"] += 1
+        else:
+            counts["other"] += 1
+    summary = ", ".join(f"{count} {name}" for name, count in counts.items())
+    print(f"mutants: {len(picked)} rows, {summary}, in {time.monotonic() - begin:.0f} s, logs in {args.logs}")
     return 1 if failed else 0
 
 
