@@ -814,6 +814,12 @@ the choice among lanes and back into a lane.
   are treated as failed too, until a tenant reset. Their reports are dropped
   and the head stays at the start of the failed burst, so no report is
   counted as written behind a head that will not move.
+- The DMA registers each B response, so the report path sees a response one
+  cycle after its handshake. A response seen in the cycle after a tenant's
+  reset pulse was taken on the bus in the pulse cycle, before the reset took
+  effect. It counts as failed when the ring had failed before the reset
+  (``err_at_reset_q``), and only later responses count by their own result.
+  It moves neither the new head nor the ring error.
 - Reports already queued when the ring goes off or the tenant is reset, and
   the reports of failed bursts, are resolved in the completion unit's drop
   table (``imd_cpl_drop``) rather than by messages on the piece-end channel.

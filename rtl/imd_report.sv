@@ -120,6 +120,7 @@ module imd_report
   logic [NumT-1:0] rebase_q;  // reports of before the reset still unresolved
   logic [NumT-1:0] entry_block;
   logic [NumT-1:0] ring_err_q;
+  logic [NumT-1:0] err_at_reset_q;  // ring failed before the reset pulse of the last cycle
   logic [NumT-1:0] held_q;
   logic [NumT-1:0] credit_q;
   logic [NumT-1:0] ring_off;
@@ -534,12 +535,16 @@ module imd_report
   // too, so no report is counted as written behind a head that stays at the
   // failed burst. Responses of bursts from before a tenant reset keep their
   // own result.
+  // The DMA registers each B response, so one that arrives in the cycle
+  // after a reset pulse was taken on the bus in the pulse cycle, before the
+  // reset took effect. It still counts as failed if the ring had failed.
   dma_wr_done_t  wr_done_seen;
 
   always_comb begin
     wr_done_seen     = wr_done_i;
     wr_done_seen.err = wr_done_i.err || (ring_err_q[tidx_t'(wr_done_i.tenant)]
-                                         && (stale_q[tidx_t'(wr_done_i.tenant)] == '0));
+                                         && (stale_q[tidx_t'(wr_done_i.tenant)] == '0))
+                       || err_at_reset_q[tidx_t'(wr_done_i.tenant)];
   end
 
   logic          resp_valid;
@@ -668,6 +673,7 @@ module imd_report
         rebase_q[t]    <= 1'b0;
         age_q[t]       <= '0;
         ring_err_q[t]  <= 1'b0;
+        err_at_reset_q[t] <= 1'b0;
         ring_en_q[t]   <= 1'b0;
         wr_pend_q[t]   <= '0;
         fail_pend_q[t] <= '0;
@@ -744,6 +750,8 @@ module imd_report
         end else if (done_here && !done_stale && wr_done_i.err) begin
           ring_err_q[t] <= 1'b1;
         end
+        err_at_reset_q[t] <= tenant_reset_i[t] && (stale_q[t] == OutW'(done_here && done_stale))
+                             && (ring_err_q[t] || (done_here && !done_stale && wr_done_i.err));
       end
     end
   end
@@ -831,6 +839,28 @@ module imd_report
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_seen_q & ~rebase_q) == '0);
   no_entry_at_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enq_entry |-> !reset_seen_q[take_tenant]);
+  // A response taken on the bus in its tenant's reset cycle counts as
+  // failed when the ring had failed before the reset
+  logic [NumT-1:0] ring_err_last_q;
+  logic [NumT-1:0] stale_none_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_err_last_q   <= '0;
+      stale_none_last_q <= '0;
+    end else begin
+      ring_err_last_q <= ring_err_q;
+      for (int unsigned t = 0; t < NumT; t++) begin
+        stale_none_last_q[t] <= (stale_q[t] == '0);
+      end
+    end
+  end
+
+  failed_ring_at_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_done_valid_i && reset_seen_q[done_tenant] && ring_err_last_q[done_tenant]
+    && stale_none_last_q[done_tenant] |-> wr_done_seen.err)
+  else $error("imd_report: response of tenant %0d in its reset cycle counted apart from its failed ring", done_tenant);
 `endif
 
   // Queue entries read, as ring beats or drops
