@@ -291,7 +291,7 @@ nine-stage loop.
      - A burst fails, the ring error moves the next outstanding burst into the drop table, the tenant is reset, and that burst's OKAY comes after the reset. One rule counts its reports as written and another as dropped.
      - double count
      - A response that comes after a tenant reset counts by its own result, even after an earlier failure, and a failed burst's reports move to the dropped counts only at its own response, so a burst is counted once.
-     - ``report_unit`` (write errors followed by resets with bursts outstanding), ``top_tenant_reset`` (a ring error and then a reset with bursts out)
+     - ``report_unit`` (write errors followed by resets with bursts outstanding, and an OKAY response in the cycle after the pulse that follows a ring error, which the report path sees a cycle after the bus), ``top_tenant_reset`` (a ring error and then a reset with bursts out)
    * - X6
      - A truncating tenant is held after its reset until its old reports are resolved. Its new reports found in that time are dropped with ``FlagTrunc``, while the interface says they wait, and the end of the hold could be read as the end of the last stale piece.
      - lost reports, ambiguity

@@ -381,6 +381,8 @@ module tb_imd_report;
     int unsigned beats;
     int unsigned wait_cycles;
     bit          stale;
+    bit          old_err;      // the ring had failed when the reset came
+    int unsigned reset_cycle;
   } done_t;
 
   host_model   host;
@@ -390,6 +392,10 @@ module tb_imd_report;
   piece_end_t  exp_pend_q      [   $];
   bit          stale_req       [NumT];
   bit          done_stale_now;
+  bit          done_old_err_now;
+  bit          done_hold;       // responses wait for done_release
+  bit          done_release;    // give the next response, then clear
+  bit          done_force_err;  // result of a released response
   int unsigned cycle;
   int unsigned err_pct;
   int unsigned dma_ready_pct;
@@ -404,6 +410,7 @@ module tb_imd_report;
   int unsigned flight_keys[$];  // record of each beat sent, until its response
   rpt_drop_t   drop_q[$];  // drops taken by the completion unit model, not yet counted
   int unsigned drop_msgs;
+  int unsigned late_old_fails;  // responses of the reset cycle counted by the failed ring
   int unsigned bursts;
   int unsigned burst_beats;
   int unsigned full_bursts;
@@ -530,14 +537,19 @@ module tb_imd_report;
     wr_done_valid  = 1'b0;
     wr_done        = '0;
     done_stale_now = 1'b0;
-    if (done_q.size() != 0 && done_q[0].wait_cycles == 0 && chance(60)) begin
+    done_old_err_now = 1'b0;
+    if (done_q.size() != 0 && done_q[0].wait_cycles == 0 && (done_hold ? done_release : chance(60))) begin
       done_t d;
       d = done_q.pop_front();
+      done_release = 1'b0;
       done_stale_now = d.stale;
+      // The DMA's response port is registered, so a response given in the
+      // cycle after the reset was taken on the bus before the reset.
+      done_old_err_now = d.stale && d.old_err && (cycle == d.reset_cycle + 1);
       wr_done_valid = 1'b1;
       wr_done.tenant = tenant_t'(d.tenant);
       wr_done.beats  = 5'(d.beats);
-      wr_done.err    = chance(err_pct);
+      wr_done.err    = done_hold ? done_force_err : chance(err_pct);
     end
     pend_ready   = chance(70);
 
@@ -654,7 +666,7 @@ module tb_imd_report;
         burst_t b;
         b = burst_q.pop_front();
         done_q.push_back('{tenant: b.tenant, beats: b.beats, wait_cycles: $urandom_range(0, 20),
-                         stale: b.stale});
+                         stale: b.stale, old_err: 1'b0, reset_cycle: 0});
       end
     end
 
@@ -664,7 +676,8 @@ module tb_imd_report;
       int unsigned t;
       bit          bad;
       t = 32'(wr_done.tenant);
-      bad = wr_done.err || (host.ring_err[t] && !done_stale_now);
+      bad = wr_done.err || (host.ring_err[t] && !done_stale_now) || done_old_err_now;
+      if (done_old_err_now) late_old_fails++;
       host.acked[t] += 32'(wr_done.beats);
       for (int unsigned i = 0; i < 32'(wr_done.beats); i++) begin
         int unsigned key;
@@ -683,6 +696,12 @@ module tb_imd_report;
     // the rest of a tenant reset, after this cycle's ring traffic
     for (int unsigned t = 0; t < NumT; t++) begin
       if (tenant_reset[t]) begin
+        foreach (done_q[i]) begin
+          if (done_q[i].tenant == t && !done_q[i].stale) begin
+            done_q[i].old_err     = host.ring_err[t];
+            done_q[i].reset_cycle = cycle;
+          end
+        end
         host.tenant_reset(t);
         stale_req[t] = wr_req_valid && !wr_req_ready && (32'(wr_req.tenant) == t);
         foreach (burst_q[i]) if (burst_q[i].tenant == t) burst_q[i].stale = 1'b1;
@@ -1001,6 +1020,64 @@ module tb_imd_report;
     met += pulse_takes - takes_before;
   endtask
 
+  // A ring error, then a reset of the tenant with bursts outstanding, and
+  // an OKAY response given in the cycle right after the pulse
+  task automatic reset_after_error();
+    int unsigned t = 2;
+    int unsigned fails_before;
+    logic [7:0]  quantum;
+    lane_rpt_t   r;
+    drain_and_check("ring error then reset, before");
+    draining = 1'b1;
+    quantum = host.cfg[t].rpt_quantum;
+    host.cfg[t].rpt_quantum = 8'd1;
+    for (int unsigned l = 0; l < NumL; l++) begin
+      lanes[l].fixed      = 1'b1;
+      lanes[l].fixed_rate = 0;
+    end
+    lanes[0].fixed_tenant = t;
+    for (int unsigned i = 0; i < 4; i++) begin
+      r        = '0;
+      r.kind   = RptEntry;
+      r.tenant = tenant_t'(t);
+      r.rec    = rec_t'(600);
+      r.rule   = rule_t'(20'h5A000 + i);
+      r.offset = 32'(i);
+      lanes[0].ctx_q[0].push_back(r);
+    end
+    r           = '0;
+    r.kind      = RptMarker;
+    r.tenant    = tenant_t'(t);
+    r.rec       = rec_t'(600);
+    r.n_reports = count_t'(4);
+    r.status    = StOk;
+    lanes[0].ctx_q[0].push_back(r);
+
+    // hold the responses until three bursts wait for theirs
+    done_hold = 1'b1;
+    for (int unsigned i = 0; i < 2000 && done_q.size() < 3; i++) step();
+    repeat (25) step();
+    if (done_q.size() < 3) fail($sformatf("ring error then reset: %0d bursts wait for a response", done_q.size()));
+
+    // the first fails, and the second is answered OKAY right after the pulse
+    done_force_err = 1'b1;
+    done_release   = 1'b1;
+    for (int unsigned i = 0; i < 100 && done_release; i++) step();
+    repeat (3) step();
+    fails_before   = late_old_fails;
+    force_reset[t] = 1'b1;
+    step();
+    done_force_err = 1'b0;
+    done_release   = 1'b1;
+    step();
+    if (late_old_fails == fails_before) fail("ring error then reset: no response in the cycle after the pulse");
+    done_hold    = 1'b0;
+    done_release = 1'b0;
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].fixed = 1'b0;
+    drain_and_check("ring error then reset");
+    host.cfg[t].rpt_quantum = quantum;
+  endtask
+
   int unsigned others_before;
   int unsigned others_after;
   int unsigned offer_met;
@@ -1024,6 +1101,10 @@ module tb_imd_report;
     draining      = 1'b0;
     wr_done_valid = 1'b0;
     wr_done       = '0;
+    done_hold      = 1'b0;
+    done_release   = 1'b0;
+    done_force_err = 1'b0;
+    late_old_fails = 0;
     host.reset();
     repeat (3) step();
     @(negedge clk);
@@ -1110,6 +1191,7 @@ module tb_imd_report;
     offer_met = 0;
     for (int unsigned lead = 0; lead < 3; lead++) reset_with_offer(lead, offer_met);
     if (offer_met == 0) fail("no take of the standing offer met the tenant's reset pulse");
+    reset_after_error();
     dma_ready_pct = 80;
 
     // reset in mid-traffic
@@ -1127,9 +1209,9 @@ module tb_imd_report;
     if (host.written < 2000 || pend_count < 200) begin
       fail($sformatf("too little traffic: %0d written, %0d markers", host.written, pend_count));
     end
-    $display("written %0d, dropped %0d, markers %0d, queued reports dropped %0d, count pulses %0d, held cycles t0 %0d, takes met a reset pulse %0d",
+    $display("written %0d, dropped %0d, markers %0d, queued reports dropped %0d, count pulses %0d, held cycles t0 %0d, takes met a reset pulse %0d, responses of a reset cycle after a ring error %0d",
              host.written, host.dropped, pend_count, drop_msgs, count_pulses, held_cycles[0],
-             pulse_takes);
+             pulse_takes, late_old_fails);
     if (drop_msgs == 0) fail("no queued report dropped");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
