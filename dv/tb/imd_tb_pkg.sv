@@ -386,6 +386,7 @@ package imd_tb_pkg;
     axi_rsp_t rsp_d;
     int wr_bursts;
     int rd_bursts;
+    longint b_cycles[$];  // cycles of the last ring B handshakes
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -522,6 +523,8 @@ package imd_tb_pkg;
           else begin
             imd_burst b = b_q.pop_front();
             void'(b_due.pop_front());
+            b_cycles.push_back(cycle);
+            if (b_cycles.size() > 64) void'(b_cycles.pop_front());
             wr_out--;
             if (sb != null) sb.ring_burst(b, cycle);
           end
@@ -1351,6 +1354,8 @@ package imd_tb_pkg;
     int piece_shared = ImdCfg.NumPieces / 2;
     bit check_rm_reads = 1;
     bit paths = $test$plusargs("PATHS");  // pattern sets with path-compressed nodes
+    longint reset_lead = -1;  // AXI cycles from the command write to the reset edge
+    bit b_at_reset_edge;      // answer the oldest waiting burst in the reset edge's cycle
     int loads_ok[64];
     int loads_err[64];
 
@@ -1587,6 +1592,7 @@ package imd_tb_pkg;
     // command runs, and the enables are given back after it.
     task tenant_reset(int t, bit write_tail = 1);
       logic [31:0] enables, data;
+      longint cmd_cycle;
       int polls = 0;
       apb.read(RegIrqEnable, enables);
       apb.write(RegIrqEnable, 32'h0);
@@ -1600,7 +1606,13 @@ package imd_tb_pkg;
         sb.credit_from[t] = 64'h7FFF_FFFF_FFFF_FFFF;
       end
       apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
+      cmd_cycle = axi.cycle;
+      // The B handshake comes in the cycle after its response is due, so
+      // the response is made due one cycle before the expected edge.
+      if (b_at_reset_edge && reset_lead > 0 && axi.b_q.size() > 0 && axi.b_due[0] > axi.cycle)
+        axi.b_due[0] = cmd_cycle + reset_lead - 1;
       wait_reset_edge(t);
+      reset_lead = sb.reset_edges[t][$] - cmd_cycle;
       do begin
         apb.read(RegCmdStatus, data);
         if (++polls > 1000) tb_error("reset: RegCmdStatus busy after irq_o rose");

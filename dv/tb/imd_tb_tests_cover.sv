@@ -328,6 +328,7 @@
     // answered after the reset edge count by their own response.
     task error_then_reset();
       bit in_flight[int];
+      bit edge_b = 0;
       int flagged = env.sb.reset_records[1];
       longint dropped = env.sb.reset_dropped[1];
       int waited = 0;
@@ -343,7 +344,15 @@
       while (!env.sb.ring[1].err && waited++ < 40000) @(posedge env.vif.clk);
       if (!env.sb.ring[1].err) tb_error("tenant reset: the injected ring error of tenant 1 was never used");
       outstanding(1, in_flight);
+      env.b_at_reset_edge = 1;
       env.tenant_reset(1);
+      env.b_at_reset_edge = 0;
+      // A burst of the failed ring answered OKAY in the reset edge's cycle
+      // came before the reset, so its reports count as dropped.
+      foreach (env.axi.b_cycles[i]) if (env.axi.b_cycles[i] == env.sb.reset_edges[1][$]) edge_b = 1;
+      if (!edge_b)
+        tb_error($sformatf("tenant reset: no B response in the cycle of tenant 1's reset edge (%0d), %0d cycles after the command write",
+                           env.sb.reset_edges[1][$], env.reset_lead));
       env.axi.b_lat_min = 1;
       env.axi.b_lat_max = 20;
       after_reset(1, in_flight);

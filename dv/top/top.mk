@@ -86,6 +86,9 @@ $(eval $(call toptest,top_irq,top_build_small,36,+TEST=irq))
 # Resets, wraps and image commands for the cover points
 $(eval $(call toptest,top_block_reset,top_build_small,51,+TEST=block_reset))
 $(eval $(call toptest,top_tenant_reset,top_build_small,52,+TEST=tenant_reset))
+# Another draw of the reset timing, on which a response of the failed ring
+# also fell in the reset edge's cycle by chance
+$(eval $(call toptest,top_tenant_reset_2,top_build_small,10,+TEST=tenant_reset))
 $(eval $(call toptest,top_head_wrap,top_build_small,53,+TEST=head_wrap,1200))
 $(eval $(call toptest,top_two_live,top_build_small,54,+TEST=two_live))
 $(eval $(call toptest,top_refusals,top_build_small,55,+TEST=refusals))
