@@ -231,26 +231,34 @@ Known issues.
 `make gls` maps the units of the reduced `imd_top` to ASAP7 cells one by
 one with undefined constants tied low, as the synthesis flow does, keeps the
 RAM wrappers as black boxes over the macro models of `dv/macros/`, and joins
-the units under a netlist of `imd_top`'s own logic (483,262 cells). It runs
-`top_single` on the netlist in Verilator, built without coverage from the
-cells' Liberty functions, and a reset check from X in Icarus. Both passed on
-the RTL of commit cdee50d, before the scheduler's per-lane dispatch registers
-and the voided take of this tree, which have not been simulated at gate
-level. The run is outside CI, and its times below were taken on a
-machine loaded by other jobs (load average 25 to 41 on 8 cores).
+the units under a netlist of `imd_top`'s own logic. It runs `top_single` on
+the netlist in Verilator, built without coverage from the cells' Liberty
+functions, and a reset check from X in Icarus. Both passed on the RTL of
+commit 911c87e. This tree has since changed `imd_report` in how it counts a
+ring response taken in its tenant's reset cycle, which has not been
+simulated at gate level. The run is outside CI, and its times below were
+taken at the lowest priority on six cores beside other jobs (load average
+13 to 28 on 8 cores), with `COVERAGE=0`.
 
-| Step | Result | Wall time | Peak memory |
-| --- | --- | --- | --- |
-| netlist of the reduced `imd_top` | 483,262 cells, 55 RAM wrappers kept | 13 min | 3.0 GB |
-| `gls_reset`, Icarus from X: every control output known after reset, no port accepting in reset, a segment beat, a B beat and an R beat offered at release each served | pass, 1,691 checks, 0 errors | 8 min build, 58 min run (999 CPU seconds) | 6.4 GB |
-| `gls_single`, `top_single` on the netlist in Verilator, with the rule-memory region check on the netlist's ports | pass, 13 records, 413 ring entries, 1,595 rule-memory grants checked | 80 min build, 3 min run | 8.7 GB |
+| Step | Result | Wall time | CPU time | Peak memory |
+| --- | --- | --- | --- | --- |
+| netlist of the reduced `imd_top` (`make gls-netlist`) | 486,360 cells, 55 RAM wrappers kept, 14 unit instances | 20 min | 261 s | 1.5 GB |
+| cell-function netlist for Verilator | every cell used has a Liberty function | 6 min | 119 s | 3.1 GB |
+| `gls_reset`, Icarus from X: every control output known after reset, no port accepting in reset, a segment beat, a B beat and an R beat offered at release each served | pass, 1,691 checks, 0 errors | 7 min build, 23 min run | 130 s build, 661 s run | 6.5 GB |
+| `gls_single`, `top_single` on the netlist in Verilator, with the rule-memory region check on the netlist's ports | pass, 13 records, 413 ring entries, 1,595 rule-memory grants checked | 23 min build, 13 s run | 1,083 s build, 12.5 s run | 8.7 GB |
 
-The segment beat offered at release is taken 1,026 cycles later, when the
-initialization sweeps end, as the interface specifies, and the B and R beats
-and the first APB access are served in the first cycle. The full-size
-configuration has not been simulated at gate level. Each run is limited to
-`GLS_RUN_LIMIT` (3,600) CPU seconds, with a wall-clock limit of four times
-as much, like the test runs.
+The segment beat offered at release is taken at the 1,026th rising edge,
+when the initialization sweeps end, as the interface specifies. The B and R
+beats are taken at the second rising edge after release, because `imd_dma`
+holds its ready outputs low until the first edge, and the first APB access
+is served in its access phase. In a copy of the netlist with the register
+block's PREADY tied high, the reset check failed at each of the 8 reset
+cycles, so it can see a port that accepts in reset. Only the block reset is
+checked at gate level, not tenant resets, and the scheduler's context
+monitor is not bound to the netlist. The full-size configuration has not
+been simulated at gate level. Each run is limited to `GLS_RUN_LIMIT`
+(3,600) CPU seconds, with a wall-clock limit of four times as much, like the
+test runs.
 
 ## Layout results
 
