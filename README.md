@@ -82,14 +82,15 @@ order.
 
 Every figure comes from the make target in its row. Timing is at the slow
 corner, 2.222 ns, data pins only, before placement. The figures of `make
-test` come from a CI run of commit 04c6b02 (`.ci/run` on a clean clone, with
+test` come from a CI run of commit e6d0b47 (`.ci/run` on a clean clone, with
 coverage), whose RTL and tests equal this tree's. The figures of the long set
-come from runs without coverage on commit 911c87e, whose RTL equals this
-tree's. The last column names the set.
+come from runs without coverage on commit 911c87e, whose RTL differs from
+this tree's only in how `imd_report` counts a ring response taken in its
+tenant's reset cycle. The last column names the set.
 
 | Figure | Target | Measured | Make target | Set |
 | --- | --- | --- | --- | --- |
-| node reads per cycle, uniform random lines, 192 contexts busy, the bench's lane loop of eight stages with denied contexts offered again after three cycles | 14 | 14.73 | `make test-rulemem_full` | CI |
+| node reads per cycle, uniform random lines, 192 contexts busy, the bench's lane loop of eight stages with denied contexts offered again after three cycles | 14 | 14.74 and 14.73 in its two uniform phases | `make test-rulemem_full` | CI |
 | node reads per cycle, 16 lanes on random text, 2,000 patterns of 2 to 64 bytes with path nodes | 14 | 14.64 | `make test-matcher_throughput_min2` | long |
 | the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25, bound by the report path (Known issues) | `make test-matcher_throughput` | long |
 | node reads per cycle, whole block, 16 tenants on one 2,000-pattern image of 1 to 64 bytes by attach, segments of 256 to 1,500 bytes, on the RAM macro models | 14 | 14.36 (12.77 bytes per cycle) | `make test-top_throughput` | CI |
@@ -140,21 +141,25 @@ a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
 summarizes `build/synth/imd_top/timing.rpt`.
 
 The unit rows below come from the unit runs of `make synth`. The last
-column was measured on this tree's RTL against the committed port budgets,
+column was measured on this tree's RTL against the committed port budgets
+(`imd_report` on commit e6d0b47, the others on commit 04c6b02, whose RTL of
+those units equals this tree's),
 with the units synthesized two at a time at low priority beside other jobs
 (load average 17 to 23), from 8 seconds (`imd_dma`) to 32 minutes
 (`imd_image`) each and at most 4.9 GB (`imd_rulemem`). The column before it
 comes from earlier runs with every port constrained to a fifth of the
 period: `imd_sched` and `imd_report` on commit 911c87e and the other units
 on commit 3fee777, whose synthesized RTL of those units equals this tree's.
-Every unit's cell count and area were the same in both runs.
+Every unit's cell count and area were the same in both runs, except
+`imd_report`, whose count of a ring response in the reset cycle changed in
+between (153,506 cells and 27,954 um2 on commit 911c87e).
 
 | Unit | Cells | Area (um2, with macros) | Worst slack, a fifth of the period on each port | Worst slack against the budgets |
 | --- | --- | --- | --- | --- |
 | `imd_sched` | 104,183 | 32,671 | +173.8 ps | -15.5 ps (1 endpoint) |
 | `imd_cpl` | 37,298 | 16,200 | +461.4 ps | +67.0 ps |
 | `imd_ingress` | 67,207 | 11,427 | +46.1 ps | -8.5 ps (1 endpoint) |
-| `imd_report` | 153,506 | 27,954 | +148.1 ps | +23.9 ps |
+| `imd_report` | 153,382 | 27,941 | +148.1 ps (commit 911c87e) | +45.2 ps |
 | `imd_flowctx` | 46,452 | 88,544 | +703.9 ps | +294.4 ps |
 | `imd_lane` (one of 16) | 109,549 | 15,766 | +418.7 ps | +87.9 ps |
 | `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps | +94.8 ps |
@@ -172,11 +177,14 @@ response inputs to `m_axi_req_o` and the write ready outputs in the DMA).
 No path that starts or ends at a register inside a unit fails.
 
 `make synth` (its link step, with `SYNTH_PATHS=100000`) then linked the
-eleven netlists of commit 911c87e, whose RTL equals this tree's:
-2,949,701 leaf cells, 15 minutes and 13.3 GB. The whole block meets
+eleven netlists of commit 911c87e, whose RTL differs from this tree's only
+in `imd_report`'s count of a ring response taken in its tenant's reset
+cycle: 2,949,701 leaf cells, 15 minutes and 13.3 GB. The whole block meets
 2.222 ns with a worst setup slack of +134.7 ps and no failing endpoint. The
 worst path between units has +141.4 ps, from the image unit's tenant reset
-output to the credit registers of the report path.
+output to the credit registers of the report path. The link has not been
+run on this tree's `imd_report`, which adds a register per tenant fed by
+the same reset input. That unit meets its budgets alone with +45.2 ps.
 
 | Path between units | Linked block, this tree | Linked block of the previous round's RTL |
 | --- | --- | --- |
