@@ -424,6 +424,11 @@ planted-fault stage runs beside `make test`.
 | `make mutants`, from the start of `make test` | 1,167 s (1,401 CPU seconds) | 3,072 s (878 CPU seconds) |
 | whole run | 21 min 11 s, 7,406 CPU seconds | 53 min 36 s, 6,304 CPU seconds |
 
+A third run, on commit e6d0b47 with this tree's RTL and tests, on 8 cores
+beside other jobs, passed in 18 minutes 23 seconds (6,786 CPU seconds).
+Its planted-fault stage printed `55 rows, 46 killed, 7 proved equivalent,
+2 waived, 0 known survivors, 0 other`.
+
 The 8-core run counted more CPU seconds than the 2-core one for the same
 work. It shared every core with the other jobs, which were held to cores 2
 to 7 during the 2-core run.
