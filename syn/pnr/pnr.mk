@@ -6,6 +6,10 @@
 FLOW_HOME ?= /opt/orfs/flow
 PNR_UNITS ?= imd_dma imd_cpl_small
 PNR_CORES ?= 4
+# A layout that was stopped part way resumes from its last finished stage
+# with PNR_RESUME=1. The flow does not track config.mk, so a resumed run must
+# have the RTL, config and SDC of the stopped one.
+PNR_RESUME ?= 0
 PNR_BUILD := $(abspath $(BUILD))/pnr
 PNR_RTL   := $(addprefix rtl/,$(notdir $(shell cat $(RTL_FULL))))
 PNR_FLOW   = nice $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
@@ -20,7 +24,7 @@ pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/corners.rpt)
 define pnr_unit
 $(call PNR_FINAL,$(1)): $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc
 	@mkdir -p $(PNR_BUILD)
-	+$(call PNR_FLOW,$(1)) clean_all > /dev/null
+	$(if $(filter 1,$(PNR_RESUME)),,+$(call PNR_FLOW,$(1)) clean_all > /dev/null)
 	+$(call PNR_FLOW,$(1)) finish > $(PNR_BUILD)/$(1).log 2>&1 || { tail -n 30 $(PNR_BUILD)/$(1).log; exit 1; }
 
 $(PNR_BUILD)/$(1)/corners.rpt: $(call PNR_FINAL,$(1)) syn/pnr/corners.tcl
