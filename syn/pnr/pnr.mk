@@ -7,8 +7,9 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_UNITS ?= imd_dma imd_cpl_small
 PNR_CORES ?= 4
 # A layout that was stopped part way resumes from its last finished stage
-# with PNR_RESUME=1. The flow does not track config.mk, so a resumed run must
-# have the RTL, config and SDC of the stopped one.
+# with PNR_RESUME=1. The flow does not track config.mk or the port budgets,
+# so a fresh run records a checksum of its inputs and a resumed run stops
+# unless every input still matches it.
 PNR_RESUME ?= 0
 PNR_BUILD := $(abspath $(BUILD))/pnr
 PNR_RTL   := $(addprefix rtl/,$(notdir $(shell cat $(RTL_FULL))))
@@ -16,16 +17,26 @@ PNR_FLOW   = nice $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/p
              IMD_ROOT=$(CURDIR) IMD_TOP=$(1) WORK_HOME=$(PNR_BUILD) FLOW_HOME=$(FLOW_HOME) \
              NUM_CORES=$(PNR_CORES)
 PNR_FINAL  = $(PNR_BUILD)/results/asap7/$(1)/base/6_final.odb
+PNR_INPUTS = $(RTL_FULL) $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc \
+             syn/synth/budget.tcl $(wildcard syn/synth/budget/$(patsubst %_small,%,$(1)).tcl)
+PNR_STAMP  = $(PNR_BUILD)/$(1).inputs
 
 .PHONY: pnr
 pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/corners.rpt)
 	@status=0; for u in $(PNR_UNITS); do syn/pnr/check.sh $(PNR_BUILD) $$u || status=1; done; exit $$status
 
 define pnr_unit
-$(call PNR_FINAL,$(1)): $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc
+$(call PNR_FINAL,$(1)): $(call PNR_INPUTS,$(1))
 	@mkdir -p $(PNR_BUILD)
-	$(if $(filter 1,$(PNR_RESUME)),,+$(call PNR_FLOW,$(1)) clean_all > /dev/null)
+ifeq ($(PNR_RESUME),1)
+	@sha256sum --quiet -c $(call PNR_STAMP,$(1)) \
+	  || { echo "pnr: $(1): inputs differ from the stopped run, run again without PNR_RESUME" >&2; exit 1; }
+	+$(call PNR_FLOW,$(1)) finish >> $(PNR_BUILD)/$(1).log 2>&1 || { tail -n 30 $(PNR_BUILD)/$(1).log; exit 1; }
+else
+	+$(call PNR_FLOW,$(1)) clean_all > /dev/null
+	sha256sum $(call PNR_INPUTS,$(1)) > $(call PNR_STAMP,$(1))
 	+$(call PNR_FLOW,$(1)) finish > $(PNR_BUILD)/$(1).log 2>&1 || { tail -n 30 $(PNR_BUILD)/$(1).log; exit 1; }
+endif
 
 $(PNR_BUILD)/$(1)/corners.rpt: $(call PNR_FINAL,$(1)) syn/pnr/corners.tcl
 	@mkdir -p $(PNR_BUILD)/$(1)
