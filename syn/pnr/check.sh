@@ -49,6 +49,10 @@ for corner in WC BC; do
     read -r worst tns < <(echo "$line" | sed -n 's/^corner [A-Z]* [a-z]* worst \(-\?[0-9.]*\) tns \(-\?[0-9.]*\)$/\1 \2/p') || true
     [ -n "${tns:-}" ] || fail "unparsed line in $corners: $line"
     name=$([ "$check" = max ] && echo setup || echo hold)
+    # A corner with no timed path reports an infinite slack, which would pass.
+    if awk -v s="$worst" 'BEGIN { exit !(s >= 1e9) }'; then
+      fail "no timed $name path at $corner"
+    fi
     printf '%-21s %s ps, total negative %s ps\n' "$corner $name slack" "$worst" "$tns"
     if awk -v s="$worst" 'BEGIN { exit !(s < 0) }'; then
       miss "negative $name slack at $corner"
