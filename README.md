@@ -276,40 +276,55 @@ whole block is far past what the flow can route on these machines. The RAM
 wrappers over 4,096 bits become fakeram and fakeregfile macros with a 2 um
 halo, as in `make synth`. A unit that is too large at full size is built at
 the reduced configuration (`ImdCfgSmall`) through a wrapper in `syn/pnr/`
-that sets its `Cfg` parameter. Every port has a maximum delay of a fifth of
-the period (444 ps) on both sides, a minimum input delay of 100 ps and a
-minimum output delay of -20 ps, and the reset is timed like any other input.
-The 100 ps stand for the insertion delay and clock-to-output of a
-neighbouring unit's flop. A first run of `imd_dma` with inputs changing at
-the ideal edge (0 ps) stopped in clock-tree synthesis, because the hold
-repair of every input-to-flop path reached the flow's buffer limit.
+that sets its `Cfg` parameter. Every port starts at a maximum delay of a
+fifth of the period (444 ps) on both sides, a minimum input delay of 100 ps
+and a minimum output delay of -100 ps, and the unit's budget file of
+`syn/synth/budget/` then sets the maximum delay of every port bit between
+units, a reduced wrapper taking the budget of its unit. The reset is timed
+like any other input. The 100 ps stand for the insertion delay and
+clock-to-output of a neighbouring unit's flop. `PNR_RESUME=1` restarts a
+stopped layout at its last finished stage, and refuses when an input of the
+layout (sources, settings, constraints or budget) changed since it stopped.
 
 After the flow's final stage, `syn/pnr/corners.tcl` reads the extracted
 parasitics again and writes the worst setup and hold slack of each corner
 alone, since the flow folds both into one figure, together with the count
 of signal nets left without a wire. `syn/pnr/check.sh` then fails a unit on
-a missing report or line, an unrouted net, a router DRC violation, or a
-negative setup or hold slack at the slow (WC) or the fast (BC) corner.
+a missing report or line, an unrouted net, a router DRC violation, a corner
+without a timed path, or a negative setup or hold slack at the slow (WC) or
+the fast (BC) corner. The DRC count is the router's own, and one parasitics
+file serves both corners.
 
 | Unit | Size | RTL commit | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `imd_dma` | full | 9874671 | 3,925 | +1,111.6 / +1,230.2 ps | +11.5 / +36.7 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
+| `imd_image` | reduced (`imd_image_small`) | 04c6b02 | 25,103 | +58.6 / +247.3 ps | +41.0 / +32.2 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
 
 Cells are counted after routing with the clock tree, buffers and hold cells,
-and without fillers and tap cells (2,636 after synthesis). Every signal net
-of the row above is routed. The run took 41 minutes with 4 threads on a
-loaded machine, 28 of them in detailed routing.
+and without fillers and tap cells (2,636 and 21,827 after synthesis). Every
+signal net of both rows is routed. The `imd_dma` row was laid out with a
+fifth of the period on every port and a minimum output delay of -20 ps,
+before the port budgets, and `imd_dma.sv` and `imd_pkg.sv` have changed
+since, so it is not what `make pnr PNR_UNITS=imd_dma` gives on this tree.
+It took 41 minutes with 4 threads. `imd_image_small` was laid out on this
+tree's constraints with its budget, in 1 hour 41 minutes with 4 threads at
+the lowest priority beside other jobs, 57 minutes of them in detailed
+routing (its violations went from 4,071 to 0 over five passes), with a peak
+of 8.4 GB.
 
-A first run of the image unit at the reduced configuration (`make pnr PNR_UNITS=imd_image_small`, wrapper `syn/pnr/imd_image_small.sv`) synthesized to 21,827 cells, met timing after clock-tree synthesis with zero worst negative slack, and was stopped in detailed routing after the first pass of 1 hour 36 minutes, which ended with 5,384 violations on a machine at a load average of about 30, so it has no result. We did not lay out the other units. The completion unit at the reduced
-configuration (`imd_cpl_small`) synthesized to 41,562 cells and six
-fakeregfile_128x64 macros, and its run was stopped in macro placement when
-the shared machine had about 1 GB of memory left, because its routing would
-need about 12 GB and several hours beside the other jobs. At the reduced
-configuration the flow store, ingress, the scheduler and the segment buffer
-map to about 35,000, 41,000, 58,000 and 59,000 cells in the reduced netlists
-of `make gls`, and the report path, the lanes, the rule memory, the image
-unit and the register block were not synthesized at that size. No layout of
-these units was started.
+The scheduler at the reduced configuration (`make pnr
+PNR_UNITS=imd_sched_small`) synthesized to 53,345 cells and twelve
+fakeregfile_128x64 macros and was stopped after global routing, 46 minutes
+in, because detailed routing could not end in the time left. After global
+routing the flow gave +1.8 ps of setup slack and +19.6 ps of hold slack with
+the two corners folded (-47.6 ps of setup after clock-tree synthesis), so it
+has no result. The completion unit at the reduced configuration
+(`imd_cpl_small`) synthesized to 41,562 cells and six fakeregfile_128x64
+macros, and an earlier run was stopped in macro placement for memory. At the
+reduced configuration the flow store, ingress and the segment buffer map to
+about 35,000, 41,000 and 59,000 cells in the reduced netlists of `make gls`,
+and the report path, the lanes, the rule memory and the register block were
+not synthesized at that size. No layout of these units was started.
 
 ## Known issues
 
@@ -320,7 +335,7 @@ these units was started.
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
-| layout | only `imd_dma` has been laid out (full size, every net routed, no router DRC violation, no negative slack at either corner). A first run of the image unit at the reduced configuration (`imd_image_small`, 21,827 cells after synthesis, zero worst negative slack after clock-tree synthesis) was stopped in detailed routing after 1 hour 36 minutes of its first pass, which ended with 5,384 violations on a machine at a load average of about 30, to free the machine for the other checks. Every other unit is still without a layout, and no layout of `imd_top` as a whole exists |
+| layout | two units have a layout that passes `syn/pnr/check.sh`: `imd_dma` at full size, on an earlier RTL and constraints, and `imd_image_small` on this tree. The scheduler at the reduced configuration was stopped after global routing with +1.8 ps of folded setup slack, and every other unit is without a layout. No layout of `imd_top` as a whole exists. A reduced wrapper takes the budget of its full-size unit bit by bit, so in a port of structs whose fields move with the configuration (for example `slot_info_o`) a budget lands on another field |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
 | tenant reset generation | the reset generation that a segment carries is eight bits wide, so a segment still in flight at the 256th reset of its tenant after its first beat is taken for a segment of after the last reset, its reports are written and its record has no `FlagReset`; the block does not detect this (see the interface's Records across a tenant reset) |
