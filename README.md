@@ -345,7 +345,7 @@ not synthesized at that size. No layout of these units was started.
 | issued bursts across a tenant reset | a ring burst counts as issued before a reset when the report path fires it, before its AW handshake, so a burst of reports of before the reset can raise AWVALID after the reset; the interface gives no bound on that delay in port cycles, and `top_tenant_reset` accepts such a burst only at the old ring's next position |
 | records beside a held tenant | the specification gives no bound on how long a free tenant's records wait beside a tenant held on the same lanes; `top_stall_shared` checks its own bound (twice the slowest record of the same segments sent alone, plus 1,000 cycles) |
 | crossbar bound | the bound of 8 x NumLanes + 3 cycles on the oldest waiting read of a lane is proved (`xbar_grant2` to `xbar_grant4`). For every waiting context the proved bound is (k + 1) x (8 x NumLanes + 7) cycles from its first offer with k older contexts waiting, at 3 and 4 lanes with three contexts a lane (`xbar_ctx3`, `xbar_ctx4`, k-induction at depth 10), looser than the (k + 1) x (8 x NumLanes + 3) argued before; the tighter form was neither proved nor refuted in 3,000 s. The proofs and the assertion `ctx_grant_wait_bounded` see a context only from its first offer, so the wait of a ready context not yet offered (behind an older one on its bank half, or past the four request slots) is not covered, runs that a lane offers out of age order are not checked, twelve contexts are checked only in the rule-memory bench (the only simulation that builds the run monitor), and the effect of the rotating priority lane on the read shares beside an adversary has not been measured separately from the isolation tests |
-| seed-dependent bench faults | in Verilator the random initial state, `--x-assign unique` and the benches' `$urandom` share one generator, so a build with coverage draws other stimulus from the same seed. Two failures that showed only without coverage were faults of the benches: the flow-store bench expected a flow unpinned by the sweep of a drained slot to keep its chain when the slot became active again (fixed, with a directed case), and `top_counters` let a segment of the tenant it stops enter before a lane had found the damaged line (it now waits for the tenant to stop, so no test checks a segment admitted while a lane finds the damage). `top_ring_fail` and `top_ring_fail_mid` pass without coverage on this tree. A third failure, seen only in builds that draw in another order (seed 10 of `top_tenant_reset` with coverage), was a fault of the design: a ring response taken on the bus in its tenant's reset cycle after the ring had failed was counted as written, because `imd_dma` registers the response and the report path saw it after the reset. It is fixed, the assertion `failed_ring_at_reset` (checked in simulation only) and `report_unit` cover it, `top_tenant_reset` now aims a response at that cycle, and `top_tenant_reset_2` keeps the seed that showed it |
+| seed-dependent faults | in Verilator the random initial state, `--x-assign unique` and the benches' `$urandom` share one generator, so a build with coverage draws other stimulus from the same seed. Two failures that showed only without coverage were faults of the benches: the flow-store bench expected a flow unpinned by the sweep of a drained slot to keep its chain when the slot became active again (fixed, with a directed case), and `top_counters` let a segment of the tenant it stops enter before a lane had found the damaged line (it now waits for the tenant to stop, so no test checks a segment admitted while a lane finds the damage). `top_ring_fail` and `top_ring_fail_mid` pass without coverage on this tree. A third failure, seen only in builds that draw in another order (seed 10 of `top_tenant_reset` with coverage), was a fault of the design: a ring response taken on the bus in its tenant's reset cycle after the ring had failed was counted as written, because `imd_dma` registers the response and the report path saw it after the reset. It is fixed, the assertion `failed_ring_at_reset` (checked in simulation only) and `report_unit` cover it, `top_tenant_reset` now aims a response at that cycle, and `top_tenant_reset_2` keeps the seed that showed it |
 | formal | `sched_bounded` proves the start state of a dispatch and the context release only to depth 13, because PDR did not decide them in 15 minutes; report collection is bounded in entries taken, not in cycles, because a lane may present piece-end markers without limit; the scheduler proofs cut the deficit credit and lending to free inputs, so they say nothing of the deficit arithmetic |
 | planted faults | 55 rows in `dv/mutants/table.tsv` (these are deliberate test bugs, planted only in copies): 46 killed, seven proved equivalent (M07, M33, M48, M69, M70 and M71 with eqy, M15 with ABC's cec), and two waived with their reasons (M34, M35). M34 and M35 are equivalent by argument, a zero update of row 0 after reset, and their tool proofs cover only some banks and configurations: PDR from reset and k-induction at the reduced configuration's real widths and on the full configuration's single-field banks, not on the record banks or the full load bank. M69, M70 and M71 bring back the faults of the retired rows M45, M49 and M52, which slang rejects and Verilator builds; their proofs read the past-the-end access with slang's index and range errors demoted in the mutated copy only. M01 is killed by the four-state crossbar bench in Icarus (`rulemem_xprop_small`), because Verilator reads the past-the-end bit as zero. Earlier proofs run with `prove.py --small` only defined `IMD_SMALL`, so a module whose `Cfg` defaults to the full configuration (the crossbars) was proved at full size there, and the reduced-configuration claims of those rows were not checked again |
 | twelve contexts per lane | the requirements allow at most eight contexts per lane; the architecture keeps twelve on the eight-stage loop, because the loop model gives 13.4 reads per cycle with eight (design review R1 and F12) |
