@@ -113,7 +113,7 @@ tenant's reset cycle. The last column names the set.
 | line and branch coverage of `rtl/` over the runs of `make test`, every cover point of the test plan | 90% | 98.5% and 97.8%, every cover point hit | `make coverage` | CI |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | CI |
 | node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` | CI |
-| worst setup slack, whole block, unit netlists linked | 0 | +134.7 ps | `make synth` | commit 911c87e |
+| worst setup slack, whole block, unit netlists linked | 0 | +134.7 ps | `make synth` | this tree |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` | an earlier RTL, not measured again |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
@@ -176,17 +176,20 @@ scheduler, `ref_ready_i` to `hdr_valid_o` in ingress, `fetch_req_i` to
 response inputs to `m_axi_req_o` and the write ready outputs in the DMA).
 No path that starts or ends at a register inside a unit fails.
 
-`make synth` (its link step, with `SYNTH_PATHS=100000`) then linked the
-eleven netlists of commit 911c87e, whose RTL differs from this tree's only
-in `imd_report`'s count of a ring response taken in its tenant's reset
-cycle: 2,949,701 leaf cells, 15 minutes and 13.3 GB. The whole block meets
+`make synth` (its link step) then linked the eleven netlists of this tree's
+RTL, the ten of commit 04c6b02 and the `imd_report` of commit e6d0b47:
+2,949,577 leaf cells, 8 minutes and 13.3 GB. The whole block meets
 2.222 ns with a worst setup slack of +134.7 ps and no failing endpoint. The
-worst path between units has +141.4 ps, from the image unit's tenant reset
-output to the credit registers of the report path. The link has not been
-run on this tree's `imd_report`, which adds a register per tenant fed by
-the same reset input. That unit meets its budgets alone with +45.2 ps.
+worst path between units has +148.7 ps, from the scheduler's piece RAM to
+the pool registers of the ingress piece admission, and the image unit's
+tenant reset output reaches the credit registers of the report path with
++169.9 ps. The table below comes from the earlier link of commit 911c87e
+with `SYNTH_PATHS=100000` (2,949,701 leaf cells, the same worst slack and
++141.4 ps on the tenant reset path), whose RTL differs from this tree's only
+in `imd_report`'s count of a ring response taken in its tenant's reset
+cycle.
 
-| Path between units | Linked block, this tree | Linked block of the previous round's RTL |
+| Path between units | Linked block, commit 911c87e | Linked block of the previous round's RTL |
 | --- | --- | --- |
 | report collection: take register of `imd_report_take` to the output walkers of every lane | +695.4 ps (into the walkers' report outputs), +971.9 ps (into their other registers) | -670.5 ps (one loop, offer to take to walker) |
 | report collection: lane offer registers to `imd_report_take` | not among the 100,000 worst endpoints of paths between units | the same loop |
