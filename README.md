@@ -244,12 +244,14 @@ one with undefined constants tied low, as the synthesis flow does, keeps the
 RAM wrappers as black boxes over the macro models of `dv/macros/`, and joins
 the units under a netlist of `imd_top`'s own logic. It runs `top_single` on
 the netlist in Verilator, built without coverage from the cells' Liberty
-functions, and a reset check from X in Icarus. Both passed on the RTL of
-commit 911c87e. This tree has since changed `imd_report` in how it counts a
-ring response taken in its tenant's reset cycle, which has not been
-simulated at gate level. The run is outside CI, and its times below were
-taken at the lowest priority on six cores beside other jobs (load average
-13 to 28 on 8 cores), with `COVERAGE=0`.
+functions, and a reset check from X in Icarus. Both pass on this tree's
+RTL. The run is outside CI. The table gives the first full run, on commit
+911c87e, whose RTL differs only in `imd_report`, taken at the lowest
+priority on six cores beside other jobs (load average 13 to 28 on 8 cores),
+with `COVERAGE=0`. `make gls` then ran again on this tree (commit 6a0e3d4)
+on the otherwise idle machine: it mapped `imd_report` again (486,285 cells
+in all), rebuilt both simulations and passed both with the same checks and
+counts, in 11 minutes 33 seconds (1,683 CPU seconds, 8.7 GB at most).
 
 | Step | Result | Wall time | CPU time | Peak memory |
 | --- | --- | --- | --- | --- |
