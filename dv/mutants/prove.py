@@ -66,19 +66,24 @@ write_rtlil miter.il
 write_json miter.json
 """
 
-# REGISTERS MATCHED BY NAME
-# Both designs are flattened, their registers are paired by name with
-# equiv_make, and every pair is proved by equiv_simple and equiv_induct, as
-# in one eqy partition but over the whole module at once. Undefined bits are
-# kept and modelled (-keepdc, -undef). Without that an out-of-range select
-# reads as a free value, and M01 is wrongly proved equivalent.
-EQUIV_READ = """\
+# FLATTENED READ
+# The names and cec strategies read each design alone and flatten it.
+READ_FLAT = """\
 read_slang {defines} {sources} {extra} --top {top}
 prep -top {top}
 chformal -remove
 memory_map
 flatten
 async2sync
+"""
+
+# REGISTERS MATCHED BY NAME
+# Both designs are flattened, their registers are paired by name with
+# equiv_make, and every pair is proved by equiv_simple and equiv_induct, as
+# in one eqy partition but over the whole module at once. Undefined bits are
+# kept and modelled (-keepdc, -undef). Without that an out-of-range select
+# reads as a free value, and M01 is wrongly proved equivalent.
+EQUIV_READ = READ_FLAT + """\
 opt -keepdc
 rename {top} {side}
 design -stash {side}
@@ -101,13 +106,7 @@ equiv_status -assert
 # the same. An AIG has no X, so a design that still holds an undefined or
 # undriven bit after opt is not proved, because tying the bit to a value
 # could hide a fault such as M01.
-AIG = """\
-read_slang {defines} {sources} {extra} --top {top}
-prep -top {top}
-chformal -remove
-memory_map
-flatten
-async2sync
+AIG = READ_FLAT + """\
 dffunmap
 opt -keepdc
 techmap
@@ -214,6 +213,11 @@ def sources(tree, files):
     return " ".join(os.path.join(tree, f) for f in files)
 
 
+def extra_sources(tree, extra):
+    """The extra source files of one tree."""
+    return " ".join(os.path.join(tree, e) for e in extra)
+
+
 def narrow(tree, setting):
     """Sets a localparam to a smaller value in one copy: FILE:NAME=VALUE."""
     path, assignment = setting.split(":", 1)
@@ -234,8 +238,8 @@ def prove_from_reset(work, options, gate_flags, gold, gate, top, extra, files, t
     with open(os.path.join(work, "miter.ys"), "w") as f:
         f.write(MITER.format(defines=options, gate_flags=gate_flags, gold=gold, gate=gate, top=top,
                              gold_sources=sources(gold, files), gate_sources=sources(gate, files),
-                             gold_extra=" ".join(os.path.join(gold, e) for e in extra),
-                             gate_extra=" ".join(os.path.join(gate, e) for e in extra)))
+                             gold_extra=extra_sources(gold, extra),
+                             gate_extra=extra_sources(gate, extra)))
     status, text = run_limited(["yosys", "-q", "-s", "miter.ys"], work, timeout)
     if status != 0:
         return False, text
@@ -253,7 +257,7 @@ def prove_by_names(work, options, gold, gate, top, extra, files, timeout):
     script = ""
     for side, tree in (("gold", gold), ("gate", gate)):
         script += EQUIV_READ.format(defines=options, sources=sources(tree, files), top=top, side=side,
-                                    extra=" ".join(os.path.join(tree, e) for e in extra))
+                                    extra=extra_sources(tree, extra))
     with open(os.path.join(work, "equiv.ys"), "w") as f:
         f.write(script + EQUIV_PROVE)
     status, text = run_limited(["yosys", "-s", "equiv.ys"], work, timeout)
@@ -265,7 +269,7 @@ def prove_by_cec(work, options, gold, gate, top, extra, files, timeout):
     for side, tree in (("gold", gold), ("gate", gate)):
         with open(os.path.join(work, f"{side}.ys"), "w") as f:
             f.write(AIG.format(defines=options, sources=sources(tree, files), top=top, side=side,
-                               extra=" ".join(os.path.join(tree, e) for e in extra)))
+                               extra=extra_sources(tree, extra)))
         status, out = run_limited(["yosys", "-s", f"{side}.ys"], work, timeout)
         text += out
         if status != 0:
@@ -390,8 +394,8 @@ def main():
                      for tree in (gold, gate)}
             f.write(EQY.format(defines=options, gate_flags=gate_flags, gold=gold, gate=gate, top=args.top, blackbox=blackbox, hierarchy=hierarchy,
                                gold_boxes=boxes[gold], gate_boxes=boxes[gate],
-                               gold_extra=" ".join(os.path.join(gold, e) for e in args.extra + args.boxes),
-                               gate_extra=" ".join(os.path.join(gate, e) for e in args.extra + args.boxes),
+                               gold_extra=extra_sources(gold, args.extra + args.boxes),
+                               gate_extra=extra_sources(gate, args.extra + args.boxes),
                                strategy=STRATEGIES[args.strategy].format(depth=args.depth)))
         status, text = run_limited(["eqy", "-f", config, "-d", os.path.join(work, "eqy")], work,
                                    args.timeout)
