@@ -1294,14 +1294,21 @@ are presented after the second carry ``FlagReset``. A record of a segment that
 came between the two carries it exactly when it is presented after the second
 one took effect.
 
-The generation that tells the segments apart is eight bits wide and wraps, so
-the rule holds for a segment only while its tenant is reset fewer than 256
-times between its first beat and its record. A segment still in flight at the
-256th reset of its tenant is taken for a segment of after the last reset: its
-pieces write the reports they find after it and its record has no
-``FlagReset``. The block does not detect this. Software that resets one
-tenant many times in a row must let each segment of the tenant leave before
-the 256th reset after it.
+The generation that tells the segments apart is eight bits wide and wraps,
+so a number must not come back while a segment that carries it is in flight.
+Ingress counts the tenant's segments in flight in each half of the range
+(generations 0 to 127 and 128 to 255). A segment counts from the cycle in
+which ingress numbers it until the cycle in which the last beat of its record
+is taken on ``m_cpl``. A segment refused without a record (see Segments and refusals) never
+counts. A tenant reset that would move the generation into the other half
+(from 127 to 128, or from 255 to 0) while the tenant has a segment of that
+half in flight ends with ``CmdResetBusy`` and changes nothing: the generation,
+the flows, the sequence numbers, the ring and the queued reports stay as they
+were. Such a segment was admitted at least 129 resets earlier, for example
+one whose remaining beats the source holds back on ``s_seg``. Software
+retries the command once that segment's record has left. Every other tenant
+reset is carried out as above, so a segment is taken for one of before the
+reset however many times its tenant is reset while it is in flight.
 
 Registers
 ---------
@@ -1511,7 +1518,7 @@ means the configured total divided by ``NumTenants``.
      - ``RegTRingTail``
      - RW
      - 0
-     - [15:0] tail counter
+     - [15:0] tail counter, a write also ends the hold of the ring after a tenant reset
    * - 0x34
      - ``RegTRingHead``
      - RO
@@ -1725,6 +1732,9 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
    * - 7
      - ``CmdBadOp``
      - unknown op, or tenant or attach source tenant out of range
+   * - 8
+     - ``CmdResetBusy``
+     - tenant reset refused and nothing changed, a segment of the tenant admitted at least 129 resets earlier is still in flight (see Records across a tenant reset)
 
 A successful load or attach gives the slot the tenant's next epoch number,
 counted from 0 after reset and skipping the number of the tenant's other slot
@@ -1757,15 +1767,17 @@ to the report path. Their records leave with ``FlagReset`` (see Records
 across a tenant reset). The ring receives no report of these segments at a
 position of after the reset.
 
-The reset leaves ``RegTRingTail`` as it is, like every register, and
-software restarts the ring by writing the tail to 0 after the command ends.
-The credit is ``size - (head - tail)`` modulo 2^16 after the reset as
-before, and none when ``head - tail`` is a ring size or more, so a tail of
-before the reset never gives more credit than the new ring has. It can give
-credit before software writes the tail, for example a tail of 0 with entries
-of before the reset still unread, and the new reports then overwrite those
-entries. Software must take every ring entry of before the reset that it has
-not read as lost.
+The reset leaves ``RegTRingTail`` as it is, like every register, but the
+tenant has no ring credit from the cycle in which the reset takes effect until
+software next writes ``RegTRingTail``. Software reads the entries of before
+the reset that it still wants and then restarts the ring by writing the tail,
+normally 0. No report is written to the ring in between, so no entry of
+before the reset is overwritten before software gives the ring back. From the
+write on, the credit is ``size - (head - tail)`` modulo 2^16 as before, and
+none when ``head - tail`` is a ring size or more. Every write access to
+``RegTRingTail`` gives the credit back, whatever its byte strobes and even if
+it leaves the value unchanged, and a write in the cycle in which the reset
+takes effect does not.
 
 Until the tail is written, the tenant's new reports can wait in stall mode,
 or be dropped as held in truncate mode. Records with ``FlagReset`` can wait

@@ -175,6 +175,7 @@
 #define IMD_CMD_BAD_HEADER       5u
 #define IMD_CMD_NOT_READY        6u
 #define IMD_CMD_BAD_OP           7u
+#define IMD_CMD_RESET_BUSY       8u
 
 /* T_CTRL */
 #define IMD_T_CTRL_ENABLE_SHIFT  0

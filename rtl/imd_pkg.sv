@@ -574,7 +574,8 @@ package imd_pkg;
     CmdDmaErr     = 4'd4,
     CmdBadHeader  = 4'd5,
     CmdNotReady   = 4'd6,
-    CmdBadOp      = 4'd7
+    CmdBadOp      = 4'd7,
+    CmdResetBusy  = 4'd8
   } cmd_result_e;
 
   typedef enum logic [2:0] {
