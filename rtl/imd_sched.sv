@@ -676,9 +676,10 @@ module imd_sched
 
   // Every lane has its own copy of the dispatch register, because one
   // register cannot drive the inputs of all lanes within the cycle.
-  // Synthesis merges registers with equal inputs, so each copy also loads in
-  // one cycle of its own after reset, from a chain of boot bits. A load
-  // outside a dispatch is harmless, as disp_valid_o is low then.
+  // Synthesis merges registers with equal inputs, so copy l also loads in
+  // the first l + 1 cycles after reset, a load enable of its own from a
+  // chain of boot bits. A load outside a dispatch is harmless, as
+  // disp_valid_o is low then.
   logic      [NumLanes-1:0] boot_q;
   dispatch_t                out_q      [NumLanes];
   logic      [NumLanes-1:0] out_stale_q;
