@@ -1294,21 +1294,26 @@ are presented after the second carry ``FlagReset``. A record of a segment that
 came between the two carries it exactly when it is presented after the second
 one took effect.
 
-The generation that tells the segments apart is eight bits wide and wraps,
-so a number must not come back while a segment that carries it is in flight.
+The generation that tells the segments apart is eight bits wide and wraps, so
+a number must not come back while a segment that carries it is in flight.
 Ingress counts the tenant's segments in flight in each half of the range
 (generations 0 to 127 and 128 to 255). A segment counts from the cycle in
 which ingress numbers it until the cycle in which the last beat of its record
-is taken on ``m_cpl``. A segment refused without a record (see Segments and refusals) never
-counts. A tenant reset that would move the generation into the other half
-(from 127 to 128, or from 255 to 0) while the tenant has a segment of that
-half in flight ends with ``CmdResetBusy`` and changes nothing: the generation,
-the flows, the sequence numbers, the ring and the queued reports stay as they
-were. Such a segment was admitted at least 129 resets earlier, for example
-one whose remaining beats the source holds back on ``s_seg``. Software
-retries the command once that segment's record has left. Every other tenant
-reset is carried out as above, so a segment is taken for one of before the
-reset however many times its tenant is reset while it is in flight.
+is taken on ``m_cpl``. A segment refused without a record (see Segments and
+refusals) never counts. A tenant reset that would move the generation into the
+other half (from 127 to 128, or from 255 to 0) while the tenant has a segment
+of that half in flight ends with ``CmdResetBusy`` and changes nothing: the
+generation, the flows, the sequence numbers, the ring and the queued reports
+stay as they were. A reset is refused only at generation 127 or 255, so a
+segment can first cause a refusal at the 129th reset after it was numbered and
+at the latest at the 256th, for example one whose remaining beats the source
+holds back on ``s_seg``. A segment refused with a record counts like any
+other. Software retries the command once that segment's record has left, and
+must have written ``RegTRingTail`` after the last reset that ended with
+``CmdOk`` before it waits for that record (see below), because the record can
+wait for ring credit. Every other tenant reset is carried out as above, so a
+segment is taken for one of before the reset however many times its tenant is
+reset while it is in flight.
 
 Registers
 ---------
@@ -1734,7 +1739,7 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - unknown op, or tenant or attach source tenant out of range
    * - 8
      - ``CmdResetBusy``
-     - tenant reset refused and nothing changed, a segment of the tenant admitted at least 129 resets earlier is still in flight (see Records across a tenant reset)
+     - tenant reset refused and nothing changed, a segment of the tenant numbered at least 129 resets earlier is still in flight (see Records across a tenant reset)
 
 A successful load or attach gives the slot the tenant's next epoch number,
 counted from 0 after reset and skipping the number of the tenant's other slot
@@ -1771,21 +1776,30 @@ The reset leaves ``RegTRingTail`` as it is, like every register, but the
 tenant has no ring credit from the cycle in which the reset takes effect until
 software next writes ``RegTRingTail``. Software reads the entries of before
 the reset that it still wants and then restarts the ring by writing the tail,
-normally 0. No report is written to the ring in between, so no entry of
-before the reset is overwritten before software gives the ring back. From the
+normally 0. No burst of the tenant is issued in between, so no entry of
+before the reset is overwritten before software gives the ring back. Bursts
+issued before the reset still complete, at ring positions of before the
+reset, and their entries are complete once the records presented before the
+reset took effect have left, for the entries up to their ``head``. The
+entries counted as written in records with ``FlagReset`` cannot be located,
+because their head is 0. From the
 write on, the credit is ``size - (head - tail)`` modulo 2^16 as before, and
 none when ``head - tail`` is a ring size or more. Every write access to
 ``RegTRingTail`` gives the credit back, whatever its byte strobes and even if
 it leaves the value unchanged, and a write in the cycle in which the reset
-takes effect does not.
+takes effect does not. Software must therefore not write ``RegTRingTail``
+between its write of a tenant reset to ``RegCmd`` and the write that
+restarts the ring, for example from a ring consumer that runs apart from the
+code that issues the command, because any write ends the hold with the credit
+its value gives.
 
 Until the tail is written, the tenant's new reports can wait in stall mode,
 or be dropped as held in truncate mode. Records with ``FlagReset`` can wait
 too. A record whose segment's last piece ended after the reset takes its
 snapshot from the tenant's queued count, which includes the new reports
 queued by then, so it leaves only once they are written or dropped. Software
-must therefore write the tail after the command ends without waiting for the
-records of before the reset.
+must therefore write the tail after every tenant reset that ends with
+``CmdOk``, without waiting for the records of before the reset.
 
 Generation numbers of tenant reset are never reused while a flow context
 still holds them. A background sweep of the flow store invalidates contexts of
