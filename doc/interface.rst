@@ -1298,11 +1298,12 @@ The generation that tells the segments apart is eight bits wide and wraps,
 so a number must not come back while a segment that carries it is in flight.
 Ingress counts the tenant's segments in flight in each half of the range
 (generations 0 to 127 and 128 to 255). A segment counts from the cycle in
-which ingress numbers it until the cycle in which the last beat of its record
-is taken on ``m_cpl``. A segment refused without a record (see Segments and refusals) never
+which ingress numbers it until the second cycle after the one in which the
+last beat of its record is taken on ``m_cpl``. A segment refused without a record (see Segments and refusals) never
 counts. A tenant reset that would move the generation into the other half
 (from 127 to 128, or from 255 to 0) while the tenant has a segment of that
-half in flight ends with ``CmdResetBusy`` and changes nothing: the generation,
+half in flight in the cycle in which the reset would take effect ends with
+``CmdResetBusy`` and changes nothing: the generation,
 the flows, the sequence numbers, the ring and the queued reports stay as they
 were. Such a segment was admitted at least 129 resets earlier, for example
 one whose remaining beats the source holds back on ``s_seg``. Software

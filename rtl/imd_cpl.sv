@@ -31,6 +31,7 @@ module imd_cpl
     output logic rec_free_valid_o,
     output rec_t rec_free_rec_o,
     output tenant_t rec_free_tenant_o,
+    output logic rec_free_half_o,  // generation MSB of the record
     output logic retire_valid_o,
     output tenant_t retire_tenant_o,
     output logic retire_slot_o,
@@ -631,6 +632,7 @@ module imd_cpl
       rec_free_valid_o    <= 1'b0;
       rec_free_rec_o      <= '0;
       rec_free_tenant_o   <= '0;
+      rec_free_half_o     <= 1'b0;
       retire_valid_o      <= 1'b0;
       retire_tenant_o     <= '0;
       retire_slot_o       <= 1'b0;
@@ -642,6 +644,7 @@ module imd_cpl
       rec_free_valid_o    <= beat_fire && beat_sel_q;
       rec_free_rec_o      <= out_rec.rec;
       rec_free_tenant_o   <= out_rec.tenant;
+      rec_free_half_o     <= out_rec.rgen[RgenW-1];
       retire_valid_o      <= beat_fire && beat_sel_q && out_rec.slot_vld;
       retire_tenant_o     <= out_rec.tenant;
       retire_slot_o       <= out_rec.slot;

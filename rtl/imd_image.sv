@@ -17,6 +17,7 @@ module imd_image
   output logic [Cfg.NumTenants-1:0] cur_slot_o,
   output logic [Cfg.NumTenants-1:0] tenant_stop_o,
   output logic [Cfg.NumTenants-1:0] tenant_reset_o,  // pulse, from CmdReset
+  input  logic [Cfg.NumTenants-1:0] reset_alias_i,   // a reset now would reuse a live generation
   output logic        rd_req_valid_o,
   output dma_rd_req_t rd_req_o,
   input  logic        rd_req_ready_i,
@@ -197,6 +198,7 @@ module imd_image
   // COMMAND SEQUENCE
   logic activate_now;
   logic reset_now;
+  logic reset_busy;
   logic attach_now;
   logic drain_now;
   logic target_open;
@@ -206,7 +208,11 @@ module imd_image
   assign src_live     = (src_state == SlotReady) || (src_state == SlotActive);
   assign activate_now = (cmd_state_q == SeqDecode) && tenant_ok && op_activate &&
                         (target_state == SlotReady);
-  assign reset_now = (cmd_state_q == SeqDecode) && tenant_ok && op_reset;
+  // A reset decided here takes effect at the end of the next cycle. The alias
+  // bit of this cycle is safe for it, because the half it looks at can only
+  // lose segments until then.
+  assign reset_busy = tenant_ok && op_reset && reset_alias_i[cmd_tenant];
+  assign reset_now = (cmd_state_q == SeqDecode) && tenant_ok && op_reset && !reset_busy;
   assign attach_now = (cmd_state_q == SeqDecode) && tenant_ok && src_ok && op_attach &&
                       target_open && src_live;
   assign drain_now = (cmd_state_q == SeqDecode) && tenant_ok && op_drain &&
@@ -248,6 +254,8 @@ module imd_image
             result_q <= CmdNotReady;
           end else if (op_drain && !(target_state inside {SlotReady, SlotActive, SlotDraining})) begin
             result_q <= CmdNotReady;
+          end else if (reset_busy) begin
+            result_q <= CmdResetBusy;
           end else if (op_load && region_bad) begin
             result_q <= CmdBadRegion;
           end else if (op_load) begin

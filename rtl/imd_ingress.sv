@@ -14,6 +14,7 @@ module imd_ingress
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,  // stopped by a malformed image
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,  // one-cycle pulse
     output rgen_t tenant_rgen_o[Cfg.NumTenants],  // generation of new segments
+    output logic [Cfg.NumTenants-1:0] reset_alias_o,  // a reset now would reuse a live generation
     // segment stream
     input seg_req_t s_seg_req_i,
     output seg_rsp_t s_seg_rsp_o,
@@ -45,6 +46,7 @@ module imd_ingress
     input logic rec_free_valid_i,  // from the completion unit
     input rec_t rec_free_rec_i,
     input tenant_t rec_free_tenant_i,
+    input logic rec_free_half_i,  // generation MSB of the record
     input logic piece_free_valid_i,  // from the scheduler
     input tenant_t piece_free_tenant_i,
     // bridge pieces, from the flow store
@@ -570,6 +572,58 @@ module imd_ingress
     end
   end
 
+  // SEGMENTS IN FLIGHT PER GENERATION HALF
+  // A segment that takes a record counts in the half of its generation until
+  // the completion unit reports the record gone. A tenant holds at most
+  // NumRecords records, so the counts cannot wrap.
+  localparam int unsigned FlightW = $clog2(Cfg.NumRecords + 1);
+
+  typedef logic [FlightW-1:0] flight_t;
+
+  flight_t               flight_q    [NumTenants][2];
+  logic                  flight_up   [NumTenants][2];
+  logic                  flight_down [NumTenants][2];
+  logic                  flight_left [NumTenants][2];  // some remain after this cycle's returns
+  rgen_t                 rgen_next   [NumTenants];
+  logic [NumTenants-1:0] alias_next;
+  logic [NumTenants-1:0] alias_q;
+
+  // The alias bit is registered from next-cycle values so that it agrees
+  // with the counts in every cycle. A segment numbered this cycle takes the
+  // current half, never the one checked, so only the returns are looked at.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      rgen_next[t] = tenant_reset_i[t] ? rgen_q[t] + 1'b1 : rgen_q[t];
+      for (int unsigned h = 0; h < 2; h++) begin
+        flight_up[t][h]   = rec_take && (32'(beat_tidx) == t) && (rgen_q[t][RgenW-1] == 1'(h));
+        flight_down[t][h] = rec_free_valid_i && (32'(rec_free_tenant_i) == t)
+                            && (rec_free_half_i == 1'(h));
+        flight_left[t][h] = (flight_q[t][h] > flight_t'(flight_down[t][h]));
+      end
+      alias_next[t] = (rgen_next[t][RgenW-2:0] == '1) && flight_left[t][!rgen_next[t][RgenW-1]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        flight_q[t][0] <= '0;
+        flight_q[t][1] <= '0;
+      end
+      alias_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          flight_q[t][h] <= flight_q[t][h] + flight_t'(flight_up[t][h])
+                            - flight_t'(flight_down[t][h]);
+        end
+      end
+      alias_q <= alias_next;
+    end
+  end
+
+  assign reset_alias_o = alias_q;
+
   // WRITE PROGRESS
   wr_count_t wr_push_cnt_q;
   wr_count_t wr_done_cnt_q;
@@ -733,6 +787,22 @@ module imd_ingress
   rel_tenant_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bridge_rel_valid_i |-> 32'(bridge_rel_i.tenant) < NumTenants);
+  for (genvar t = 0; t < NumTenants; t++) begin : g_flight_assert
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      flight_no_wrap :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(flight_up[t][h] && !flight_down[t][h] && (32'(flight_q[t][h]) >= Cfg.NumRecords))
+        && !(flight_down[t][h] && !flight_up[t][h] && (flight_q[t][h] == '0)));
+    end
+    alias_matches_counts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alias_q[t] == ((rgen_q[t][RgenW-2:0] == '1) && (flight_q[t][!rgen_q[t][RgenW-1]] != '0)));
+    // A reset never moves the generation into a half that still has a
+    // segment in flight.
+    reset_no_alias :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tenant_reset_i[t] && (rgen_q[t][RgenW-2:0] == '1) |-> flight_q[t][!rgen_q[t][RgenW-1]] == '0);
+  end
   stream_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_seg_req_i.tvalid && !tready |=> s_seg_req_i.tvalid);

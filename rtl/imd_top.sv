@@ -34,6 +34,7 @@ module imd_top
   logic [NumTenants-1:0]  tenant_stop;
   logic [NumTenants-1:0]  tenant_reset;
   rgen_t                  tenant_rgen            [NumTenants];
+  logic [NumTenants-1:0]  reset_alias;
   logic [NumTenants-1:0]  tenant_held;
   logic [NumTenants-1:0]  tenant_wait;
   logic [NumTenants-1:0]  tenant_drop;
@@ -83,6 +84,7 @@ module imd_top
   logic        rec_free_valid;
   rec_t        rec_free_rec;
   tenant_t     rec_free_tenant;
+  logic        rec_free_half;
   logic        piece_free_valid;
   tenant_t     piece_free_tenant;
   logic        sp_valid;
@@ -209,6 +211,7 @@ module imd_top
     .tenant_stop_i       (tenant_stop),
     .tenant_reset_i      (tenant_reset),
     .tenant_rgen_o       (tenant_rgen),
+    .reset_alias_o       (reset_alias),
     .s_seg_req_i         (s_seg_req_i),
     .s_seg_rsp_o         (s_seg_rsp_o),
     .alloc_valid_i       (alloc_valid),
@@ -235,6 +238,7 @@ module imd_top
     .rec_free_valid_i    (rec_free_valid),
     .rec_free_rec_i      (rec_free_rec),
     .rec_free_tenant_i   (rec_free_tenant),
+    .rec_free_half_i     (rec_free_half),
     .piece_free_valid_i  (piece_free_valid),
     .piece_free_tenant_i (piece_free_tenant),
     .bridge_ask_next_i   (bridge_ask_next),
@@ -505,6 +509,7 @@ module imd_top
     .cur_slot_o         (cur_slot),
     .tenant_stop_o      (tenant_stop),
     .tenant_reset_o     (tenant_reset),
+    .reset_alias_i      (reset_alias),
     .rd_req_valid_o     (dma_rd_req_valid),
     .rd_req_o           (dma_rd_req),
     .rd_req_ready_i     (dma_rd_req_ready),
@@ -562,6 +567,7 @@ module imd_top
     .rec_free_valid_o    (rec_free_valid),
     .rec_free_rec_o      (rec_free_rec),
     .rec_free_tenant_o   (rec_free_tenant),
+    .rec_free_half_o     (rec_free_half),
     .retire_valid_o      (retire_valid),
     .retire_tenant_o     (retire_tenant),
     .retire_slot_o       (retire_slot),

@@ -164,6 +164,7 @@ module tb_imd_cpl;
   logic                   rec_free_valid;
   rec_t                   rec_free_rec;
   tenant_t                rec_free_tenant;
+  logic                   rec_free_half;
   logic                   retire_valid;
   tenant_t                retire_tenant;
   logic                   retire_slot;
@@ -196,6 +197,7 @@ module tb_imd_cpl;
       .rec_free_valid_o (rec_free_valid),
       .rec_free_rec_o   (rec_free_rec),
       .rec_free_tenant_o(rec_free_tenant),
+      .rec_free_half_o  (rec_free_half),
       .retire_valid_o   (retire_valid),
       .retire_tenant_o  (retire_tenant),
       .retire_slot_o    (retire_slot)
@@ -227,6 +229,7 @@ module tb_imd_cpl;
   int unsigned flag_set;
   int unsigned flag_held;  // generation changed after beat 0 was first presented
   bit beat1_next;
+  bit free_due;  // beat 1 was taken in the last cycle
   cpl_beat0_t beat0_seen;
   logic [63:0] last_tdata;
   bit last_stalled;
@@ -411,7 +414,7 @@ module tb_imd_cpl;
            s.rc.len
            ));
     end
-    free_exp_q.push_back({t[15:0], 16'(s.rc.rec)});
+    free_exp_q.push_back({s.rc.rgen[RgenW-1], t[14:0], 16'(s.rc.rec)});
     if (s.rc.slot_vld) retire_exp_q.push_back({t[15:0], 15'd0, s.rc.slot});
     model.by_rec[s.rc.rec] = null;
     emitted++;
@@ -419,6 +422,9 @@ module tb_imd_cpl;
   endtask
 
   task automatic sample_outputs();
+    bit beat1_taken;
+    beat1_taken = beat1_next;
+
     // record creation
     if (rc_valid && rc_ready) begin
       seg_rec s;
@@ -514,20 +520,27 @@ module tb_imd_cpl;
       end
     end
 
-    // side pulses
+    // side pulses, the record free one cycle after its beat 1
+    if (rec_free_valid !== free_due) begin
+      fail($sformatf("rec_free_valid %0b, beat 1 taken in the last cycle %0b", rec_free_valid,
+                     free_due));
+    end
+    free_due = cpl_req.tvalid && cpl_rsp.tready && beat1_taken;
     if (rec_free_valid) begin
       int unsigned e;
       if (free_exp_q.size() == 0) begin
         fail("record freed before its emission");
       end else begin
         e = free_exp_q.pop_front();
-        if (e != {16'(rec_free_tenant), 16'(rec_free_rec)}) begin
+        if (e != {rec_free_half, 15'(rec_free_tenant), 16'(rec_free_rec)}) begin
           fail($sformatf(
-               "rec_free %0d/%0d, expected %0d/%0d",
+               "rec_free %0d/%0d half %0d, expected %0d/%0d half %0d",
                rec_free_tenant,
                rec_free_rec,
-               e >> 16,
-               e & 16'hFFFF
+               rec_free_half,
+               (e >> 16) & 16'h7FFF,
+               e & 16'hFFFF,
+               e >> 31
                ));
         end
         model.free_q.push_back(32'(rec_free_rec));
@@ -568,6 +581,7 @@ module tb_imd_cpl;
     retire_exp_q.delete();
     free_exp_q.delete();
     beat1_next   = 1'b0;
+    free_due     = 1'b0;
     beat0_shown  = 1'b0;
     last_stalled = 1'b0;
     repeat (cycles) step();
@@ -745,6 +759,7 @@ module tb_imd_cpl;
     flag_set       = 0;
     flag_held      = 0;
     beat1_next     = 1'b0;
+    free_due       = 1'b0;
     last_stalled   = 1'b0;
     for (int unsigned t = 0; t < NumT; t++) tenant_rgen[t] = '0;
     repeat (3) step();

@@ -25,6 +25,7 @@ module tb_image;
   logic [NumTenants-1:0] cur_slot;
   logic [NumTenants-1:0] tenant_stop;
   logic [NumTenants-1:0] tenant_reset;
+  logic [NumTenants-1:0] reset_alias;
   logic rd_req_valid;
   dma_rd_req_t rd_req;
   logic rd_req_ready;
@@ -67,6 +68,7 @@ module tb_image;
       .cur_slot_o        (cur_slot),
       .tenant_stop_o     (tenant_stop),
       .tenant_reset_o    (tenant_reset),
+      .reset_alias_i     (reset_alias),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_o          (rd_req),
       .rd_req_ready_i    (rd_req_ready),
@@ -321,13 +323,15 @@ module tb_image;
       if (now - freed_at[t][!s] < 4 && epoch[t][!s] == next_epoch[t]) alt = next_epoch[t] + 1;
     endfunction
 
-    // Result of a command against a snapshot of slot states
-    function cmd_result_e result(cmd_t c, slot_state_e st[NumTenants][2], fail_mode_e mode);
+    // Result of a command against a snapshot of slot states. A tenant reset
+    // is refused when ingress flags it in the cycle the command is decoded.
+    function cmd_result_e result(cmd_t c, slot_state_e st[NumTenants][2], fail_mode_e mode,
+                                 bit alias_at_decode);
       int unsigned cmd_end;
       if (c.tenant >= NumTenants) return CmdBadOp;
       if (!(c.op inside {CmdLoad, CmdActivate, CmdReset, CmdAttach, CmdDrain})) return CmdBadOp;
       if (c.op == CmdAttach && c.src_tenant >= NumTenants) return CmdBadOp;
-      if (c.op == CmdReset) return CmdOk;
+      if (c.op == CmdReset) return alias_at_decode ? CmdResetBusy : CmdOk;
       if (c.op == CmdActivate) return (st[c.tenant][c.slot] == SlotReady) ? CmdOk : CmdNotReady;
       if (c.op == CmdDrain) begin
         return (st[c.tenant][c.slot] inside {SlotReady, SlotActive, SlotDraining}) ? CmdOk :
@@ -410,9 +414,11 @@ module tb_image;
   int lines_written;
   line_t next_line;
   int reset_pulses[NumTenants];
+  bit decode_next;  // the accepted command is decoded in the next cycle
+  bit alias_seen;  // alias bit of the command's tenant in its decode cycle
 
   // COVERAGE COUNTS
-  int result_seen[8];
+  int result_seen[9];
   bit full_speed;  // first load, no backpressure anywhere
   int accept_cycle;
   int frees_seen;
@@ -602,6 +608,7 @@ module tb_image;
     retire_tenant  = '0;
     retire_slot    = 1'b0;
     retire_hold    = 1'b0;
+    reset_alias    = '0;
     for (int l = 0; l < NumLanes; l++) begin
       malformed_valid[l]  = 1'b0;
       malformed_tenant[l] = '0;
@@ -616,11 +623,69 @@ module tb_image;
     cmd_gap        = 0;
     mal_prev       = '0;
     stop_prev      = '0;
+    decode_next    = 0;
+    alias_seen     = 0;
     for (int t = 0; t < NumTenants; t++) begin
       reset_pulses[t] = 0;
       dut_prev[t][0]  = SlotFree;
       dut_prev[t][1]  = SlotFree;
     end
+  endtask
+
+  // DIRECTED: TENANT RESET AGAINST THE ALIAS BIT
+  // Only the bit of the command's tenant in the decode cycle counts. Tenant 0
+  // is stopped first, so the refused reset must leave it stopped.
+  task automatic directed_reset_alias();
+    cmd_result_e want[3] = '{CmdResetBusy, CmdOk, CmdOk};
+    bit at_take[3] = '{1'b0, 1'b1, 1'b0};  // in the cycle the command is taken
+    bit at_decode[3] = '{1'b1, 1'b0, 1'b0};  // in the decode cycle
+    @(negedge clk);
+    malformed_valid[0]  = 1'b1;
+    malformed_tenant[0] = '0;
+    @(negedge clk);
+    malformed_valid[0] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      cmd_t c;
+      int t;
+      int pulses;
+      int stray;
+      t        = (k == 2) ? NumTenants - 1 : 0;
+      c        = '0;
+      c.op     = CmdReset;
+      c.tenant = tenant_t'(t);
+      while (!cmd_ready) @(negedge clk);
+      cmd_valid      = 1'b1;
+      cmd            = c;
+      reset_alias    = '0;
+      reset_alias[t] = at_take[k];
+      @(negedge clk);
+      cmd_valid      = 1'b0;
+      reset_alias    = '0;
+      reset_alias[t] = at_decode[k];
+      if (k == 2) reset_alias[0] = 1'b1;
+      pulses = 0;
+      stray  = 0;
+      for (int n = 0; n < 10 && !cmd_done; n++) begin
+        @(negedge clk);
+        reset_alias = '1;
+        if (tenant_reset[t]) pulses++;
+        if ((tenant_reset & ~(NumTenants'(1) << t)) != '0) stray++;
+      end
+      reset_alias = '0;
+      if (!cmd_done) begin
+        fail("directed tenant reset did not end");
+      end else if (cmd_result != want[k]) begin
+        fail($sformatf("directed tenant reset %0d gave %s, expected %s", k, cmd_result.name(),
+                       want[k].name()));
+      end
+      result_seen[cmd_result]++;
+      if (pulses != ((want[k] == CmdOk) ? 1 : 0) || stray != 0) begin
+        fail($sformatf("directed tenant reset %0d pulsed %0d times, %0d stray", k, pulses, stray));
+      end
+      if (k == 0 && tenant_stop[0] !== 1'b1) fail("refused tenant reset cleared the stop");
+      if (k == 1 && tenant_stop[0] !== 1'b0) fail("tenant reset left the stop set");
+    end
+    repeat (4) @(negedge clk);
   endtask
 
   initial begin
@@ -632,6 +697,7 @@ module tb_image;
     reset_at.sort();
     repeat (3) @(negedge clk);
     rst_ni                = 1'b1;
+    directed_reset_alias();
     first_cmd_after_reset = 0;
     full_speed            = 1;
 
@@ -675,7 +741,7 @@ module tb_image;
                 snap_late[t][s] = SlotFree;
             end
           end
-          alt = model.result(cur_cmd, snap_late, cur_mode);
+          alt = model.result(cur_cmd, snap_late, cur_mode, alias_seen);
           if (cmd_result != expect_accept && cmd_result != alt) begin
             fail($sformatf(
                  "%s t%0d s%0d [%0d+%0d] gave %s, expected %s",
@@ -708,6 +774,10 @@ module tb_image;
           if (cur_cmd.op == CmdReset && cmd_result == CmdOk) begin
             if (reset_pulses[cur_cmd.tenant] != 1) fail("tenant reset did not pulse once");
             resets_seen++;
+          end
+          if (cur_cmd.op == CmdReset && cmd_result == CmdResetBusy &&
+              reset_pulses[cur_cmd.tenant] != 0) begin
+            fail("refused tenant reset pulsed");
           end
           cmd_accepted = 0;
           // A load streams at one beat per cycle when nothing pushes back.
@@ -786,6 +856,13 @@ module tb_image;
       cmd_valid    = next_presented;
       cmd          = next_cmd;
 
+      // Alias bits, each high for stretches of a few tens of cycles
+      for (int t = 0; t < NumTenants; t++) begin
+        if (reset_alias[t] ? ($urandom_range(0, 14) == 0) : ($urandom_range(0, 39) == 0)) begin
+          reset_alias[t] = !reset_alias[t];
+        end
+      end
+
       // Host reads
       rd_req_ready = full_speed || ($urandom_range(0, 9) < 5);
       dma.drive(rd_data_valid, rd_data, full_speed);
@@ -859,6 +936,11 @@ module tb_image;
 
       // HANDSHAKES OF THIS CYCLE
       #1;
+      if (decode_next) begin
+        decode_next = 0;
+        alias_seen  = (cur_cmd.tenant < NumTenants) && reset_alias[cur_cmd.tenant];
+        expect_accept = model.result(cur_cmd, snap, cur_mode, alias_seen);
+      end
       if (cmd_valid && cmd_ready) begin
         if (cmd_accepted) fail("command taken while another runs");
         cur_cmd        = next_cmd;
@@ -869,7 +951,8 @@ module tb_image;
         cmd_accepted   = 1;
         accept_cycle   = cycle;
         snap           = model.state;
-        expect_accept  = model.result(cur_cmd, snap, cur_mode);
+        expect_accept  = model.result(cur_cmd, snap, cur_mode, 0);
+        decode_next    = 1;
         lines_written  = 0;
         next_line      = cur_cmd.base;
         if (cur_cmd.op == CmdLoad) dma.start(cur_cmd.host_addr, cur_cmd.limit);
@@ -901,15 +984,15 @@ module tb_image;
     end
 
     $display(
-        "image: results ok %0d busy %0d overlap %0d region %0d dma %0d header %0d notready %0d badop %0d",
+        "image: results ok %0d busy %0d overlap %0d region %0d dma %0d header %0d notready %0d badop %0d resetbusy %0d",
         result_seen[CmdOk], result_seen[CmdSlotBusy], result_seen[CmdOverlap],
         result_seen[CmdBadRegion], result_seen[CmdDmaErr], result_seen[CmdBadHeader],
-        result_seen[CmdNotReady], result_seen[CmdBadOp]);
+        result_seen[CmdNotReady], result_seen[CmdBadOp], result_seen[CmdResetBusy]);
     $display(
         "image: %0d frees, %0d stops, %0d tenant resets, %0d reads (%0d cut at a page end), max %0d outstanding, %0d cycles with the command held",
         frees_seen, stops_seen, resets_seen, dma.req_count, dma.page_splits, dma.max_outstanding,
         busy_cmd_cycles);
-    for (int r = 0; r < 8; r++) begin
+    for (int r = 0; r < 9; r++) begin
       if (result_seen[r] < 2)
         fail($sformatf("result %s seen %0d times", cmd_result_e'(r), result_seen[r]));
     end

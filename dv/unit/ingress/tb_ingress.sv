@@ -10,6 +10,8 @@ interface ingress_if;
   tenant_cfg_t                      tenant_cfg        [Cfg.NumTenants];
   logic        [Cfg.NumTenants-1:0] tenant_stop;
   logic        [Cfg.NumTenants-1:0] tenant_reset;
+  logic        [Cfg.NumTenants-1:0] reset_alias;
+  int unsigned                      flight            [Cfg.NumTenants][2];  // DUT counts, probed
   seg_req_t                         seg_req;
   seg_rsp_t                         seg_rsp;
   // ingress to segment buffer, observed
@@ -38,6 +40,7 @@ interface ingress_if;
   logic                             rec_free_valid;
   rec_t                             rec_free_rec;
   tenant_t                          rec_free_tenant;
+  logic                             rec_free_half;
   logic                             piece_free_valid;
   tenant_t                          piece_free_tenant;
   logic                             bridge_ask_next;
@@ -161,6 +164,28 @@ package tb_ingress_pkg;
     int unsigned tenant;
   } rec_ret_t;
 
+  // Numbers a segment gets in the cycle after its first beat
+  typedef struct {
+    int unsigned cycle;
+    int unsigned seq;
+    int unsigned rgen;
+  } number_t;
+
+  // A segment with a record entering or leaving a generation half
+  typedef struct {
+    int unsigned cycle;
+    int unsigned tenant;
+    bit          half;
+  } flight_event_t;
+
+  // Ports and counts seen in one cycle, checked once every event before it is known
+  typedef struct {
+    int unsigned           cycle;
+    int unsigned           flight[NumTenants][2];
+    logic [NumTenants-1:0] alias_bits;
+    int unsigned           rgen[NumTenants];
+  } flight_snap_t;
+
   typedef struct {
     piece_t piece;
     byte    payload[$];
@@ -203,6 +228,19 @@ package tb_ingress_pkg;
     int unsigned               status_hist            [        16];
     int unsigned               status_by_tenant       [NumTenants][16];
     int unsigned               norec_by_tenant        [NumTenants];
+
+    // numbering and segments in flight per generation half
+    logic              [NumTenants-1:0] reset_req;  // tenant reset pulses of the next cycle
+    bit                        number_pending;
+    int unsigned               number_tenant;
+    number_t                   numbers                [         $];
+    bit                        rec_half[int unsigned];
+    flight_event_t             ups                    [         $];
+    flight_event_t             downs                  [         $];
+    flight_snap_t              snaps                  [         $];
+    int unsigned               flight_model           [NumTenants][2];
+    int unsigned               flight_checked;
+    int unsigned               alias_high_checked;
 
     // flow store sink and returns
     int unsigned               hdr_pct;
@@ -278,6 +316,17 @@ package tb_ingress_pkg;
         unrec[t] = 0;
       end
       bad_tenants = 0;
+      reset_req = '0;
+      number_pending = 0;
+      numbers.delete();
+      rec_half.delete();
+      ups.delete();
+      downs.delete();
+      snaps.delete();
+      foreach (flight_model[t]) begin
+        flight_model[t][0] = 0;
+        flight_model[t][1] = 0;
+      end
       seg_count_seen = 0;
       seg_count_expected = 0;
       take_cycles.delete();
@@ -368,12 +417,17 @@ package tb_ingress_pkg;
           (cycle >= last_hdr_cycle + 4) : ($urandom_range(0, 99) < hdr_pct);
       vif.piece_ready = $urandom_range(0, 99) < piece_pct;
 
+      // tenant resets
+      vif.tenant_reset = reset_req;
+      reset_req = '0;
+
       // returns
       vif.rec_free_valid = 0;
       if (rec_rets.size() != 0 && rec_rets[0].due <= cycle) begin
         vif.rec_free_valid = 1;
         vif.rec_free_rec = rec_rets[0].rec;
         vif.rec_free_tenant = tenant_t'(rec_rets[0].tenant);
+        vif.rec_free_half = rec_half[rec_rets[0].rec];
       end
       vif.piece_free_valid = 0;
       if (piece_rets.size() != 0) begin
@@ -436,8 +490,37 @@ package tb_ingress_pkg;
 
     // HANDSHAKES, just before the clock edge
     function void sample ();
+      flight_snap_t snap;
+
+      // counts and alias bits of this cycle, checked later
+      snap.cycle = cycle;
+      snap.alias_bits = vif.reset_alias;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        snap.flight[t][0] = vif.flight[t][0];
+        snap.flight[t][1] = vif.flight[t][1];
+        snap.rgen[t] = rgen[t];
+      end
+      snaps.push_back(snap);
+
+      // numbering, the cycle after a first beat, ahead of this cycle's resets
+      if (number_pending) begin
+        number_pending = 0;
+        numbers.push_back('{cycle, seq[number_tenant], rgen[number_tenant]});
+        seq[number_tenant]++;
+      end
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (vif.tenant_reset[t]) begin
+          seq[t]  = 0;
+          rgen[t] = (rgen[t] + 1) % 256;
+        end
+      end
+
       // stream
       if (vif.seg_req.tvalid && vif.seg_rsp.tready) begin
+        if (obs_cur.beat_cycle.size() == 0 && cur.tenant < NumTenants) begin
+          number_pending = 1;
+          number_tenant  = cur.tenant;
+        end
         beats_taken++;
         obs_cur.beat_cycle.push_back(cycle);
         obs_cur.keep.push_back(vif.seg_req.tkeep);
@@ -472,6 +555,8 @@ package tb_ingress_pkg;
         rec_t r = rec_rets[0].rec;
         rec.add(cycle, rec_rets[0].tenant, -1);
         rec_busy.delete(r);
+        downs.push_back('{cycle, rec_rets[0].tenant, rec_half[r]});
+        rec_half.delete(r);
         void'(rec_rets.pop_front());
       end
       if (vif.piece_free_valid) begin
@@ -520,6 +605,7 @@ package tb_ingress_pkg;
         check_header(vif.hdr);
       end
       if (vif.piece_valid && vif.piece_ready) check_piece(vif.piece);
+      check_flight();
 
       // lanes
       for (int l = 0; l < NumLanes; l++) begin
@@ -722,9 +808,16 @@ package tb_ingress_pkg;
       e.close = o.seg.close;
       foreach (o.keep[b]) len += $countones(o.keep[b]);
       e.len = len_t'((len > 16383) ? 16383 : len);
-      e.seq = seq_t'(seq[t]);
-      e.rgen = rgen_t'(rgen[t]);
-      seq[t]++;
+      if (numbers.size() == 0) begin
+        fail("header of a segment that was never numbered");
+        return;
+      end
+      begin
+        number_t n = numbers.pop_front();
+        if (n.cycle != o.beat_cycle[0] + 1) fail("numbering not in the cycle after the first beat");
+        e.seq = seq_t'(n.seq);
+        e.rgen = rgen_t'(n.rgen);
+      end
 
       // record
       rec.bounds(o.beat_cycle[0], t, 1, must, may);
@@ -737,6 +830,8 @@ package tb_ingress_pkg;
       if (h.rec_vld) begin
         if (rec_busy.exists(h.rec)) fail($sformatf("record %0d handed out twice", h.rec));
         rec_busy[h.rec] = 1;
+        rec_half[h.rec] = e.rgen[RgenW-1];
+        ups.push_back('{o.beat_cycle[0] + 1, t, e.rgen[RgenW-1]});
         rec.add(o.beat_cycle[0], t, 1);
         e.unrec  = UnrecW'(unrec[t]);
         unrec[t] = 0;
@@ -848,6 +943,47 @@ package tb_ingress_pkg;
       end
     endfunction
 
+    // SEGMENTS IN FLIGHT
+    // A snapshot of cycle y is checked once every segment numbered before y
+    // has passed its header, so that the model holds every event up to y - 1.
+    // Counts change at the end of an event's cycle, and the alias bit
+    // follows the counts and generation of its own cycle.
+    function void check_flight();
+      int unsigned known = cycle + 1;
+      if (observed.size() != 0) known = observed[0].beat_cycle[0] + 1;
+      else if (cur_on && obs_cur.beat_cycle.size() != 0) known = obs_cur.beat_cycle[0] + 1;
+      if (number_pending && cycle + 1 < known) known = cycle + 1;
+      while (snaps.size() != 0 && snaps[0].cycle <= known) begin
+        flight_snap_t y = snaps.pop_front();
+        while (ups.size() != 0 && ups[0].cycle < y.cycle) begin
+          flight_model[ups[0].tenant][ups[0].half]++;
+          void'(ups.pop_front());
+        end
+        while (downs.size() != 0 && downs[0].cycle < y.cycle) begin
+          if (flight_model[downs[0].tenant][downs[0].half] == 0) fail("model count below zero");
+          else flight_model[downs[0].tenant][downs[0].half]--;
+          void'(downs.pop_front());
+        end
+        for (int unsigned t = 0; t < NumTenants; t++) begin
+          bit exp_alias;
+          bit half;
+          half = y.rgen[t] / 128;
+          exp_alias = (y.rgen[t] % 128 == 127) && (flight_model[t][!half] != 0);
+          if (y.flight[t][0] != flight_model[t][0] || y.flight[t][1] != flight_model[t][1]) begin
+            fail($sformatf("cycle %0d tenant %0d in flight %0d/%0d, expected %0d/%0d", y.cycle, t,
+                           y.flight[t][0], y.flight[t][1], flight_model[t][0],
+                           flight_model[t][1]));
+          end
+          if (y.alias_bits[t] !== exp_alias) begin
+            fail($sformatf("cycle %0d tenant %0d alias %0b, expected %0b (generation %0d)", y.cycle,
+                           t, y.alias_bits[t], exp_alias, y.rgen[t]));
+          end
+          if (exp_alias) alias_high_checked++;
+        end
+        flight_checked++;
+      end
+    endfunction
+
     function void check_piece(piece_t p);
       lane_job_t   j;
       int unsigned at = 0;
@@ -872,6 +1008,8 @@ package tb_ingress_pkg;
       vif.rec_free_valid = 0;
       vif.rec_free_rec = '0;
       vif.rec_free_tenant = '0;
+      vif.rec_free_half = 0;
+      vif.tenant_reset = '0;
       vif.piece_free_valid = 0;
       vif.piece_free_tenant = '0;
       vif.bridge_ask_next = 0;
@@ -970,6 +1108,7 @@ module tb_ingress;
       .tenant_cfg_i       (vif.tenant_cfg),
       .tenant_stop_i      (vif.tenant_stop),
       .tenant_reset_i     (vif.tenant_reset),
+      .reset_alias_o      (vif.reset_alias),
       .s_seg_req_i        (vif.seg_req),
       .s_seg_rsp_o        (vif.seg_rsp),
       .alloc_valid_i      (vif.alloc_valid),
@@ -996,6 +1135,7 @@ module tb_ingress;
       .rec_free_valid_i   (vif.rec_free_valid),
       .rec_free_rec_i     (vif.rec_free_rec),
       .rec_free_tenant_i  (vif.rec_free_tenant),
+      .rec_free_half_i    (vif.rec_free_half),
       .piece_free_valid_i (vif.piece_free_valid),
       .piece_free_tenant_i(vif.piece_free_tenant),
       .bridge_ask_next_i  (vif.bridge_ask_next),
@@ -1041,6 +1181,11 @@ module tb_ingress;
       .rel_block_i      (vif.rel_block),
       .rel_ready_o      (vif.rel_ready)
   );
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_flight_probe
+    assign vif.flight[t][0] = 32'(u_ingress.flight_q[t][0]);
+    assign vif.flight[t][1] = 32'(u_ingress.flight_q[t][1]);
+  end
 
   ingress_env env;
 
@@ -1133,6 +1278,64 @@ module tb_ingress;
     if (vif.bad_tenant_count != env.bad_tenants)
       env.fail($sformatf("bad tenant count %0d, expected %0d", vif.bad_tenant_count, env.bad_tenants
                ));
+  endtask
+
+  task automatic reset_tenant(int t);
+    env.reset_req[t] = 1'b1;
+    env.tick();
+    env.run($urandom_range(0, 2));
+  endtask
+
+  // GENERATION HALVES
+  // Tenant 1 keeps the record of a segment numbered at generation 128 while
+  // the generation goes round to 127. A second segment is numbered in the
+  // cycle of the reset from 255 to 0, so it keeps 255. The alias bit must be
+  // high at 127 until both records are back. The per-cycle check compares
+  // it with the bench's counts throughout.
+  task automatic generation_halves();
+    int unsigned wait_cycles;
+    env.run_until_idle(20000);
+    env.valid_pct = 100;
+    env.rec_delay_max[1] = 1000000;
+    while (env.rgen[1] != 128) reset_tenant(1);
+    env.to_send.push_back(env.make_seg(1, 100));
+    while (env.to_send.size() != 0 || env.cur_on || env.observed.size() != 0) env.tick();
+    while (env.rgen[1] != 255) reset_tenant(1);
+    if (vif.reset_alias[1] !== 1'b0) env.fail("alias bit high at 255 with nothing in the lower half");
+
+    env.to_send.push_back(env.make_seg(1, 40));
+    while (!env.number_pending) env.tick();
+    env.reset_req[1] = 1'b1;
+    env.tick();
+    if (env.numbers.size() == 0 || env.numbers[$].rgen != 255) begin
+      env.fail("second segment not numbered at generation 255");
+    end
+    while (env.to_send.size() != 0 || env.cur_on || env.observed.size() != 0) env.tick();
+
+    while (env.rgen[1] != 127) reset_tenant(1);
+    env.run(3);
+    if (vif.reset_alias[1] !== 1'b1) env.fail("alias bit low at 127 with the upper half in flight");
+    wait_cycles = 0;
+    while (env.rec_rets.size() != 2 && wait_cycles < 5000) begin
+      env.tick();
+      wait_cycles++;
+    end
+    if (env.rec_rets.size() != 2) env.fail("records of the held segments not ready");
+    env.rec_rets[0].due = env.cycle;
+    while (env.rec_rets.size() == 2) env.tick();
+    env.run(3);
+    if (vif.reset_alias[1] !== 1'b1) env.fail("alias bit low with one upper-half segment left");
+    env.rec_rets[0].due = env.cycle;
+    while (env.rec_rets.size() != 0) env.tick();
+    env.run(3);
+    if (vif.reset_alias[1] !== 1'b0) env.fail("alias bit high after the last record came back");
+    reset_tenant(1);
+    env.rec_delay_max[1] = 200;
+    env.valid_pct = 80;
+    env.run_until_idle(5000);
+    $display("generation halves: %0d cycles checked, %0d with an alias bit expected high",
+             env.flight_checked, env.alias_high_checked);
+    if (env.alias_high_checked == 0) env.fail("alias bit never checked high");
   endtask
 
   int unsigned rate_lens   [] = '{64, 100, 512, 1500};
@@ -1388,19 +1591,11 @@ module tb_ingress;
     end
 
     // DIRECTED: tenant reset restarts the sequence numbers
-    begin
-      @(posedge vif.clk);
-      #1;
-      vif.tenant_reset[0] = 1;
-      @(posedge vif.clk);
-      #1;
-      vif.tenant_reset[0] = 0;
-      env.cycle += 2;
-      env.seq[0] = 0;
-      env.rgen[0]++;
-      env.to_send.push_back(env.make_seg(0, 20));
-      env.run_until_idle(5000);
-    end
+    reset_tenant(0);
+    env.to_send.push_back(env.make_seg(0, 20));
+    env.run_until_idle(5000);
+
+    generation_halves();
 
     // RATE: back-to-back segments, TVALID always high. The stream carries 16
     // bytes per cycle when a beat is taken every cycle, so the check is on beats.

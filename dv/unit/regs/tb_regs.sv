@@ -833,6 +833,7 @@ module tb_regs;
     check_const("IMD_CMD_BAD_HEADER", CmdBadHeader);
     check_const("IMD_CMD_NOT_READY", CmdNotReady);
     check_const("IMD_CMD_BAD_OP", CmdBadOp);
+    check_const("IMD_CMD_RESET_BUSY", CmdResetBusy);
     check_const("IMD_SLOT_FREE", SlotFree);
     check_const("IMD_SLOT_LOADING", SlotLoading);
     check_const("IMD_SLOT_READY", SlotReady);
