@@ -231,6 +231,7 @@ package tb_ingress_pkg;
 
     // numbering and segments in flight per generation half
     logic              [NumTenants-1:0] reset_req;  // tenant reset pulses of the next cycle
+    int unsigned               reset_per_mille;  // random resets, never while the alias bit is set
     bit                        number_pending;
     int unsigned               number_tenant;
     number_t                   numbers                [         $];
@@ -418,6 +419,10 @@ package tb_ingress_pkg;
       vif.piece_ready = $urandom_range(0, 99) < piece_pct;
 
       // tenant resets
+      if (reset_per_mille != 0 && $urandom_range(0, 999) < reset_per_mille) begin
+        int unsigned t = $urandom_range(0, NumTenants - 1);
+        if (!vif.reset_alias[t]) reset_req[t] = 1'b1;
+      end
       vif.tenant_reset = reset_req;
       reset_req = '0;
 
@@ -1510,6 +1515,8 @@ module tb_ingress;
       if (env.observed.size() != 0) env.fail("segment without a header");
       $display("headers %0d, pieces %0d, ambiguous decisions %0d", env.n_hdrs, env.n_pieces, env.ambiguous);
       $display("bridge pieces %0d, bridge records refused %0d", env.n_bridges, env.n_denied);
+      $display("segments in flight: %0d cycles checked", env.flight_checked);
+      if (env.flight_checked < env.cycle / 2) env.fail("too few cycles of the in-flight counts checked");
       if (env.errors == 0 && env.n_pieces > 20) $display("TEST PASSED");
       else $display("TEST FAILED with %0d errors", env.errors);
       $finish;
@@ -1626,8 +1633,10 @@ module tb_ingress;
     configure();
     squeeze(6, 1, 4, 1, 3);
     env.valid_pct = 60;
+    env.reset_per_mille = 20;
     for (int i = 0; i < 600; i++) env.to_send.push_back(env.random_seg(NumTenants - 1));
     env.run_until_idle(100000);
+    env.reset_per_mille = 0;
 
     if (env.observed.size() != 0) env.fail("segment without a header");
     $display("headers %0d, pieces %0d, bytes read back %0d, ambiguous decisions %0d", env.n_hdrs,
@@ -1640,6 +1649,9 @@ module tb_ingress;
         env.status_hist[StOk], env.status_hist[StNoBuffer], env.status_hist[StBadKeep],
         env.status_hist[StTooLong], env.status_hist[StTenantOff], env.status_hist[StImageErr]);
     check_counters();
+    $display("segments in flight: %0d cycles checked, %0d with an alias bit expected high",
+             env.flight_checked, env.alias_high_checked);
+    if (env.flight_checked < env.cycle / 2) env.fail("too few cycles of the in-flight counts checked");
     foreach (env.status_hist[s]) begin
       if (s <= 4 && env.status_hist[s] == 0) env.fail($sformatf("status %0d never seen", s));
     end
