@@ -459,20 +459,22 @@ Front end
   cutter reads block 0 of the next segment ahead, so a one-block segment takes
   three cycles.
 - Ingress counts each tenant's segments in flight in the two halves of the
-  reset generation range, the half being the generation's top bit. A
-  segment counts from the cycle in which it is numbered with a record until
-  the completion unit reports the record gone, in the cycle after its last
-  beat is taken. A tenant holds at most NumRecords records, so a count is
-  clog2(NumRecords + 1) bits wide (11 bits at full size, 9 at reduced size).
-  A tenant's alias bit is set when the low seven bits of its generation are
-  all ones and the other half's count is not zero. It is registered from
-  the next cycle's counts and generation, so it always agrees with them.
+  reset generation range, the half being the generation's top bit. A count
+  goes up at the end of the cycle in which a segment is numbered with a
+  record, and down at the end of the cycle in which the completion unit
+  reports that record gone, which is the cycle after its last beat is taken. A
+  tenant holds at most NumRecords records, so a count is clog2(NumRecords + 1)
+  bits wide (11 bits at full size, 9 at reduced size), 1,408 flops in all at
+  full size. A tenant's alias bit is set when the low seven bits of its
+  generation are all ones and the other half's count is not zero. It is
+  registered from the next cycle's counts and generation, so it always agrees
+  with them.
 - The image unit reads the alias bit in the cycle in which it decodes a
   tenant reset and, when the bit is set, ends the command with
   ``CmdResetBusy`` and sends no pulse. The reset would take effect at the
   end of the next cycle. Segments numbered in between take the current
   half, and the half that is checked can only lose segments, so the early
-  look never lets an alias through. The return path makes the refusal late
+  look never lets an alias through. The decision lags the record returns
   instead. A segment still counts against a reset when the last beat of its
   record is taken in either of the two cycles before the one in which the
   reset would take effect, so it counts until the second cycle after that
