@@ -460,15 +460,15 @@ Front end
   three cycles.
 - Ingress counts each tenant's segments in flight in the two halves of the
   reset generation range, the half being the generation's top bit. A count
-  goes up at the end of the cycle in which a segment is numbered with a
-  record, and down at the end of the cycle in which the completion unit
-  reports that record gone, which is the cycle after its last beat is taken. A
-  tenant holds at most NumRecords records, so a count is clog2(NumRecords + 1)
-  bits wide (11 bits at full size, 9 at reduced size), 1,408 flops in all at
-  full size. A tenant's alias bit is set when the low seven bits of its
-  generation are all ones and the other half's count is not zero. It is
-  registered from the next cycle's counts and generation, so it always agrees
-  with them.
+  goes up at the end of the cycle after the one in which a segment is numbered
+  with a record, to keep the counters off the admission path, and down at the
+  end of the cycle in which the completion unit reports that record gone,
+  which is the cycle after its last beat is taken. A tenant holds at most
+  NumRecords records, so a count is clog2(NumRecords + 1) bits wide (11 bits
+  at full size, 9 at reduced size), 1,408 flops in all at full size. A
+  tenant's alias bit is set when the low seven bits of its generation are all
+  ones and the other half's count is not zero. It is registered from the next
+  cycle's counts and generation, so it always agrees with them.
 - The image unit reads the alias bit in the cycle in which it decodes a
   tenant reset and, when the bit is set, ends the command with
   ``CmdResetBusy`` and sends no pulse. The reset would take effect at the

@@ -575,11 +575,15 @@ module imd_ingress
   // SEGMENTS IN FLIGHT PER GENERATION HALF
   // A segment that takes a record counts in the half of its generation until
   // the completion unit reports the record gone. A tenant holds at most
-  // NumRecords records, so the counts cannot wrap.
+  // NumRecords records, so the counts cannot wrap. The count goes up one
+  // cycle after the record take, to keep the counters off the admission path.
   localparam int unsigned FlightW = $clog2(Cfg.NumRecords + 1);
 
   typedef logic [FlightW-1:0] flight_t;
 
+  logic                  taken_q;  // a segment took a record last cycle
+  tenant_idx_t           taken_tenant_q;
+  logic                  taken_half_q;
   flight_t               flight_q    [NumTenants][2];
   logic                  flight_up   [NumTenants][2];
   logic                  flight_down [NumTenants][2];
@@ -589,13 +593,14 @@ module imd_ingress
   logic [NumTenants-1:0] alias_q;
 
   // The alias bit is registered from next-cycle values so that it agrees
-  // with the counts in every cycle. A segment numbered this cycle takes the
-  // current half, never the one checked, so only the returns are looked at.
+  // with the counts in every cycle. Only the returns are looked at. A
+  // segment numbered in the last two cycles is counted late, but its
+  // generation lies at most two resets back, never in the half checked.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       rgen_next[t] = tenant_reset_i[t] ? rgen_q[t] + 1'b1 : rgen_q[t];
       for (int unsigned h = 0; h < 2; h++) begin
-        flight_up[t][h]   = rec_take && (32'(beat_tidx) == t) && (rgen_q[t][RgenW-1] == 1'(h));
+        flight_up[t][h]   = taken_q && (32'(taken_tenant_q) == t) && (taken_half_q == 1'(h));
         flight_down[t][h] = rec_free_valid_i && (32'(rec_free_tenant_i) == t)
                             && (rec_free_half_i == 1'(h));
         flight_left[t][h] = (flight_q[t][h] > flight_t'(flight_down[t][h]));
@@ -606,12 +611,18 @@ module imd_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      taken_q        <= 1'b0;
+      taken_tenant_q <= '0;
+      taken_half_q   <= 1'b0;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         flight_q[t][0] <= '0;
         flight_q[t][1] <= '0;
       end
       alias_q <= '0;
     end else begin
+      taken_q        <= rec_take;
+      taken_tenant_q <= beat_tidx;
+      taken_half_q   <= rgen_q[beat_tidx][RgenW-1];
       for (int unsigned t = 0; t < NumTenants; t++) begin
         for (int unsigned h = 0; h < 2; h++) begin
           flight_q[t][h] <= flight_q[t][h] + flight_t'(flight_up[t][h])

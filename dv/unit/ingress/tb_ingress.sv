@@ -836,7 +836,7 @@ package tb_ingress_pkg;
         if (rec_busy.exists(h.rec)) fail($sformatf("record %0d handed out twice", h.rec));
         rec_busy[h.rec] = 1;
         rec_half[h.rec] = e.rgen[RgenW-1];
-        ups.push_back('{o.beat_cycle[0] + 1, t, e.rgen[RgenW-1]});
+        ups.push_back('{o.beat_cycle[0] + 2, t, e.rgen[RgenW-1]});  // one cycle after numbering
         rec.add(o.beat_cycle[0], t, 1);
         e.unrec  = UnrecW'(unrec[t]);
         unrec[t] = 0;
