@@ -1298,22 +1298,24 @@ The generation that tells the segments apart is eight bits wide and wraps, so
 a number must not come back while a segment that carries it is in flight.
 Ingress counts the tenant's segments in flight in each half of the range
 (generations 0 to 127 and 128 to 255). A segment counts from the cycle in
-which ingress numbers it until the cycle in which the last beat of its record
-is taken on ``m_cpl``. A segment refused without a record (see Segments and
-refusals) never counts. A tenant reset that would move the generation into the
-other half (from 127 to 128, or from 255 to 0) while the tenant has a segment
-of that half in flight ends with ``CmdResetBusy`` and changes nothing: the
-generation, the flows, the sequence numbers, the ring and the queued reports
-stay as they were. A reset is refused only at generation 127 or 255, so a
-segment can first cause a refusal at the 129th reset after it was numbered and
-at the latest at the 256th, for example one whose remaining beats the source
-holds back on ``s_seg``. A segment refused with a record counts like any
-other. Software retries the command once that segment's record has left, and
-must have written ``RegTRingTail`` after the last reset that ended with
-``CmdOk`` before it waits for that record (see below), because the record can
-wait for ring credit. Every other tenant reset is carried out as above, so a
-segment is taken for one of before the reset however many times its tenant is
-reset while it is in flight.
+which ingress numbers it until the second cycle after the one in which the
+last beat of its record is taken on ``m_cpl``. A segment refused without a
+record (see Segments and refusals) never counts. A tenant reset that would
+move the generation into the other half (from 127 to 128, or from 255 to 0)
+while the tenant has a segment of that half in flight in the cycle in which
+the reset would take effect ends with ``CmdResetBusy`` and changes nothing:
+the generation, the flows, the sequence numbers, the ring and the queued
+reports stay as they were. It ends as any other command does, with
+``RegCmdStatus`` and ``RegIrqStatus`` bit 0. A reset is refused only at
+generation 127 or 255, so a segment can first cause a refusal at the 129th
+reset after it was numbered and at the latest at the 256th, for example one
+whose remaining beats the source holds back on ``s_seg``. A segment refused
+with a record counts like any other. Software retries the command once that
+segment's record has left, and must have written ``RegTRingTail`` after the
+last reset that ended with ``CmdOk`` before it waits for that record (see
+below), because the record can wait for ring credit. Every other tenant reset
+is carried out as above, so a segment is taken for one of before the reset
+however many times its tenant is reset while it is in flight.
 
 Registers
 ---------
