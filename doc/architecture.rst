@@ -808,6 +808,15 @@ the choice among lanes and back into a lane.
   exactly the entries from the read pointer to the write pointer, so an
   entry is either in an issued burst, written to the old ring position and
   resolved by its response, or walked as a drop, never both.
+- A tenant reset also holds the tenant's ring (``ring_hold_q``) until
+  software next writes ``RegTRingTail``, because the tail of before the
+  reset can give the new ring credit over entries that software has not yet
+  read. The hold masks the credit bit where the burst pick reads it, which
+  keeps it off the path from the reset pulse to the credit register. The
+  register block registers its tail write strobe, so a strobe in the cycle
+  after the pulse comes from a write in the pulse cycle and does not end
+  the hold. A held ring fills the report queue as a full ring does, and the
+  tenant is then held as usual in either mode.
 - A marker carries the reports the piece wrote to the queue, those it
   dropped, and whether it dropped one for a hold, which sets ``FlagTrunc``.
 - Once a ring burst of a tenant fails, the later responses of its bursts

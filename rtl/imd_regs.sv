@@ -13,6 +13,7 @@ module imd_regs
   output logic        irq_o,
   output global_cfg_t global_cfg_o,
   output tenant_cfg_t tenant_cfg_o [Cfg.NumTenants],
+  output logic [Cfg.NumTenants-1:0] tail_write_o,  // RegTRingTail written in the cycle before
   output logic        cmd_valid_o,
   output cmd_t        cmd_o,
   input  logic        cmd_ready_i,
@@ -540,6 +541,19 @@ module imd_regs
     end
 
     assign tenant_cfg_o[t] = cfg_q;
+
+    // Every write access to the tail counts, whatever its byte strobes
+    logic tail_write_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tail_write_q <= 1'b0;
+      end else begin
+        tail_write_q <= twr && (dec_offset_q[6:0] == RegTRingTail);
+      end
+    end
+
+    assign tail_write_o[t] = tail_write_q;
 
 `ifndef SYNTHESIS
     ring_size_legal :

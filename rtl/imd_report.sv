@@ -8,6 +8,7 @@ module imd_report
     input logic rst_ni,
     input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,
+    input logic [Cfg.NumTenants-1:0] tail_write_i,  // RegTRingTail written in the cycle before
     output logic [Cfg.NumTenants-1:0] tenant_held_o,
     output logic [Cfg.NumTenants-1:0] tenant_wait_o,  // held after a reset, no truncation
     output logic [Cfg.NumTenants-1:0] tenant_drop_o,  // ring off, lanes drop the reports
@@ -123,6 +124,8 @@ module imd_report
   logic [NumT-1:0] err_at_reset_q;  // ring failed before the reset pulse of the last cycle
   logic [NumT-1:0] held_q;
   logic [NumT-1:0] credit_q;
+  logic [NumT-1:0] ring_hold_q;  // reset, tail not written since
+  logic [NumT-1:0] reset_last_q;
   logic [NumT-1:0] ring_off;
 
   // Every queued report is resolved in its tenant's queue order: written by
@@ -274,7 +277,7 @@ module imd_report
       busy[t] = (s1_valid_q && (32'(s1_tenant_q) == t)) || (s2_valid_q && (32'(s2_tenant_q) == t));
       sched_req[t] = (wr_ptr_q[t] != rd_ptr_q[t]) && !busy[t] && !tenant_reset_i[t]
                      && ((ring_off[t] || flush_q[t]) ? disc_ok[t]
-                         : (credit_q[t] && burst_ready[t] && write_ok[t]));
+                         : (credit_q[t] && !ring_hold_q[t] && burst_ready[t] && write_ok[t]));
     end
   end
 
@@ -664,6 +667,8 @@ module imd_report
         held_q[t]      <= 1'b0;
         issue_q[t]     <= '0;
         credit_q[t]    <= 1'b0;
+        ring_hold_q[t] <= 1'b0;
+        reset_last_q[t] <= 1'b0;
         head_q[t]      <= '0;
         out_q[t]       <= '0;
         stale_q[t]     <= '0;
@@ -712,6 +717,16 @@ module imd_report
         // ring position and credits
         issue_q[t] <= issue_next;
         credit_q[t] <= (16'(issue_next - tenant_cfg_i[t].ring_tail) < size);
+
+        // Ring hold after a reset. The tail strobe is registered in the
+        // register block, so a strobe in the cycle after the pulse comes from
+        // a write in the pulse cycle, which must not end the hold.
+        reset_last_q[t] <= tenant_reset_i[t];
+        if (tenant_reset_i[t]) begin
+          ring_hold_q[t] <= 1'b1;
+        end else if (tail_write_i[t] && !reset_last_q[t]) begin
+          ring_hold_q[t] <= 1'b0;
+        end
 
         // responses and head
         out_q[t] <= out_next;
@@ -811,6 +826,9 @@ module imd_report
     ram_we_q && rd_issue |-> rd_addr != ram_waddr_q);
   burst_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fire |-> 32'(s2_n) <= MaxBurst);
+  no_burst_ring_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_fire && !s2_discard_q |-> !ring_hold_q[s2_tenant_q]);
   no_4k_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s2_fire && !s2_discard_q |-> (13'(s2_addr[11:0]) + (13'(s2_n) << 4)) <= 13'd4096);

@@ -33,6 +33,7 @@ module imd_top
   tenant_cfg_t            tenant_cfg     [NumTenants];
   logic [NumTenants-1:0]  tenant_stop;
   logic [NumTenants-1:0]  tenant_reset;
+  logic [NumTenants-1:0]  tail_write;
   rgen_t                  tenant_rgen            [NumTenants];
   logic [NumTenants-1:0]  tenant_held;
   logic [NumTenants-1:0]  tenant_wait;
@@ -431,6 +432,7 @@ module imd_top
     .rst_ni             (rst_ni),
     .tenant_cfg_i       (tenant_cfg),
     .tenant_reset_i     (tenant_reset),
+    .tail_write_i       (tail_write),
     .tenant_held_o      (tenant_held),
     .tenant_wait_o      (tenant_wait),
     .tenant_drop_o      (tenant_drop),
@@ -581,6 +583,7 @@ module imd_top
     .irq_o               (irq_o),
     .global_cfg_o        (global_cfg),
     .tenant_cfg_o        (tenant_cfg),
+    .tail_write_o        (tail_write),
     .cmd_valid_o         (cmd_valid),
     .cmd_o               (cmd),
     .cmd_ready_i         (cmd_ready),

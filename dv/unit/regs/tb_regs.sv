@@ -29,6 +29,7 @@ module tb_regs;
   logic irq;
   global_cfg_t global_cfg;
   tenant_cfg_t tenant_cfg[NumTenants];
+  logic [NumTenants-1:0] tail_write;
   logic cmd_valid;
   cmd_t cmd;
   logic cmd_ready;
@@ -61,6 +62,7 @@ module tb_regs;
       .irq_o              (irq),
       .global_cfg_o       (global_cfg),
       .tenant_cfg_o       (tenant_cfg),
+      .tail_write_o       (tail_write),
       .cmd_valid_o        (cmd_valid),
       .cmd_o              (cmd),
       .cmd_ready_i        (cmd_ready),
@@ -539,6 +541,9 @@ module tb_regs;
   bit sweep_mode;
   int sweep_index;
   apb_xfer_t sweep_list[$];
+  int tail_writes;
+  int tail_writes_no_strobe;
+  int tail_writes_same;
 
   task automatic drive_idle_inputs();
     apb_req          = '0;
@@ -629,6 +634,28 @@ module tb_regs;
       check_tenant_cfg(tenant);
     end
   endtask
+
+  // TAIL WRITE STROBE
+  // Every write access to RegTRingTail is flagged for its tenant one cycle
+  // after its access phase, whatever its byte strobes and value.
+  function automatic logic [NumTenants-1:0] expected_tail_write(apb_xfer_t access_xfer,
+                                                                bit access_ok);
+    logic [NumTenants-1:0] expected;
+    reg_def_t d;
+    int t;
+    expected = '0;
+    if (access_xfer == null || !access_ok || !access_xfer.write) return expected;
+    d = model.lookup(access_xfer.addr, t);
+    if (d == null || t < 0 || d.counter || d.offset != 16'(RegTRingTail)) return expected;
+    expected[t] = 1'b1;
+    tail_writes++;
+    if (access_xfer.strb == '0) tail_writes_no_strobe++;
+    if ((model.merge(model.tword[t][d.offset], access_xfer.data, access_xfer.strb) & d.rw_mask)
+        == model.tword[t][d.offset]) begin
+      tail_writes_same++;
+    end
+    return expected;
+  endfunction
 
   // MODEL STEP
   // Applies what the DUT sampled at the edge just past. Counter events take
@@ -893,7 +920,8 @@ module tb_regs;
             1, 3
         )) begin
           @(negedge clk);
-          if (irq !== 1'b0 || cmd_valid !== 1'b0 || apb_rsp.pready !== 1'b0) begin
+          if (irq !== 1'b0 || cmd_valid !== 1'b0 || apb_rsp.pready !== 1'b0 ||
+              tail_write !== '0) begin
             fail("outputs not idle in reset");
           end
         end
@@ -920,6 +948,13 @@ module tb_regs;
         access_ok = (phase == 2) && (cur != null) && !cur.expect_err &&
                     !(cur.is_cmd && cur.write && model.busy);
         access_xfer = (phase == 2) ? cur : null;
+        begin
+          logic [NumTenants-1:0] expected;
+          expected = expected_tail_write(access_xfer, access_ok);
+          if (tail_write !== expected) begin
+            fail($sformatf("tail_write_o 0x%0h, expected 0x%0h", tail_write, expected));
+          end
+        end
         model_step(access_xfer, access_ok);
         if (phase == 2 && cur.write && access_ok && !cur.is_cmd) begin
           int t;
@@ -1107,7 +1142,12 @@ module tb_regs;
     $display("regs: W1C collisions with a raised cause %0d %0d %0d %0d, carry tenant bytes 0x%0h",
              irq_collisions[0], irq_collisions[1], irq_collisions[2], irq_collisions[3],
              model.counters[CarryTenant][hdr.addr("IMD_CNT_BYTES")/8]);
+    $display("regs: %0d tail writes, %0d without byte strobes, %0d with the value unchanged",
+             tail_writes, tail_writes_no_strobe, tail_writes_same);
     if (first_access_after_reset != 3) fail("not every reset was applied");
+    if (tail_writes < 100 || tail_writes_no_strobe == 0 || tail_writes_same == 0) begin
+      fail("too few tail writes to check the tail write strobe");
+    end
     if (cmds_started < 50 || cmds_refused < 10 || errors_seen < 100 || sweeps_done != 5) begin
       fail("traffic too thin to cover the register map");
     end

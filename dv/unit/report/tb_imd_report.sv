@@ -46,6 +46,13 @@ package tb_report_pkg;
     int unsigned err_cycle     [NumT];
     int unsigned reqs_after_err[NumT];
     int unsigned epoch         [NumT];
+    bit          ring_hold     [NumT];  // reset, tail not written since
+    int unsigned reset_cycle   [NumT];
+    int unsigned restart_at    [NumT];  // cycle from which software restarts the ring
+    bit          frozen        [NumT];  // tail written by a directed case only
+    logic [NumT-1:0] tail_write;  // tail writes of this cycle
+    int unsigned holds_ended;
+    int unsigned early_tail_writes;  // tail writes that met a hold and did not end it
     int unsigned written;
     int unsigned dropped;
     // per tenant and record: reports taken, written by an OKAY burst, dropped
@@ -71,7 +78,10 @@ package tb_report_pkg;
         stuck[t]          = 1'b0;
         reqs_after_err[t] = 0;
         epoch[t]          = 0;
+        ring_hold[t]      = 1'b0;
+        frozen[t]         = 1'b0;
       end
+      tail_write = '0;
       rec_taken.delete();
       rec_written.delete();
       rec_dropped.delete();
@@ -81,27 +91,59 @@ package tb_report_pkg;
       foreach (exp_q[t][i]) exp_q[t][i].droppable = 1'b1;
     endfunction
 
-    // Software reads entries back and moves its tail up to the head
-    function void software(bit draining);
+    function void write_tail(int unsigned t, logic [15:0] value);
+      cfg[t].ring_tail = value;
+      tail_write[t]    = 1'b1;
+    endfunction
+
+    // Software reads entries back and moves its tail up to the head. After
+    // a reset it restarts the ring with a tail of 0, and writes it again
+    // while the ring stays held.
+    function void software(bit draining, int unsigned cycle);
       for (int unsigned t = 0; t < NumT; t++) begin
         logic [15:0] pending;
         pending = 16'(ack_head[t]) - cfg[t].ring_tail;
-        if (pending != 0 && (!stuck[t] || draining) && chance(draining ? 50 : 10)) begin
-          cfg[t].ring_tail = cfg[t].ring_tail + 16'($urandom_range(1, 32'(pending)));
+        if (frozen[t]) begin
+          continue;
+        end else if (ring_hold[t]) begin
+          if (cycle >= restart_at[t]) begin
+            write_tail(t, 16'd0);
+            restart_at[t] = cycle + $urandom_range(1, 20);
+          end
+        end else if (pending != 0 && (!stuck[t] || draining) && chance(draining ? 50 : 10)) begin
+          write_tail(t, cfg[t].ring_tail + 16'($urandom_range(1, 32'(pending))));
         end
       end
     endfunction
 
     // Every entry taken before the reset is flushed or written by a burst
-    // issued before it
-    function void tenant_reset(int unsigned t);
+    // issued before it. The tail keeps its value, and the ring is held
+    // until software writes it.
+    function void tenant_reset(int unsigned t, int unsigned cycle);
       epoch[t]++;
       head[t]           = 0;
       ack_head[t]       = 0;
-      cfg[t].ring_tail  = '0;
       ring_err[t]       = 1'b0;
       reqs_after_err[t] = 0;
+      ring_hold[t]      = 1'b1;
+      reset_cycle[t]    = cycle;
+      restart_at[t]     = cycle + 1 + (chance(50) ? $urandom_range(0, 2) : $urandom_range(3, 300));
       make_droppable(t);
+    endfunction
+
+    // The tail strobe of a cycle stands for the register write of the cycle
+    // before. Only a write after the cycle of the reset ends the hold.
+    function void tail_strobes(int unsigned cycle);
+      for (int unsigned t = 0; t < NumT; t++) begin
+        if (tail_write[t] && ring_hold[t]) begin
+          if (cycle - 1 > reset_cycle[t]) begin
+            ring_hold[t] = 1'b0;
+            holds_ended++;
+          end else begin
+            early_tail_writes++;
+          end
+        end
+      end
     endfunction
 
     // Returns the tenant and record of the entry written
@@ -241,6 +283,30 @@ package tb_report_pkg;
       end
     endfunction
 
+    // A truncating lane drops the reports of a held tenant instead of
+    // offering them, unless the tenant waits after a reset, and counts them
+    // in the piece.
+    function int unsigned drop_held(logic [NumT-1:0] trunc_held);
+      int unsigned n;
+      n = 0;
+      for (int unsigned c = 0; c < CtxPerLane; c++) begin
+        while (ctx_q[c].size() != 0 && ctx_q[c][0].kind == RptEntry
+               && trunc_held[ctx_q[c][0].tenant]) begin
+          void'(ctx_q[c].pop_front());
+          n++;
+          foreach (ctx_q[c][i]) begin
+            if (ctx_q[c][i].kind == RptMarker) begin
+              ctx_q[c][i].n_reports--;
+              ctx_q[c][i].n_drops++;
+              ctx_q[c][i].trunc = 1'b1;
+              break;
+            end
+          end
+        end
+      end
+      return n;
+    endfunction
+
     // A lane registers its offer on a view of the hold two cycles old
     // (held_view), and a context of a held tenant offers no report. In the
     // cycle after a take the lane may still show the report just taken,
@@ -298,6 +364,7 @@ module tb_imd_report;
   logic                    rst_ni;
   tenant_cfg_t             tenant_cfg       [NumT];
   logic         [NumT-1:0] tenant_reset;
+  logic         [NumT-1:0] tail_write;
   logic         [NumT-1:0] tenant_held;
   logic         [NumT-1:0] tenant_wait;
   logic         [NumT-1:0] tenant_drop;
@@ -334,6 +401,7 @@ module tb_imd_report;
       .rst_ni            (rst_ni),
       .tenant_cfg_i      (tenant_cfg),
       .tenant_reset_i    (tenant_reset),
+      .tail_write_i      (tail_write),
       .tenant_held_o     (tenant_held),
       .tenant_wait_o     (tenant_wait),
       .tenant_drop_o     (tenant_drop),
@@ -424,6 +492,11 @@ module tb_imd_report;
   bit          took_last[NumL];  // lane taken in the cycle before
   logic        [NumT-1:0] reset_seen[2];  // tenant_reset one and two cycles ago
   logic        [NumT-1:0] force_reset;
+  logic        [NumT-1:0] force_tail;  // directed tail writes of the next cycle
+  logic        [    15:0] force_tail_value[NumT];
+  logic        [NumT-1:0] wait_seen[3];
+  int unsigned held_drops;  // reports dropped by truncating lanes
+  int unsigned tenant_bursts[NumT];  // ring bursts, those issued before a reset left out
   int unsigned takes_of_lane[NumL];  // reports and markers
   int unsigned pulse_takes;  // entries whose take met their tenant's reset pulse
 
@@ -498,15 +571,21 @@ module tb_imd_report;
     reset_seen[0] = tenant_reset;
     tenant_reset = force_reset;
     force_reset = '0;
+    host.tail_write = '0;
     if (rst_ni && !draining) begin
-      host.software(1'b0);
+      host.software(1'b0, cycle);
       for (int unsigned t = 0; t < NumT; t++) begin
         if ((host.ring_err[t] && chance(1)) || $urandom_range(3999) == 0) tenant_reset[t] = 1'b1;
       end
     end else if (rst_ni) begin
-      host.software(1'b1);
+      host.software(1'b1, cycle);
     end
+    for (int unsigned t = 0; t < NumT; t++) begin
+      if (force_tail[t]) host.write_tail(t, force_tail_value[t]);
+    end
+    force_tail = '0;
     for (int unsigned t = 0; t < NumT; t++) tenant_cfg[t] = host.cfg[t];
+    tail_write = host.tail_write;
 
     // lanes see the hold and the ring-off bit two cycles late
     held_seen[2] = held_seen[1];
@@ -515,11 +594,19 @@ module tb_imd_report;
     drop_seen[2] = drop_seen[1];
     drop_seen[1] = drop_seen[0];
     drop_seen[0] = tenant_drop;
+    wait_seen[2] = wait_seen[1];
+    wait_seen[1] = wait_seen[0];
+    wait_seen[0] = tenant_wait;
     if (rst_ni) collect_takes();
     for (int unsigned l = 0; l < NumL; l++) begin
       logic      v;
       lane_rpt_t r;
+      logic [NumT-1:0] trunc_held;
+      for (int unsigned t = 0; t < NumT; t++) begin
+        trunc_held[t] = host.cfg[t].trunc && held_seen[2][t] && !wait_seen[2][t];
+      end
       if (rst_ni) lanes[l].drop_ring_off(drop_seen[2]);
+      if (rst_ni) held_drops += lanes[l].drop_held(trunc_held);
       if (lanes[l].fixed && generate_on && rst_ni && lanes[l].fixed_report()) begin
         offered_per_tenant[lanes[l].fixed_tenant]++;
       end
@@ -619,7 +706,11 @@ module tb_imd_report;
         if (32'(used) > size) begin
           fail($sformatf("tenant %0d: burst beyond the ring credits", t));
         end
+        if (host.ring_hold[t]) begin
+          fail($sformatf("tenant %0d: burst before the tail was written after a reset", t));
+        end
         host.head[t] += beats;
+        tenant_bursts[t]++;
       end
       if (32'(wr_req.addr[11:0]) + beats * 16 > 4096) fail("burst crosses 4 KiB");
       bursts++;
@@ -702,12 +793,13 @@ module tb_imd_report;
             done_q[i].reset_cycle = cycle;
           end
         end
-        host.tenant_reset(t);
+        host.tenant_reset(t, cycle);
         stale_req[t] = wr_req_valid && !wr_req_ready && (32'(wr_req.tenant) == t);
         foreach (burst_q[i]) if (burst_q[i].tenant == t) burst_q[i].stale = 1'b1;
         foreach (done_q[i]) if (done_q[i].tenant == t) done_q[i].stale = 1'b1;
       end
     end
+    host.tail_strobes(cycle);
 
     // counters and held cycles
     if (rpt_count_valid) count_pulses++;
@@ -764,8 +856,10 @@ module tb_imd_report;
     for (int unsigned t = 0; t < NumT; t++) stale_req[t] = 1'b0;
     held_seen = '{default: '0};
     drop_seen = '{default: '0};
+    wait_seen = '{default: '0};
     took_last = '{default: 1'b0};
     reset_seen = '{default: '0};
+    force_tail = '0;
     repeat (cycles) step();
     @(negedge clk);
     rst_ni = 1'b1;
@@ -1078,6 +1172,119 @@ module tb_imd_report;
     host.cfg[t].rpt_quantum = quantum;
   endtask
 
+  // RING HOLD AFTER A TENANT RESET
+  // Tenant 1 is reset with ring entries 0 to 7 written and unread and a
+  // tail of 0, so the new ring would have full credit from the old tail.
+  // Its tail is also written in the reset cycle and in the cycle before,
+  // and neither write ends the hold. No new report may reach the ring
+  // until software writes the tail again, late or in the cycle right after
+  // the reset cycle (restart 2 cycles after the pulse). A stalling tenant
+  // keeps every report, and a truncating one drops them as held.
+  localparam int unsigned HoldWait = 400;
+
+  task automatic push_reports(int unsigned t, int unsigned n, int unsigned rec);
+    lane_rpt_t r;
+    for (int unsigned i = 0; i < n; i++) begin
+      r        = '0;
+      r.kind   = RptEntry;
+      r.tenant = tenant_t'(t);
+      r.rec    = rec_t'(rec);
+      r.flow   = flow_t'($urandom());
+      r.seq    = seq_t'($urandom());
+      r.rule   = rule_t'(20'h70000 + i);
+      r.offset = $urandom();
+      lanes[0].ctx_q[0].push_back(r);
+    end
+    r           = '0;
+    r.kind      = RptMarker;
+    r.tenant    = tenant_t'(t);
+    r.rec       = rec_t'(rec);
+    r.n_reports = count_t'(n);
+    r.status    = StOk;
+    lanes[0].ctx_q[0].push_back(r);
+  endtask
+
+  task automatic ring_hold_after_reset(bit trunc, int unsigned restart);
+    int unsigned t = 1;
+    int unsigned bursts_before;
+    int unsigned held_before;
+    int unsigned drops_before;
+    int unsigned waited;
+    tenant_cfg_t cfg_before;
+    string       mode;
+    string       name;
+    mode = trunc ? "truncate" : "stall";
+    name = $sformatf("ring hold, %s, restart %0d cycles after the reset", mode, restart);
+    drain_and_check({name, ", before"});
+    draining   = 1'b1;
+    cfg_before = host.cfg[t];
+    for (int unsigned l = 0; l < NumL; l++) begin
+      lanes[l].fixed      = 1'b1;
+      lanes[l].fixed_rate = 0;
+    end
+    lanes[0].fixed_tenant   = t;
+    host.frozen[t]          = 1'b1;
+    host.cfg[t].ring_log2   = 4'd4;
+    host.cfg[t].rpt_quantum = 8'd4;
+    host.cfg[t].trunc       = trunc;
+
+    // restart the ring at position 0 and write half of it, left unread
+    force_reset[t] = 1'b1;
+    step();
+    repeat (2) step();
+    force_tail[t]       = 1'b1;
+    force_tail_value[t] = 16'd0;
+    step();
+    push_reports(t, 8, 700);
+    for (int unsigned i = 0; i < 1000 && host.ack_head[t] < 8; i++) step();
+    if (host.ack_head[t] != 8) begin
+      fail($sformatf("%s: %0d of 8 entries written before the reset", name, host.ack_head[t]));
+    end
+    repeat (20) step();
+
+    // the reset, with tail writes in the cycle before it and in its own cycle
+    bursts_before       = tenant_bursts[t];
+    held_before         = held_cycles[t];
+    drops_before        = held_drops;
+    force_reset[t]      = 1'b1;
+    force_tail[t]       = 1'b1;
+    force_tail_value[t] = 16'd0;
+    step();
+    force_tail[t]       = 1'b1;
+    force_tail_value[t] = 16'd0;
+    step();
+    push_reports(t, 60, 701);
+    if (restart > 2) begin
+      repeat (restart - 2) step();
+      if (tenant_bursts[t] != bursts_before) begin
+        fail($sformatf("%s: %0d bursts before the tail was written", name,
+                       tenant_bursts[t] - bursts_before));
+      end
+      if (held_cycles[t] == held_before) fail($sformatf("%s: tenant never held", name));
+      if (trunc && held_drops == drops_before) begin
+        fail($sformatf("%s: no report dropped as held", name));
+      end
+    end
+
+    // software gives the ring back
+    force_tail[t]       = 1'b1;
+    force_tail_value[t] = 16'd0;
+    step();
+    for (waited = 0; waited < 200 && tenant_bursts[t] == bursts_before; waited++) step();
+    if (tenant_bursts[t] == bursts_before) fail($sformatf("%s: no burst after the tail write", name));
+    $display("%s: first burst %0d cycles after the tail write, %0d reports dropped as held", name,
+             waited, held_drops - drops_before);
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].fixed = 1'b0;
+    host.frozen[t] = 1'b0;
+    drain_and_check(name);
+    if (!trunc && held_drops != drops_before) begin
+      fail($sformatf("%s: reports dropped in stall mode", name));
+    end
+    host.cfg[t].ring_log2   = cfg_before.ring_log2;
+    host.cfg[t].rpt_quantum = cfg_before.rpt_quantum;
+    host.cfg[t].trunc       = cfg_before.trunc;
+  endtask
+
   int unsigned others_before;
   int unsigned others_after;
   int unsigned offer_met;
@@ -1089,10 +1296,14 @@ module tb_imd_report;
     tenant_reset  = '0;
     held_seen     = '{default: '0};
     drop_seen     = '{default: '0};
+    wait_seen     = '{default: '0};
     took_last     = '{default: 1'b0};
     takes_of_lane = '{default: 0};
     reset_seen    = '{default: '0};
     force_reset   = '0;
+    force_tail    = '0;
+    held_drops    = 0;
+    tenant_bursts = '{default: 0};
     pulse_takes   = 0;
     err_pct       = 0;
     dma_ready_pct = 80;
@@ -1192,6 +1403,11 @@ module tb_imd_report;
     for (int unsigned lead = 0; lead < 3; lead++) reset_with_offer(lead, offer_met);
     if (offer_met == 0) fail("no take of the standing offer met the tenant's reset pulse");
     reset_after_error();
+
+    // the ring after a tenant reset waits for the tail
+    ring_hold_after_reset(1'b0, HoldWait);
+    ring_hold_after_reset(1'b1, HoldWait);
+    ring_hold_after_reset(1'b0, 2);
     dma_ready_pct = 80;
 
     // reset in mid-traffic
@@ -1212,6 +1428,9 @@ module tb_imd_report;
     $display("written %0d, dropped %0d, markers %0d, queued reports dropped %0d, count pulses %0d, held cycles t0 %0d, takes met a reset pulse %0d, responses of a reset cycle after a ring error %0d",
              host.written, host.dropped, pend_count, drop_msgs, count_pulses, held_cycles[0],
              pulse_takes, late_old_fails);
+    $display("tenant resets whose ring hold a tail write ended %0d, tail writes that met a hold and left it %0d",
+             host.holds_ended, host.early_tail_writes);
+    if (host.early_tail_writes == 0) fail("no tail write met a ring hold without ending it");
     if (drop_msgs == 0) fail("no queued report dropped");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
