@@ -1778,22 +1778,25 @@ The reset leaves ``RegTRingTail`` as it is, like every register, but the
 tenant has no ring credit from the cycle in which the reset takes effect until
 software next writes ``RegTRingTail``. Software reads the entries of before
 the reset that it still wants and then restarts the ring by writing the tail,
-normally 0. No burst of the tenant is issued in between, so no entry of
-before the reset is overwritten before software gives the ring back. Bursts
-issued before the reset still complete, at ring positions of before the
-reset, and their entries are complete once the records presented before the
-reset took effect have left, for the entries up to their ``head``. The
-entries counted as written in records with ``FlagReset`` cannot be located,
-because their head is 0. From the
-write on, the credit is ``size - (head - tail)`` modulo 2^16 as before, and
-none when ``head - tail`` is a ring size or more. Every write access to
-``RegTRingTail`` gives the credit back, whatever its byte strobes and even if
-it leaves the value unchanged, and a write in the cycle in which the reset
-takes effect does not. Software must therefore not write ``RegTRingTail``
-between its write of a tenant reset to ``RegCmd`` and the write that
-restarts the ring, for example from a ring consumer that runs apart from the
-code that issues the command, because any write ends the hold with the credit
-its value gives.
+normally 0. No burst of the tenant is issued in between, so no entry of before
+the reset is overwritten before software gives the ring back. From the write
+on, the credit is ``size - (head - tail)`` modulo 2^16 as before, and none
+when ``head - tail`` is a ring size or more.
+
+Every write access to ``RegTRingTail`` ends the hold, whatever its byte
+strobes and even if it leaves the value unchanged, except a write whose APB
+access phase falls in the cycle in which the reset takes effect, which sets
+the tail and leaves the hold. Software must therefore not write
+``RegTRingTail`` between its write of a tenant reset to ``RegCmd`` and the
+write that restarts the ring (for example from a ring consumer that runs apart
+from the code that issues the command), because such a write would end the
+hold with the credit its value gives.
+
+Bursts issued before the reset still complete, at ring positions of before the
+reset. Their entries up to the ``head`` of the last record presented before
+the reset took effect are complete once that record has left. The entries
+counted as written in records with ``FlagReset`` cannot be located, because
+their head is 0.
 
 Until the tail is written, the tenant's new reports can wait in stall mode,
 or be dropped as held in truncate mode. Records with ``FlagReset`` can wait
