@@ -101,7 +101,13 @@ What passes between units
      - hold and drop bit per tenant
    * - completion unit
      - ingress, image update
-     - record release, segment count release per slot, old-slot hold release of a migrated segment
+     - record release with the generation half of its segment, segment count release per slot, old-slot hold release of a migrated segment
+   * - ingress
+     - image update
+     - alias bit per tenant, set when a tenant reset would bring back a generation still in flight
+   * - register block
+     - report path
+     - tail write per tenant, which ends the ring hold after a tenant reset
    * - flow store
      - image update
      - pin events, segment counts per slot
@@ -820,7 +826,9 @@ the choice among lanes and back into a lane.
   as dropped by the completion unit. The lanes see it in the hold bit and
   also in a bit of its own (``tenant_wait``). While that bit is set a
   truncating context waits instead of dropping, so a truncating tenant drops
-  no new report because of the reset.
+  no new report because of this hold. The ring hold below is a full ring to
+  the lanes, so a truncating tenant does drop its new reports as held while
+  software has not written the tail.
 - A ring burst is issued when stage 2 of the burst schedule fires it. Its
   ring address, its length and its queue entries are fixed then, and the
   tenant's read pointer moves past them, even though the address handshake
