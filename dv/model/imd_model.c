@@ -21,6 +21,7 @@
 #define ROOT_LINE 1
 #define UNREC_MAX 4095
 #define RGEN_MASK 0xff
+#define RGEN_HALF 0x80
 
 #define KIND_HEADER 4
 #define IMAGE_MAGIC 0x494D4431u
@@ -57,6 +58,10 @@ typedef struct {
   int next_epoch;
   slot_t slot[2];
   uint32_t cnt_segs;
+  int in_flight[2];  // segments with a record to come, per half of the generation range
+  int ring_log2;
+  int ring_tail;
+  int ring_held;     // from a tenant reset until the next tail write
 } tenant_t;
 
 typedef struct {
@@ -296,18 +301,56 @@ int imd_model_activate(int tenant, int slot) {
   return IMD_CMD_OK;
 }
 
-void imd_model_reset_tenant(int tenant) {
+// A reset that would move the generation into the other half while a
+// segment of that half is in flight is refused, so no generation in flight
+// comes back.
+int imd_model_reset_tenant(int tenant) {
   tenant_t *t = &m.tenant[tenant];
+  int next = (t->rgen + 1) & RGEN_MASK;
+  if ((next & RGEN_HALF) != (t->rgen & RGEN_HALF) && t->in_flight[next >= RGEN_HALF] > 0)
+    return IMD_CMD_RESET_BUSY;
+
   for (int i = 0; i < m.num_flows; i++) {
     flow_t *f = &m.flow[i];
     if (f->open && f->owner == tenant && f->gen == t->gen && !f->drained) slot_release(t, f->slot);
   }
   t->stopped = 0;
   t->gen++;
-  t->rgen = (t->rgen + 1) & RGEN_MASK;
+  t->rgen = next;
   t->open_flows = 0;
   t->seq = 0;
+  t->ring_held = 1;
+  return IMD_CMD_OK;
 }
+
+void imd_model_record_left(int tenant, int rgen) {
+  tenant_t *t = &m.tenant[tenant];
+  int half = (rgen & RGEN_MASK) >= RGEN_HALF;
+  if (t->in_flight[half] > 0) t->in_flight[half]--;
+}
+
+int imd_model_in_flight(int tenant, int half) { return m.tenant[tenant].in_flight[half != 0]; }
+
+// RING CREDIT
+void imd_model_ring(int tenant, int log2) { m.tenant[tenant].ring_log2 = log2; }
+
+void imd_model_tail_write(int tenant, int tail) {
+  m.tenant[tenant].ring_tail = tail & 0xffff;
+  m.tenant[tenant].ring_held = 0;
+}
+
+// A write that the next reset's hold overrides
+void imd_model_tail_value(int tenant, int tail) { m.tenant[tenant].ring_tail = tail & 0xffff; }
+
+int imd_model_ring_credit(int tenant, int head) {
+  const tenant_t *t = &m.tenant[tenant];
+  int size = 1 << t->ring_log2;
+  int used = (head - t->ring_tail) & 0xffff;
+  if (t->ring_held || t->ring_log2 == 0 || used >= size) return 0;
+  return size - used;
+}
+
+int imd_model_ring_held(int tenant) { return m.tenant[tenant].ring_held; }
 
 // A report not written before the reset is never written after it, so the
 // record moves it to dropped and flags itself for software.
@@ -503,6 +546,7 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   else
     status = beat_status(len, keep_beat, nobuf_beat);
   o->rec_vld = take_record(t);
+  if (o->rec_vld) t->in_flight[o->rgen >= RGEN_HALF]++;
   if (!o->rec_vld) {
     if (t->unrec < UNREC_MAX) t->unrec++;
     if (flow_live(f, tenant)) make_gap(f, len);

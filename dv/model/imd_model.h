@@ -29,7 +29,8 @@ enum {
   IMD_CMD_DMA_ERR = 4,
   IMD_CMD_BAD_HEADER = 5,
   IMD_CMD_NOT_READY = 6,
-  IMD_CMD_BAD_OP = 7
+  IMD_CMD_BAD_OP = 7,
+  IMD_CMD_RESET_BUSY = 8
 };
 
 enum {
@@ -114,12 +115,29 @@ int imd_model_load(int tenant, int slot, uint64_t host_addr, int base, int limit
 int imd_model_activate(int tenant, int slot);
 int imd_model_attach(int tenant, int slot, int src_tenant, int src_slot);
 int imd_model_drain(int tenant, int slot);
-void imd_model_reset_tenant(int tenant);
+// Result of a tenant reset, which changes nothing when it is refused
+int imd_model_reset_tenant(int tenant);
 int imd_model_slot_state(int tenant, int slot);
 int imd_model_stopped(int tenant);
 
 // Segments of the tenant taken from the stream
 uint32_t imd_model_segments(int tenant);
+
+// The last beat of the record of a segment admitted at generation rgen
+// was taken, or the segment was refused without a record after all
+void imd_model_record_left(int tenant, int rgen);
+// Segments of the tenant in flight in one half of the generation range
+int imd_model_in_flight(int tenant, int half);
+
+// RING CREDIT
+void imd_model_ring(int tenant, int log2);
+// A write access to RegTRingTail, which also ends the hold after a reset
+void imd_model_tail_write(int tenant, int tail);
+// The value of a write that a reset after it overrides, so the hold stays
+void imd_model_tail_value(int tenant, int tail);
+// Entries the ring takes at the given head, 0 while it is held
+int imd_model_ring_credit(int tenant, int head);
+int imd_model_ring_held(int tenant);
 
 // Record of a segment admitted at generation rgen and emitted now, of whose
 // total reports `written` reached the ring before any later reset. Returns

@@ -83,6 +83,9 @@ module imd_tb_cover
   logic [Tenants-1:0][31:0] seg_started;
   logic [Tenants-1:0][31:0] seg_closed;
   logic [Tenants-1:0][31:0] reset_records;  // records of segments from before a tenant reset
+  logic [Tenants-1:0]       ring_held;      // from a tenant reset's end until the next tail write
+  logic [Tenants-1:0]       held_started;   // a segment started while the ring was held
+  logic [Tenants-1:0]       held_released;  // such a hold ended, no ring burst since
   logic [3:0]               irq_enable;
   logic                     cmd_pending;
   logic [2:0]               cmd_op;
@@ -146,6 +149,9 @@ module imd_tb_cover
       seg_started <= '0;
       seg_closed <= '0;
       reset_records <= '0;
+      ring_held <= '0;
+      held_started <= '0;
+      held_released <= '0;
       irq_enable <= '0;
       cmd_pending <= 1'b0;
       seg_first <= 1'b1;
@@ -160,6 +166,7 @@ module imd_tb_cover
       if (seg_fire) seg_first <= seg_req_i.tlast;
       if (seg_fire && seg_first && seg_in_range) begin
         seg_started[seg_tenant] <= seg_started[seg_tenant] + 1;
+        if (ring_held[seg_tenant]) held_started[seg_tenant] <= 1'b1;
       end
 
       if (rec_vld) begin
@@ -170,7 +177,12 @@ module imd_tb_cover
       // register writes
       if (apb_wr && tenant_reg && reg_offset == RegTCtrl) trunc_mode[reg_tenant] <= apb_req_i.pwdata[1];
       if (apb_wr && tenant_reg && reg_offset == RegTRingSize) ring_log2[reg_tenant] <= apb_req_i.pwdata[3:0];
-      if (apb_wr && tenant_reg && reg_offset == RegTRingTail) ring_tail[reg_tenant] <= apb_req_i.pwdata[15:0];
+      if (apb_wr && tenant_reg && reg_offset == RegTRingTail) begin
+        ring_tail[reg_tenant] <= apb_req_i.pwdata[15:0];
+        ring_held[reg_tenant] <= 1'b0;
+        held_started[reg_tenant] <= 1'b0;
+        if (ring_held[reg_tenant] && held_started[reg_tenant]) held_released[reg_tenant] <= 1'b1;
+      end
       if (apb_wr && tenant_reg && reg_offset == RegTRingBaseLo)
         ring_base[reg_tenant][31:0] <= {apb_req_i.pwdata[31:6], 6'h0};
       if (apb_wr && tenant_reg && reg_offset == RegTRingBaseHi) ring_base[reg_tenant][63:32] <= apb_req_i.pwdata;
@@ -183,6 +195,7 @@ module imd_tb_cover
       if (aw_fire && aw_ring) begin
         ring_issued[aw_tenant] <= ring_issued[aw_tenant] + aw_entries;
         ring_full[aw_tenant] <= 1'b0;
+        held_released[aw_tenant] <= 1'b0;
       end
       if (apb_wr && apb_req_i.paddr == RegIrqEnable) irq_enable <= apb_req_i.pwdata[3:0];
 
@@ -209,6 +222,8 @@ module imd_tb_cover
             CmdReset: begin
               last_head[cmd_tenant] <= '0;
               ring_issued[cmd_tenant] <= '0;
+              ring_held[cmd_tenant] <= 1'b1;
+              held_started[cmd_tenant] <= 1'b0;
             end
             default: ;
           endcase
@@ -276,6 +291,7 @@ module imd_tb_cover
   cp_cmd_bad_header: cover property (@(posedge clk_i) cmd_done && cmd_result == CmdBadHeader);
   cp_cmd_not_ready: cover property (@(posedge clk_i) cmd_done && cmd_result == CmdNotReady);
   cp_cmd_bad_op: cover property (@(posedge clk_i) cmd_done && cmd_result == CmdBadOp);
+  cp_cmd_reset_busy: cover property (@(posedge clk_i) cmd_done && cmd_result == CmdResetBusy);
 
   // COMMANDS WITH BOTH SLOTS OF THE TENANT READY OR ACTIVE
   cp_two_live_load: cover property (@(posedge clk_i)
@@ -298,6 +314,9 @@ module imd_tb_cover
                                                   int'(rec1.head) >= (1 << ring_log2[rec_tenant]));
   cp_head_wrap: cover property (@(posedge clk_i) rec_vld && last_head[rec_tenant] >= 16'hC000 &&
                                                   rec1.head < 16'h4000);
+  // The first ring burst after the tail write that ended a reset's hold,
+  // of a tenant that started segments while its ring was held
+  cp_reset_ring_held: cover property (@(posedge clk_i) aw_fire && aw_ring && held_released[aw_tenant]);
 
   // RESETS IN MID-TRAFFIC
   cp_block_reset_mid: cover property (@(posedge clk_i) !rst_ni && rst_q && traffic);

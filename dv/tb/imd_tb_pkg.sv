@@ -23,7 +23,14 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_model_drain(int tenant, int slot);
   import "DPI-C" function void imd_model_epoch_width(int width);
   import "DPI-C" function int unsigned imd_model_segments(int tenant);
-  import "DPI-C" function void imd_model_reset_tenant(int tenant);
+  import "DPI-C" function int imd_model_reset_tenant(int tenant);
+  import "DPI-C" function void imd_model_record_left(int tenant, int rgen);
+  import "DPI-C" function int imd_model_in_flight(int tenant, int half);
+  import "DPI-C" function void imd_model_ring(int tenant, int log2);
+  import "DPI-C" function void imd_model_tail_write(int tenant, int tail);
+  import "DPI-C" function void imd_model_tail_value(int tenant, int tail);
+  import "DPI-C" function int imd_model_ring_credit(int tenant, int head);
+  import "DPI-C" function int imd_model_ring_held(int tenant);
   import "DPI-C" function int imd_model_stopped(int tenant);
   import "DPI-C" function void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot,
                                                  int old_vld);
@@ -143,6 +150,8 @@ package imd_tb_pkg;
   endfunction
 
   typedef class imd_record;
+  typedef class imd_scoreboard;
+  typedef class imd_axi_slave;
 
   // SEGMENT
   class imd_segment;
@@ -154,6 +163,8 @@ package imd_tb_pkg;
     bit bad_keep;  // send the last beat with an unpacked TKEEP
     imd_record rec;  // expected record, null when none
     bit first_taken;  // the first beat has been taken
+    int hold_beat = -1;  // TVALID stays low after this beat while held is set
+    bit held;
 
     function new(int tenant, int flow, bit open, bit close);
       this.tenant = tenant;
@@ -259,6 +270,10 @@ package imd_tb_pkg;
           end
         end while (!(vif.seg_rsp.tready && vif.rst_n));
         seg.first_taken = 1;
+        if (b == seg.hold_beat && seg.held) begin
+          vif.seg_req.tvalid <= 1'b0;
+          while (seg.held) @(posedge vif.clk);
+        end
       end
       if (seg.rec != null) seg.rec.last_beat = $time;
       if (seg.tenant < 64) tenant_bytes[seg.tenant] += len;
@@ -270,6 +285,8 @@ package imd_tb_pkg;
   class imd_apb_driver;
     virtual imd_tb_if vif;
     semaphore lock = new(1);
+    imd_scoreboard sb;  // told of every tail write
+    imd_axi_slave axi;
 
     function new(virtual imd_tb_if vif);
       this.vif = vif;
@@ -308,6 +325,9 @@ package imd_tb_pkg;
       bit err;
       transfer(1, addr, data, rdata, err);
       if (err != expect_err) tb_error($sformatf("APB: write 0x%04x PSLVERR %0d, expected %0d", addr, err, expect_err));
+      if (!err && sb != null && addr >= RegTenantBase && addr < RegTenantBase + 16'(Tenants * RegTenantStride) &&
+          7'(addr - RegTenantBase) == RegTRingTail)
+        sb.tail_written(int'((addr - RegTenantBase) / RegTenantStride), int'(data[15:0]), axi.cycle);
     endtask
 
     task read(logic [15:0] addr, output logic [31:0] data);
@@ -714,6 +734,10 @@ package imd_tb_pkg;
     longint reset_dropped[64];      // reports those records count as dropped
     imd_ring old_ring[64];          // ring as it stood before the last reset
     longint credit_from[64];        // AXI cycle of the tail write that gave the current ring its credit
+    bit tail_pending[64];           // a tail write during a reset command, placed at its edge
+    int tail_pending_value[64];
+    longint tail_pending_at[64];
+    int reset_refused[64];          // tenant resets ended with CmdResetBusy
     int list_errors;
     longint partial_lists[64];      // outputs written in part
     int ok_after_err[64];           // OKAY bursts after a failed one
@@ -777,6 +801,8 @@ package imd_tb_pkg;
       end
       seq_old.delete();
       credit_from = '{default: 0};
+      tail_pending = '{default: 0};
+      reset_refused = '{default: 0};
       reset_open = '{default: 0};
       ambiguous_issue = '{default: 0};
       written_after_edge = '{default: 0};
@@ -888,6 +914,9 @@ package imd_tb_pkg;
           tb_error($sformatf("ring: tenant %0d entry %0d written at 0x%0x, head position is 0x%0x", t, rg.head, b.addr + 16 * i, want));
         if (((rg.head - rg.tail) & 32'hFFFF) >= rg.size())
           tb_error($sformatf("ring: tenant %0d entry %0d written without credit (tail %0d, size %0d)", t, rg.head, rg.tail, rg.size()));
+        if (imd_model_ring_credit(t, rg.head) <= 0)
+          tb_error($sformatf("ring: tenant %0d entry %0d written while the model gives the ring no credit (%s)", t, rg.head,
+                             imd_model_ring_held(t) ? "held since a tenant reset" : "full"));
         if (b.aw_cycle < credit_from[t])
           tb_error($sformatf("ring: tenant %0d entry %0d raised in cycle %0d, before %s gave credit", t, rg.head, b.aw_cycle,
                              credit_from[t] > cycle ? "the tail write after the reset" :
@@ -998,6 +1027,7 @@ package imd_tb_pkg;
       out_blocks[r.tenant] -= r.blocks;
       out_pieces[r.tenant] -= r.pieces;
       loose_refused[r.tenant]++;
+      imd_model_record_left(r.tenant, r.rgen);
       imd_model_retire(r.tenant, r.slot, r.slot_vld, r.old_slot, r.old_vld);
     endfunction
 
@@ -1029,6 +1059,7 @@ package imd_tb_pkg;
           tb_error($sformatf("record %s: unrec %0d, %0d segments skipped since the last record", id, b0.unrec, skipped));
       end
       r = expected[t].pop_front();
+      imd_model_record_left(t, r.rgen);
       r.done = $time;
       r.seen_written = int'(b1.n_reports);
       r.seen_dropped = int'(b1.n_drops);
@@ -1269,11 +1300,17 @@ package imd_tb_pkg;
       end
     endfunction
 
-    // A tenant reset from the command write on. The ring starts again from
-    // head 0, and bursts raised before the reset edge are checked against
-    // the ring as it was.
-    function void reset_begin(int t);
+    // A tenant reset from the command write on, with the model's result.
+    // The ring starts again from head 0 and has no credit until the next
+    // tail write, and bursts raised before the reset edge are checked
+    // against the ring as it was. A refused reset changes nothing.
+    function int reset_begin(int t);
       imd_ring fresh = new();
+      int result = imd_model_reset_tenant(t);
+      if (result != CmdOk) begin
+        reset_refused[t]++;
+        return result;
+      end
       fresh.base = ring[t].base;
       fresh.log2 = ring[t].log2;
       fresh.trunc = ring[t].trunc;
@@ -1281,15 +1318,36 @@ package imd_tb_pkg;
       fresh.drain = ring[t].drain;
       old_ring[t] = ring[t];
       ring[t] = fresh;
-      imd_model_reset_tenant(t);
       resets[t]++;
       reset_open[t] = 1;
+      credit_from[t] = 64'h7FFF_FFFF_FFFF_FFFF;
+      return result;
+    endfunction
+
+    // A write access to RegTRingTail ends the hold of the ring after a
+    // reset. One that completes while a reset command runs is placed once
+    // the edge is known, because a write up to the edge's cycle does not.
+    function void tail_written(int t, int value, longint at);
+      if (t >= Tenants) return;
+      if (reset_open[t]) begin
+        tail_pending[t] = 1;
+        tail_pending_value[t] = value;
+        tail_pending_at[t] = at;
+        return;
+      end
+      imd_model_tail_write(t, value);
+      if (credit_from[t] > at) credit_from[t] = at;
     endfunction
 
     // The edge at which the reset took effect, in AXI cycles
     function void reset_end(int t, longint reset_at);
       reset_open[t] = 0;
       reset_edges[t].push_back(reset_at);
+      if (tail_pending[t]) begin
+        tail_pending[t] = 0;
+        if (tail_pending_at[t] > reset_at) tail_written(t, tail_pending_value[t], tail_pending_at[t]);
+        else imd_model_tail_value(t, tail_pending_value[t]);
+      end
       while (deferred[t].size() > 0) begin
         deferred_t d = deferred[t].pop_front();
         record_check(d.r, d.b0, d.b1, d.presented);
@@ -1367,6 +1425,8 @@ package imd_tb_pkg;
       cpl = new(vif);
       sb = new();
       axi.sb = sb;
+      apb.sb = sb;
+      apb.axi = axi;
     endfunction
 
     // Reset is asserted ahead of the first clock edge, so the asynchronous
@@ -1499,6 +1559,7 @@ package imd_tb_pkg;
       apb.write(apb.treg(t, RegTRingBaseLo), ring_base[31:0]);
       apb.write(apb.treg(t, RegTRingBaseHi), ring_base[63:32]);
       apb.write(apb.treg(t, RegTRingSize), c.ring_log2);
+      imd_model_ring(t, c.ring_log2);
       apb.write(apb.treg(t, RegTRingTail), 0);
       apb.write(apb.treg(t, RegTCtrl), {29'h0, c.ring_en, c.trunc, c.enable});
       rg.base = ring_base;
@@ -1589,37 +1650,46 @@ package imd_tb_pkg;
 
     // The reset takes effect two edges before irq_o rises on the
     // command-done cause, so the cause is cleared and enabled alone while the
-    // command runs, and the enables are given back after it.
+    // command runs, and the enables are given back after it. Software writes
+    // the tail after the command ends, which gives the ring its credit back.
     task tenant_reset(int t, bit write_tail = 1);
+      int result;
+      tenant_reset_result(t, write_tail, result);
+    endtask
+
+    // The same with the command's result, which the model predicts. A
+    // refused reset has no edge and leaves the ring as it was.
+    task tenant_reset_result(int t, bit write_tail, output int result);
       logic [31:0] enables, data;
       longint cmd_cycle;
+      int expected;
       int polls = 0;
       apb.read(RegIrqEnable, enables);
       apb.write(RegIrqEnable, 32'h0);
       apb.write(RegIrqStatus, 32'h1);
       apb.write(RegIrqEnable, 32'h1);
-      sb.reset_begin(t);
+      expected = sb.reset_begin(t);
       // The reset leaves the tail as it is, so a ring whose tail software
-      // does not write again has no credit until it does.
-      if (!write_tail) begin
-        sb.ring[t].tail = sb.old_ring[t].tail;
-        sb.credit_from[t] = 64'h7FFF_FFFF_FFFF_FFFF;
-      end
+      // does not write again keeps its old tail once the hold ends.
+      if (expected == CmdOk && !write_tail) sb.ring[t].tail = sb.old_ring[t].tail;
       apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
       cmd_cycle = axi.cycle;
-      // The B handshake comes in the cycle after its response is due, so
-      // the response is made due one cycle before the expected edge.
-      if (b_at_reset_edge && reset_lead > 0 && axi.b_q.size() > 0 && axi.b_due[0] > axi.cycle)
-        axi.b_due[0] = cmd_cycle + reset_lead - 1;
-      wait_reset_edge(t);
-      reset_lead = sb.reset_edges[t][$] - cmd_cycle;
+      if (expected == CmdOk) begin
+        // The B handshake comes in the cycle after its response is due, so
+        // the response is made due one cycle before the expected edge.
+        if (b_at_reset_edge && reset_lead > 0 && axi.b_q.size() > 0 && axi.b_due[0] > axi.cycle)
+          axi.b_due[0] = cmd_cycle + reset_lead - 1;
+        wait_reset_edge(t);
+        reset_lead = sb.reset_edges[t][$] - cmd_cycle;
+      end
       do begin
         apb.read(RegCmdStatus, data);
-        if (++polls > 1000) tb_error("reset: RegCmdStatus busy after irq_o rose");
-      end while (data[0] && polls <= 1000);
-      if (data[7:4] != CmdOk) tb_error($sformatf("reset tenant %0d: result %0d", t, data[7:4]));
+        if (++polls > 2000) tb_error("reset: RegCmdStatus busy 2000 reads after the command");
+      end while (data[0] && polls <= 2000);
+      result = int'(data[7:4]);
+      if (result != expected) tb_error($sformatf("reset tenant %0d: result %0d, model %0d", t, result, expected));
       apb.write(RegIrqEnable, enables);
-      if (write_tail) apb.write(apb.treg(t, RegTRingTail), 0);
+      if (write_tail && expected == CmdOk) apb.write(apb.treg(t, RegTRingTail), 0);
     endtask
 
     // The inner fork keeps disable fork away from the environment's own

@@ -1762,6 +1762,7 @@ package imd_tb_tests_pkg;
 `include "imd_tb_tests_image.sv"
 `include "imd_tb_tests_tail.sv"
 `include "dv/top/imd_tb_tests_reset_offers.sv"
+`include "dv/top/imd_tb_tests_reset_hold.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1811,6 +1812,8 @@ package imd_tb_tests_pkg;
       "reset_old_tail": begin test_reset_old_tail t = new(env); test = t; end
       "reset_offers": begin test_reset_offers t = new(env); test = t; end
       "reset_straddle_flow": begin test_reset_straddle_flow t = new(env); test = t; end
+      "reset_gen_wrap": begin test_reset_gen_wrap t = new(env); test = t; end
+      "reset_tail_hold": begin test_reset_tail_hold t = new(env); test = t; end
       "head_wrap": begin test_head_wrap t = new(env); test = t; end
       "two_live": begin test_two_live t = new(env); test = t; end
       "refusals": begin test_refusals t = new(env); test = t; end

@@ -268,7 +268,7 @@
       env.cpl.ready_pct = 100;
       env.apb.write(RegIrqStatus, 32'hF);
       env.apb.write(RegIrqEnable, 32'h1);
-      env.sb.reset_begin(t);
+      if (env.sb.reset_begin(t) != CmdOk) tb_error($sformatf("tenant reset: the model refuses the reset of tenant %0d", t));
       env.apb.write(RegCmd, {15'h0, 1'b0, 2'h0, 6'(t), 5'h0, CmdReset});
       env.wait_reset_edge(t);
 

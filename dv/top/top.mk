@@ -149,6 +149,12 @@ $(eval $(call toptest,top_tenant_reset_offers,top_build_small,64,+TEST=reset_off
 # A segment whose first beat comes before a tenant reset and its last after
 # it, on a flow that an earlier segment opened
 $(eval $(call toptest,top_tenant_reset_straddle_flow,top_build_small,65,+TEST=reset_straddle_flow))
+# A tenant reset refused while a segment of the generation's other half is
+# in flight, and the ring held after a reset until the tail is written
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_reset_hold.sv
+$(eval $(call toptest,top_reset_gen_wrap,top_build_small,66,+TEST=reset_gen_wrap))
+$(eval $(call toptest,top_reset_tail_hold,top_build_small,67,+TEST=reset_tail_hold))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
