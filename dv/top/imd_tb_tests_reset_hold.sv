@@ -4,7 +4,9 @@
   // and then holds TVALID low. A is reset again until a reset is refused,
   // which the model places at the move from 255 to 0, the 129th reset after
   // the segment. Once the held beats are released, the segment's record
-  // leaves and a retried reset goes through.
+  // leaves and a retried reset goes through. HELD_GEN moves the segment to
+  // another generation of the first half, so at 0 the refused reset is the
+  // one that would give the segment's own generation back.
   class test_reset_gen_wrap extends imd_top_test;
     localparam int A = 0;
     localparam int B = 1;
@@ -64,9 +66,12 @@
       imd_segment b_late[$];
       int result;
       int admitted_at;
+      int held_gen = Wrap / 2 - 1;
       int refused_after = -1;
       logic [31:0] head_before, head_after;
       int waited = 0;
+      void'($value$plusargs("HELD_GEN=%d", held_gen));
+      if (held_gen < 0 || held_gen >= Wrap / 2) tb_error($sformatf("gen wrap: HELD_GEN %0d outside the first half", held_gen));
       bring_up();
       set = random_set(16, 811, 4, 4, 2);
       env.watchdog_cycles = 200000;
@@ -77,7 +82,7 @@
       // A's own segments run between the first resets, each with its
       // first beat taken before the next reset.
       b_sender();
-      for (int i = 0; i < Wrap / 2 - 1; i++) begin
+      for (int i = 0; i < held_gen; i++) begin
         if (i % 8 == 0) begin
           imd_segment s = env.make(A, 10 + i / 8, 1, 1, rand_range(100, 600));
           env.send(s);
@@ -86,7 +91,7 @@
         reset_a(result);
         if (result != CmdOk) tb_error($sformatf("gen wrap: reset %0d of tenant %0d ended with %0d", i + 1, A, result));
       end
-      if (generation() != Wrap / 2 - 1) tb_error($sformatf("gen wrap: generation %0d, 127 expected", generation()));
+      if (generation() != held_gen) tb_error($sformatf("gen wrap: generation %0d, %0d expected", generation(), held_gen));
       b_stop = 1;
       while (!b_done) @(posedge env.vif.clk);
 
@@ -121,7 +126,8 @@
       end
       $display("[%0t] gen wrap: reset %0d after the held segment refused, generation %0d", $time, refused_after,
                generation());
-      // From generation 127, the move from 255 to 0 is the 129th reset
+      // From generation 127, the move from 255 to 0 is the 129th reset, and
+      // from 0 it is the 256th
       if (refused_after != Wrap - admitted_at)
         tb_error($sformatf("gen wrap: reset %0d after the held segment was refused, the model refuses reset %0d", refused_after,
                            Wrap - admitted_at));

@@ -154,6 +154,9 @@ $(eval $(call toptest,top_tenant_reset_straddle_flow,top_build_small,65,+TEST=re
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_reset_hold.sv
 $(eval $(call toptest,top_reset_gen_wrap,top_build_small,66,+TEST=reset_gen_wrap))
+# The held segment at generation 0, whose own number the refused reset
+# would give back
+$(eval $(call toptest,top_reset_gen_wrap_0,top_build_small,68,+TEST=reset_gen_wrap +HELD_GEN=0))
 $(eval $(call toptest,top_reset_tail_hold,top_build_small,67,+TEST=reset_tail_hold))
 
 # LONG SET
