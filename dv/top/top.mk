@@ -149,7 +149,7 @@ $(eval $(call toptest,top_tenant_reset_offers,top_build_small,64,+TEST=reset_off
 # A segment whose first beat comes before a tenant reset and its last after
 # it, on a flow that an earlier segment opened
 $(eval $(call toptest,top_tenant_reset_straddle_flow,top_build_small,65,+TEST=reset_straddle_flow))
-# A tenant reset refused while a segment of the generation's other half is
+# A tenant reset refused while a segment of the half it would move into is
 # in flight, and the ring held after a reset until the tail is written
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_reset_hold.sv
