@@ -78,7 +78,7 @@
       tenant(A, set);
       tenant(B, set);
 
-      // GENERATION 127
+      // UP TO THE HELD GENERATION
       // A's own segments run between the first resets, each with its
       // first beat taken before the next reset.
       b_sender();
