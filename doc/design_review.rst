@@ -316,9 +316,69 @@ nine-stage loop.
      - The reset sets the head to 0 and says nothing of the tail. With head and tail at 1,000 before the reset, the credit is either too large, overwriting unread entries, or none, stalling the tenant.
      - data loss or hang
      - The reset keeps the tail register, and software writes the tail to 0 after the command ends. While head - tail is a ring size or more the tenant has no credit, so an old tail never gives more credit than the new ring has.
-     - ``top_reset_old_tail`` (a stalling and a truncating tenant reset with the tail of before the reset left in place, no entry of the new ring written before the tail write, exact counts). The test showed that records of before the reset can wait for the tail write, and the credit rule lets an old tail give credit. The interface now states both. Open: an old tail that gives the new ring credit (a tail of 0 with unread entries) is not tested.
+     - ``top_reset_old_tail`` (a stalling and a truncating tenant reset with the tail of before the reset left in place, no entry of the new ring written before the tail write, exact counts). The test showed that records of before the reset can wait for the tail write, and the credit rule lets an old tail give credit. The interface now states both. An old tail that gave the new ring credit (a tail of 0 with unread entries) let new reports overwrite unread entries. A reset now holds the ring until software writes the tail (G1 to G8), which ``top_reset_tail_hold`` and ``report_unit`` cover.
    * - X11
      - Entries already read from the queue for a burst whose AW has not been issued at a reset are missed by the reset's walk of the queue, and the interface counts them as dropped.
      - count mismatch
      - A burst is issued when the burst schedule fires it, before the AW handshake. A reset kills a burst not yet fired, and the walk covers the queue from the read pointer to the write pointer, so an entry is written by an issued burst or walked as a drop, never both.
      - ``report_unit`` (every entry written or flushed once across random resets with bursts outstanding)
+
+Generation guard and ring hold after a tenant reset
+---------------------------------------------------
+
+Two changes that remove data corruption across a tenant reset were reviewed
+before their RTL by a reviewer who got only the requirements, the
+architecture and the changed interface sections: a tenant reset is refused
+with ``CmdResetBusy`` when it would bring back a reset generation that a
+segment in flight still carries, and a reset holds the tenant's ring until
+software next writes ``RegTRingTail``. The findings G1 to G8 follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - G1
+     - A segment of a stall-mode tenant is held back at generation 127 while software resets the tenant 128 times without writing the tail, and the 129th reset is refused. Software waits for the segment's record before it retries, the record's snapshot includes a new segment's queued reports, and those wait for ring credit that only a tail write gives.
+     - hang
+     - Software must write the tail after every reset that ends with ``CmdOk`` and before it waits for a record of before the reset. The interface says so in both paragraphs.
+     - ``top_reset_gen_wrap`` and ``top_reset_gen_wrap_0`` run the refusal and the retry in that order (the testbench writes the tail after every accepted reset). Open: the order that hangs is a software fault and is not run.
+   * - G2
+     - The cycle in which a reset is judged against the counts, and how long a record that has left still counts, were not given, so the result of a reset near a record's last beat could not be predicted.
+     - untestable rule
+     - A segment counts until the second cycle after its record's last beat is taken, and the counts are those of the cycle in which the reset would take effect. The image unit reads a registered alias bit when it decodes the command. A refused reset ends as any other command.
+     - ``image_small`` (alias bit set only at the decode cycle, and only at the take, on both sides), ``ingress_small`` (counts and alias bit checked every cycle against the bench's own count, resets in the last traffic round, a walk through 128, 255, 0 and 127 with records held), ``cpl_unit`` (the release carries the half one cycle after the last beat). Open: no top-level test aims a record's last beat at the decision cycle.
+   * - G3
+     - A burst committed before the reset has its AW handshake after it, while the new text said no report is written to the ring until the tail write.
+     - contradiction
+     - No burst of the tenant is issued between the reset and the tail write. Bursts issued before the reset still complete at ring positions of before it.
+     - ``report_unit`` (``no_burst_ring_held``, and the directed ring-hold cases), ``top_reset_tail_hold`` (no AW into the held ring before the tail write), ``top_tenant_reset`` (bursts issued before the reset whose AW comes after it)
+   * - G4
+     - Software cannot tell which entries of before the reset it may still read, because records with ``FlagReset`` have head 0 and the head register restarts at 0.
+     - question
+     - The interface states that the entries up to the head of the last record presented before the reset are complete once that record has left, and that entries counted in records with ``FlagReset`` cannot be located.
+     - ``top_reset_tail_hold`` (no entry of before the reset overwritten before the tail write, stall and truncate mode)
+   * - G5
+     - A ring consumer that runs apart from the code issuing the reset writes the tail during the hold as it always does, which ends the hold with credit over unread entries.
+     - question
+     - Kept as built: every write ends the hold. The interface forbids a tail write between the reset command and the write that restarts the ring, and says why. A restart bit apart from the tail was not added.
+     - ``report_unit`` (a tail write during the hold ends it). Open: the software fault itself is not run.
+   * - G6
+     - An APB write has a setup and an access cycle, and the text did not say which is compared with the cycle in which the reset takes effect. No register shows that the ring is held.
+     - question
+     - The access phase decides: a write whose access phase is in that cycle sets the tail and leaves the hold. No held bit was added, so software knows of the hold only from its own reset.
+     - ``report_unit`` (tail writes in the cycle before the pulse, in the pulse cycle and in the cycle after), ``regs_small`` (the tail write strobe on every write access, with no strobes and with unchanged values). Open: the top-level testbench places a tail write against the reset edge only to about one cycle.
+   * - G7
+     - "At least 129 resets earlier" was inexact: a segment numbered at generation 0 first causes a refusal at the 256th reset, and a segment refused with a record was never admitted.
+     - unclear rule
+     - The interface gives the rule by generation (refused only at 127 and 255), the 129th and the 256th reset as the bounds, and counts every segment numbered with a record.
+     - ``top_reset_gen_wrap`` (the 129th reset refused, every earlier one accepted), ``top_reset_gen_wrap_0`` (the 256th refused, which would give the segment its own generation back)
+   * - G8
+     - The architecture did not describe the counts, the message back to ingress or the hold bit, and still said a truncating tenant drops no new report because of a reset.
+     - stale document
+     - The architecture's front end gives the counts, their width and the image unit's decision, the back end the hold bit, and the table of messages the record release with its half, the alias bit and the tail write. The truncating sentence now applies to the post-reset hold only.
+     - the changed lines of ``imd_ingress``, ``imd_image``, ``imd_cpl``, ``imd_regs`` and ``imd_report`` read against the architecture text
