@@ -87,11 +87,13 @@ order.
 
 Every figure comes from the make target in its row. Timing is at the slow
 corner, 2.222 ns, data pins only, before placement. The figures of `make
-test` come from a CI run of commit e6d0b47 (`.ci/run` on a clean clone, with
+test` come from a CI run of commit e3e55f8 (`.ci/run` on a clean clone, with
 coverage), whose RTL and tests equal this tree's. The figures of the long set
 come from runs without coverage on commit 911c87e, whose RTL differs from
-this tree's only in how `imd_report` counts a ring response taken in its
-tenant's reset cycle. The last column names the set.
+this tree's in how `imd_report` counts a ring response taken in its tenant's
+reset cycle, in the refusal of a tenant reset that would bring back a
+generation in flight, and in the ring hold after a tenant reset. The last
+column names the set.
 
 | Figure | Target | Measured | Make target | Set |
 | --- | --- | --- | --- | --- |
@@ -447,10 +449,16 @@ planted-fault stage runs beside `make test`.
 | `make mutants`, from the start of `make test` | 1,167 s (1,401 CPU seconds) | 3,072 s (878 CPU seconds) |
 | whole run | 21 min 11 s, 7,406 CPU seconds | 53 min 36 s, 6,304 CPU seconds |
 
-A third run, on commit e6d0b47 with this tree's RTL and tests, on 8 cores
-beside other jobs, passed in 18 minutes 23 seconds (6,786 CPU seconds).
+A third run, on commit e6d0b47, on 8 cores beside other jobs, passed in 18
+minutes 23 seconds (6,786 CPU seconds). A fourth run, on commit e3e55f8 with
+this tree's RTL and tests, passed in 23 minutes 16 seconds (7,990 CPU
+seconds) on 8 cores beside two layouts and unit synthesis at the lowest
+priority: lint and elaboration 114 s, `make test` 1,208 s, `make coverage`
+4 s, `make formal` 67 s and the planted faults 1,116 s beside `make test`.
 Its planted-fault stage printed `55 rows, 46 killed, 7 proved equivalent,
-2 waived, 0 known survivors, 0 other`.
+2 waived, 0 known survivors, 0 other`. The 2-core time was not measured
+again on this tree, which adds three top-level tests of about 135 CPU
+seconds in all.
 
 The 8-core run counted more CPU seconds than the 2-core one for the same
 work. It shared every core with the other jobs, which were held to cores 2
