@@ -457,7 +457,7 @@ priority: lint and elaboration 114 s, `make test` 1,208 s, `make coverage`
 4 s, `make formal` 67 s and the planted faults 1,116 s beside `make test`.
 Its planted-fault stage printed `55 rows, 46 killed, 7 proved equivalent,
 2 waived, 0 known survivors, 0 other`. The 2-core time was not measured
-again on this tree, which adds three top-level tests of about 135 CPU
+again on this tree, which adds three top-level tests of about 60 CPU
 seconds in all.
 
 The 8-core run counted more CPU seconds than the 2-core one for the same
