@@ -34,3 +34,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# PER-UNIT SETTINGS
+# The scheduler's first layout met setup by only 1.8 ps after global routing,
+# which detailed routing does not keep, so its repair aims 40 ps past zero.
+ifeq ($(IMD_TOP),imd_sched_small)
+export SETUP_SLACK_MARGIN = 40
+endif
