@@ -54,7 +54,8 @@ for corner in WC BC; do
       fail "no timed $name path at $corner"
     fi
     printf '%-21s %s ps, total negative %s ps\n' "$corner $name slack" "$worst" "$tns"
-    if awk -v s="$worst" 'BEGIN { exit !(s < 0) }'; then
+    # A written -0.0 counts as negative too.
+    if [[ $worst == -* ]]; then
       miss "negative $name slack at $corner"
     fi
     unset worst tns

@@ -17,8 +17,12 @@ puts $report "design $::env(DESIGN_NAME)"
 # TIMING
 foreach corner $::env(CORNERS) {
   foreach min_max {max min} {
+    # Slacks are rounded down to 0.1 ps, so that a slack just below zero
+    # is not written as -0.0 and read as met.
     set slack [sta::worst_slack -corner $corner -$min_max]
     set tns [sta::total_negative_slack -corner $corner -$min_max]
+    set slack [expr {floor($slack * 10.0) / 10.0}]
+    set tns [expr {floor($tns * 10.0) / 10.0}]
     puts $report [format "corner %s %s worst %.1f tns %.1f" $corner $min_max $slack $tns]
   }
 }
