@@ -49,3 +49,14 @@ endif
 ifeq ($(IMD_TOP),imd_dma)
 export DONT_BUFFER_PORTS = 1
 endif
+
+# The rule memory's first layout failed hold repair after the clock tree, at
+# -517 ps. Its 16 RAM macros and 3,497 port bits spread the flops over a
+# 350 um die, so the clock tree reached up to 880 ps of insertion delay
+# against the 100 ps minimum input delay. A denser floorplan and the clock
+# pin at the middle of an edge shorten the tree.
+ifeq ($(IMD_TOP),imd_rulemem_small)
+export CORE_UTILIZATION = 65
+export IO_CONSTRAINTS   = $(IMD_ROOT)/syn/pnr/imd_rulemem_small.io.tcl
+endif
+
