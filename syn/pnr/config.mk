@@ -34,3 +34,29 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# PER-UNIT SETTINGS
+# The scheduler's first layout met setup by only 1.8 ps after global routing,
+# which detailed routing does not keep, so its repair aims 40 ps past zero.
+ifeq ($(IMD_TOP),imd_sched_small)
+export SETUP_SLACK_MARGIN = 40
+endif
+
+# The DMA's ports are left without buffers. Its paths from a handshake input
+# straight to an output have 60 to 70 ps between the two budgets, and the
+# buffers that placement puts on both ports take about 50 ps of it. The
+# budgets were measured on netlists without port buffers.
+ifeq ($(IMD_TOP),imd_dma)
+export DONT_BUFFER_PORTS = 1
+endif
+
+# The rule memory's first layout failed hold repair after the clock tree, at
+# -517 ps. Its 16 RAM macros and 3,497 port bits spread the flops over a
+# 350 um die, so the clock tree reached up to 880 ps of insertion delay
+# against the 100 ps minimum input delay. A denser floorplan and the clock
+# pin at the middle of an edge shorten the tree.
+ifeq ($(IMD_TOP),imd_rulemem_small)
+export CORE_UTILIZATION = 65
+export IO_CONSTRAINTS   = $(IMD_ROOT)/syn/pnr/imd_rulemem_small.io.tcl
+endif
+
