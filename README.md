@@ -309,34 +309,65 @@ file serves both corners.
 
 | Unit | Size | RTL commit | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `imd_dma` | full | 9874671 | 3,925 | +1,111.6 / +1,230.2 ps | +11.5 / +36.7 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
+| `imd_dma` | full | 9b607f6 | 3,489 | +6.7 / +33.0 ps | +10.7 / +2.6 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
 | `imd_image` | reduced (`imd_image_small`) | 04c6b02 | 25,103 | +58.6 / +247.3 ps | +41.0 / +32.2 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
 
 Cells are counted after routing with the clock tree, buffers and hold cells,
 and without fillers and tap cells (2,636 and 21,827 after synthesis). Every
-signal net of both rows is routed. The `imd_dma` row was laid out with a
-fifth of the period on every port and a minimum output delay of -20 ps,
-before the port budgets, and `imd_dma.sv` and `imd_pkg.sv` have changed
-since, so it is not what `make pnr PNR_UNITS=imd_dma` gives on this tree.
-It took 41 minutes with 4 threads. `imd_image_small` was laid out on this
-tree's constraints with its budget, in 1 hour 41 minutes with 4 threads at
-the lowest priority beside other jobs, 57 minutes of them in detailed
+signal net of both rows is routed. The RTL of `imd_dma` and `imd_pkg` at
+commit 9b607f6 equals this tree's. Its ports are left without placement
+buffers (`DONT_BUFFER_PORTS` in `syn/pnr/config.mk`), because its paths from
+a handshake input straight to an output have 60 to 70 ps between their two
+budgets and the port buffers took about 50 ps of it: with them the first
+attempt missed setup at WC by 46.9 ps on `rd_data_ready_i` to
+`m_axi_req_o`. The second attempt took 12 minutes with 3 threads at the
+lowest priority beside other jobs, with a peak of 2.2 GB. `imd_image_small`
+was laid out on the constraints and budget of this tree, in 1 hour 41
+minutes with 4 threads beside other jobs, 57 minutes of them in detailed
 routing (its violations went from 4,071 to 0 over five passes), with a peak
-of 8.4 GB.
+of 8.4 GB. `imd_image` has since gained the alias input of the tenant reset
+guard, so that layout is of an earlier RTL.
 
-The scheduler at the reduced configuration (`make pnr
-PNR_UNITS=imd_sched_small`) synthesized to 53,345 cells and twelve
-fakeregfile_128x64 macros and was stopped after global routing, 46 minutes
-in, because detailed routing could not end in the time left. After global
-routing the flow gave +1.8 ps of setup slack and +19.6 ps of hold slack with
-the two corners folded (-47.6 ps of setup after clock-tree synthesis), so it
-has no result. The completion unit at the reduced configuration
-(`imd_cpl_small`) synthesized to 41,562 cells and six fakeregfile_128x64
-macros, and an earlier run was stopped in macro placement for memory. At the
-reduced configuration the flow store, ingress and the segment buffer map to
-about 35,000, 41,000 and 59,000 cells in the reduced netlists of `make gls`,
-and the report path, the lanes, the rule memory and the register block were
-not synthesized at that size. No layout of these units was started.
+Two units missed on both attempts, and their best figures are in Known
+issues. The scheduler at the reduced configuration (`make pnr
+PNR_UNITS=imd_sched_small`, 53,345 cells and twelve fakeregfile_128x64
+macros after synthesis) was at -47.6 ps of setup slack after clock-tree
+synthesis and +1.8 ps after global routing on its first attempt (the two
+corners folded), and at -40.8 ps and -10.2 ps at WC on its second, with a
+repair margin of 40 ps. Both were stopped in detailed routing, the second
+after its first pass left 14,828 violations at 17.8 GB. The rule memory at
+the reduced configuration (`imd_rulemem_small`, 22,397 cells and 16
+fakeram7_256x256 macros) failed in clock-tree synthesis on both attempts,
+at best -339.3 ps of setup and -452.6 ps of hold slack, with a denser
+floorplan and the clock pin in the middle of an edge on the second. Both
+misses have one cause: the port delays of `syn/pnr/constraint.sdc` count
+from the ideal clock edge and assume about 100 ps of clock insertion delay,
+while the clock trees of these units reached 421 ps (scheduler) and 724 to
+882 ps (rule memory). A flop-to-output path loses that delay from its
+budget, and every input needs hold delay of about the tree delay less
+100 ps, which took 7,386 hold buffers in the scheduler and ran the rule
+memory into the flow's buffer limit. Modelling the insertion delay in the
+constraints (for example as clock source latency) would address it and is
+not built.
+
+The lane does not fit: the reduced configuration keeps its twelve contexts,
+so it synthesizes to 102,815 cells and 18 fakeregfile_32x46 macros, far past
+the about 18 GB that 60,000 cells need. The completion unit at the reduced
+configuration (`imd_cpl_small`) synthesized to 41,562 cells and six
+fakeregfile_128x64 macros, and an earlier run was stopped in macro placement
+for memory. At the reduced configuration the flow store, ingress and the
+segment buffer map to about 35,000, 41,000 and 59,000 cells in the reduced
+netlists of `make gls`, and `syn/pnr/imd_segbuf_small.sv` elaborates but
+was not laid out. The report path and the register block were not
+synthesized at that size. No layout of these units was started.
+
+`syn/pnr/check.sh` does not read the slew, capacitance and fanout violation
+counts of the flow's final report, and counts a net as unrouted only when it
+has no wire at all, so a layout with such violations or a partly routed net
+would pass. `make pnr` with several units stops at the first unit whose flow
+fails (`make -k pnr` lays out and checks the others). A slack that
+`syn/pnr/corners.tcl` wrote as -0.0 once passed the check, and slacks are
+now rounded down and any minus sign fails.
 
 ## Known issues
 
@@ -347,7 +378,7 @@ not synthesized at that size. No layout of these units was started.
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
-| layout | two units have a layout that passes `syn/pnr/check.sh`: `imd_dma` at full size, on an earlier RTL and constraints, and `imd_image_small` on this tree. The scheduler at the reduced configuration was stopped after global routing with +1.8 ps of folded setup slack, and every other unit is without a layout. No layout of `imd_top` as a whole exists. A reduced wrapper takes the budget of its full-size unit bit by bit, so in a port of structs whose fields move with the configuration (for example `slot_info_o`) a budget lands on another field |
+| layout | `imd_dma` at full size passes `syn/pnr/check.sh` on this tree's RTL, and `imd_image_small` on an earlier RTL of `imd_image`. `imd_sched_small` missed on two attempts (best -10.2 ps of setup at WC after global routing, stopped in detailed routing) and `imd_rulemem_small` on two (best -339.3 ps of setup and -452.6 ps of hold after clock-tree synthesis), both because the layout SDC does not model the clock insertion delay of 421 to 882 ps (see Layout results). The lane does not fit in memory at either configuration, and the completion unit, the flow store, ingress, the segment buffer, the report path and the register block have no layout. No layout of `imd_top` as a whole exists. A reduced wrapper takes the budget of its full-size unit bit by bit, so in a port of structs whose fields move with the configuration (for example `slot_info_o`) a budget lands on another field. `check.sh` does not read the slew, capacitance and fanout violation counts, and takes a net with any wire as routed |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
 | stale entries at the reset pulse | an entry of a stale piece chosen in the cycle of its tenant's reset pulse is voided in the take register, neither queued nor charged, and its lane drops and counts it. `lanesmoke_small` (`reset_pulse`) and `report_unit` drive a take and an offer standing in the pulse cycle, and `top_tenant_reset_offers` sweeps 40 resets across the cycles in which the tenant's reports are offered (13 of them with an offer of the tenant standing in the pulse cycle) with every record checked against the model. That test sees the offers and takes at the lanes' ports, so it shows the case happens but cannot see the voided take itself. The lane bench's own take does not refuse a held tenant's entries as the report path does, and no case dispatches a new piece during the hold after a reset |
