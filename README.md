@@ -8,8 +8,9 @@ a 450 MHz target clock. Every match is reported at its exact flow offset into
 the tenant's ring in host memory, and every segment leaves as a completion
 record.
 
-This is version 0.9. Every feature of the requirements is built and tested,
-and release 1.0 waits for the layouts that Known issues lists as missing.
+This is version 0.9. Every feature of the requirements is built and tested
+at the top level, with the deviations and failures that Known issues lists,
+and release 1.0 waits for the layouts that it lists as missing.
 
 ```
  s_seg (AXI4-Stream 128) ──► ingress ──► flow store ──► scheduler
