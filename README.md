@@ -152,37 +152,36 @@ a unit input pin that starts in a unit. `syn/synth/top_summary.sh`
 summarizes `build/synth/imd_top/timing.rpt`.
 
 The unit rows below come from the unit runs of `make synth`. The last
-column was measured on this tree's RTL against the committed port budgets
-(`imd_report` on commit e6d0b47, the others on commit 04c6b02, whose RTL of
-those units equals this tree's),
-with the units synthesized two at a time at low priority beside other jobs
-(load average 17 to 23), from 8 seconds (`imd_dma`) to 32 minutes
-(`imd_image`) each and at most 4.9 GB (`imd_rulemem`). The column before it
-comes from earlier runs with every port constrained to a fifth of the
-period: `imd_sched` and `imd_report` on commit 911c87e and the other units
-on commit 3fee777, whose synthesized RTL of those units equals this tree's.
-Every unit's cell count and area were the same in both runs, except
-`imd_report`, whose count of a ring response in the reset cycle changed in
-between (153,506 cells and 27,954 um2 on commit 911c87e).
+column was measured on this tree's RTL (commit e3e55f8) against the
+committed port budgets, with the units synthesized one to four at a time
+beside other jobs, from 4 minutes (`imd_flowctx` alone) to 20 minutes
+(`imd_ingress`, `imd_cpl` and `imd_image` together) for a group. The cell
+counts and areas are those of that run. The column
+before it comes from earlier runs with every port constrained to a fifth of
+the period: `imd_sched` and `imd_report` on commit 911c87e and the other
+units on commit 3fee777. The RTL of `imd_ingress`, `imd_cpl`, `imd_image`,
+`imd_report` and `imd_regs` has changed since those runs (the tenant reset
+generation guard and the ring hold), and the other units' RTL equals this
+tree's.
 
 | Unit | Cells | Area (um2, with macros) | Worst slack, a fifth of the period on each port | Worst slack against the budgets |
 | --- | --- | --- | --- | --- |
 | `imd_sched` | 104,183 | 32,671 | +173.8 ps | -15.5 ps (1 endpoint) |
-| `imd_cpl` | 37,298 | 16,200 | +461.4 ps | +67.0 ps |
-| `imd_ingress` | 67,207 | 11,427 | +46.1 ps | -8.5 ps (1 endpoint) |
-| `imd_report` | 153,382 | 27,941 | +148.1 ps (commit 911c87e) | +45.2 ps |
+| `imd_cpl` | 36,363 | 16,123 | +461.4 ps (earlier RTL) | +54.1 ps |
+| `imd_ingress` | 78,152 | 12,945 | +46.1 ps (earlier RTL) | +4.2 ps |
+| `imd_report` | 155,381 | 28,180 | +148.1 ps (commit 911c87e, earlier RTL) | +35.6 ps |
 | `imd_flowctx` | 46,452 | 88,544 | +703.9 ps | +294.4 ps |
 | `imd_lane` (one of 16) | 109,549 | 15,766 | +418.7 ps | +87.9 ps |
-| `imd_regs` with the counters | 281,616 | 42,474 | +808.3 ps | +94.8 ps |
+| `imd_regs` with the counters | 281,425 | 42,479 | +808.3 ps (earlier RTL) | +109.9 ps |
 | `imd_segbuf` | 86,702 | 36,453 | +645.2 ps | -33.7 ps (17 endpoints) |
 | `imd_dma` | 2,636 | 376 | +1,159.2 ps | -14.1 ps (3 endpoints) |
 | `imd_rulemem` | 302,255 | 214,737 | +680.9 ps | +405.6 ps |
-| `imd_image` | 115,059 | 14,906 | +655.8 ps | +69.1 ps |
+| `imd_image` | 115,296 | 14,849 | +655.8 ps (earlier RTL) | +69.1 ps |
 
 Every failing path against the budgets runs straight through its unit from
 an input port to an output port, mostly a ready signal of a handshake that
 crosses several units in one cycle (`sgo_i` to `sgo_ready_o` in the
-scheduler, `ref_ready_i` to `hdr_valid_o` in ingress, `fetch_req_i` to
+scheduler, `fetch_req_i` to
 `fetch_ready_o` in the segment buffer, and the block's AXI ready and
 response inputs to `m_axi_req_o` and the write ready outputs in the DMA).
 No path that starts or ends at a register inside a unit fails.
@@ -314,7 +313,7 @@ file serves both corners.
 | Unit | Size | RTL commit | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `imd_dma` | full | 9b607f6 | 3,489 | +6.7 / +33.0 ps | +10.7 / +2.6 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
-| `imd_image` | reduced (`imd_image_small`) | 04c6b02 | 25,103 | +58.6 / +247.3 ps | +41.0 / +32.2 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
+| `imd_image` | 115,296 | 14,849 | +655.8 ps (earlier RTL) | +69.1 ps |
 
 Cells are counted after routing with the clock tree, buffers and hold cells,
 and without fillers and tap cells (2,636 and 21,827 after synthesis). Every
@@ -377,7 +376,7 @@ now rounded down and any minus sign fails.
 
 | Item | Reason |
 | --- | --- |
-| port budgets | four units miss their committed budgets in their own runs of `make synth`, on paths straight from an input port to an output port: `imd_segbuf` -33.7 ps (17 endpoints), `imd_sched` -15.5 ps, `imd_dma` -14.1 ps (3 endpoints), `imd_ingress` -8.5 ps. The linked block, which is the judge, meets with +134.7 ps. Per-edge budgets without outward rounding, or registered ready outputs, would give those paths their share; neither is built. The block's own ports take budgets from the link that are stricter than the block's SDC. 616 port bits with timed paths inside their unit keep the default fifth of the period, each driven by a constant or unused on the other side |
+| port budgets | three units miss their committed budgets in their own runs of `make synth`, on paths straight from an input port to an output port: `imd_segbuf` -33.7 ps (17 endpoints), `imd_sched` -15.5 ps, `imd_dma` -14.1 ps (3 endpoints). `imd_ingress` missed by 8.5 ps before the generation guard and meets with +4.2 ps on this tree. The linked block, which is the judge, meets with +134.7 ps. Per-edge budgets without outward rounding, or registered ready outputs, would give those paths their share; neither is built. The block's own ports take budgets from the link that are stricter than the block's SDC. 616 port bits with timed paths inside their unit keep the default fifth of the period, each driven by a constant or unused on the other side |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays near 7.3 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
