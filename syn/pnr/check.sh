@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Layout check of one unit: build folder, unit. Fails on a missing report or
-# line, an unrouted net, a router DRC violation or a negative slack at either
-# corner.
+# line, an unrouted or open net, a router DRC violation, a slew, capacitance
+# or fanout violation, or a negative slack at either corner.
 set -euo pipefail
 build=$1
 unit=$2
@@ -29,18 +29,42 @@ grep -q "^end of report$" "$corners" || fail "$corners cut short"
 # ROUTING
 drc=$(sed -n 's/^[[:space:]]*"detailedroute__route__drc_errors": *\([0-9]*\),\?$/\1/p' "$logs/5_2_route.json")
 [ -n "$drc" ] || fail "no router DRC count in $logs/5_2_route.json"
-read -r nets unrouted < <(sed -n 's/^nets \([0-9]*\) unrouted \([0-9]*\)$/\1 \2/p' "$corners") || true
-[ -n "${unrouted:-}" ] || fail "no routed net count in $corners"
+read -r nets unrouted open < <(sed -n 's/^nets \([0-9]*\) unrouted \([0-9]*\) open \([0-9]*\)$/\1 \2 \3/p' "$corners") || true
+[ -n "${open:-}" ] || fail "no routed net count in $corners"
 read -r cells macros < <(sed -n 's/^cells \([0-9]*\) macros \([0-9]*\)$/\1 \2/p' "$corners") || true
 [ -n "${macros:-}" ] || fail "no cell count in $corners"
 [ "$nets" -gt 0 ] || fail "no signal nets in $corners"
 
 echo "== $unit"
 echo "cells                 $cells, $macros macros"
-echo "signal nets           $nets, $unrouted unrouted"
+echo "signal nets           $nets, $unrouted unrouted, $open open"
 echo "router DRC errors     $drc"
 [ "$unrouted" -eq 0 ] || miss "$unrouted unrouted nets"
+[ "$open" -eq 0 ] || miss "$open open nets, listed in $logs/corners.log"
 [ "$drc" -eq 0 ] || miss "$drc router DRC violations"
+
+# ELECTRICAL LIMITS
+for corner in WC BC all; do
+  where=$([ "$corner" = all ] && echo "over both corners" || echo "at $corner")
+  read -r slew cap fanout < <(sed -n "s/^limits $corner slew \([0-9]*\) capacitance \([0-9]*\) fanout \([0-9]*\)$/\1 \2 \3/p" "$corners") || true
+  [ -n "${fanout:-}" ] || fail "no $corner slew, capacitance and fanout counts in $corners"
+  printf '%-21s %s slew, %s capacitance, %s fanout\n' "$corner limit violations" "$slew" "$cap" "$fanout"
+  [ "$slew" -eq 0 ] || miss "$slew max slew violations $where"
+  [ "$cap" -eq 0 ] || miss "$cap max capacitance violations $where"
+  [ "$fanout" -eq 0 ] || miss "$fanout max fanout violations $where"
+  unset slew cap fanout where
+done
+for check in slew capacitance fanout; do
+  limit=$(sed -n "s/^limit $check \([0-9.e+-]*\|none\)$/\1/p" "$corners")
+  [ -n "$limit" ] || fail "no $check limit in $corners"
+  printf '%-21s %s\n' "max $check limit" "$limit"
+done
+# Neither the ASAP7 libraries nor the SDC set a fanout limit, so the fanout
+# count cannot rise above zero and is printed without failing. A slew or
+# capacitance count without a limit fails.
+for check in slew capacitance; do
+  ! grep -q "^limit $check none$" "$corners" || miss "no max $check limit, $check not checked"
+done
 
 # TIMING
 for corner in WC BC; do

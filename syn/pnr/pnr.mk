@@ -21,9 +21,17 @@ PNR_INPUTS = $(RTL_FULL) $(PNR_RTL) $(wildcard syn/pnr/$(1).sv syn/pnr/$(1).io.t
              syn/synth/budget.tcl $(wildcard syn/synth/budget/$(patsubst %_small,%,$(1)).tcl)
 PNR_STAMP  = $(PNR_BUILD)/$(1).inputs
 
+# Every unit is laid out and checked even after another one failed, and the
+# target fails at the end naming the units that did. The units run one after
+# the other, because one layout can take most of the memory.
 .PHONY: pnr
-pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/corners.rpt)
-	@status=0; for u in $(PNR_UNITS); do syn/pnr/check.sh $(PNR_BUILD) $$u || status=1; done; exit $$status
+pnr:
+	@failed=""; \
+	for u in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory $(PNR_BUILD)/$$u/corners.rpt && syn/pnr/check.sh $(PNR_BUILD) $$u \
+	    || failed="$$failed $$u"; \
+	done; \
+	[ -z "$$failed" ] || { echo "pnr: failed:$$failed" >&2; exit 1; }
 
 define pnr_unit
 $(call PNR_FINAL,$(1)): $(call PNR_INPUTS,$(1))
