@@ -303,12 +303,21 @@ layout (sources, settings, constraints or budget) changed since it stopped.
 
 After the flow's final stage, `syn/pnr/corners.tcl` reads the extracted
 parasitics again and writes the worst setup and hold slack of each corner
-alone, since the flow folds both into one figure, together with the count
-of signal nets left without a wire. `syn/pnr/check.sh` then fails a unit on
-a missing report or line, an unrouted net, a router DRC violation, a corner
-without a timed path, or a negative setup or hold slack at the slow (WC) or
-the fast (BC) corner. The DRC count is the router's own, and one parasitics
-file serves both corners.
+alone, since the flow folds both into one figure. It also writes the max
+slew, max capacitance and max fanout violations of each corner and of both
+together, and counts the signal nets that have no wire (unrouted) and those
+whose wire does not join all their pins (open). For the open count each
+net's wire is read from the final database, and its segments, vias and pin
+shapes are joined where they share a point. `syn/pnr/check.sh` then fails a
+unit on a missing report or line, an unrouted or open net, a router DRC
+violation, a slew, capacitance or fanout violation, a corner without a timed
+path, or a negative setup or hold slack at the slow (WC) or the fast (BC)
+corner. The DRC count is the router's own, and one parasitics file serves
+both corners. Neither the ASAP7 libraries nor `constraint.sdc` set a maximum
+fanout, so the fanout count is reported but cannot rise above zero. `make
+pnr` lays out and checks the units of `PNR_UNITS` one after the other,
+carries on after a unit fails, and at the end fails naming the units that
+did.
 
 | Unit | Size | RTL commit | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -317,7 +326,10 @@ file serves both corners.
 
 Cells are counted after routing with the clock tree, buffers and hold cells,
 and without fillers and tap cells (2,636 and 21,827 after synthesis). Every
-signal net of both rows is routed. The RTL of `imd_dma` and `imd_pkg` at
+signal net of both rows is routed. The `imd_dma` layout was checked again
+with the open-net and limit checks: every net joins all its pins, and there
+is no slew or capacitance violation at either corner. The `imd_image_small`
+row was checked before those checks existed. The RTL of `imd_dma` and `imd_pkg` at
 commit 9b607f6 equals this tree's. Its ports are left without placement
 buffers (`DONT_BUFFER_PORTS` in `syn/pnr/config.mk`), because its paths from
 a handshake input straight to an output have 60 to 70 ps between their two
@@ -364,13 +376,10 @@ netlists of `make gls`, and `syn/pnr/imd_segbuf_small.sv` elaborates but
 was not laid out. The report path and the register block were not
 synthesized at that size. No layout of these units was started.
 
-`syn/pnr/check.sh` does not read the slew, capacitance and fanout violation
-counts of the flow's final report, and counts a net as unrouted only when it
-has no wire at all, so a layout with such violations or a partly routed net
-would pass. `make pnr` with several units stops at the first unit whose flow
-fails (`make -k pnr` lays out and checks the others). A slack that
-`syn/pnr/corners.tcl` wrote as -0.0 once passed the check, and slacks are
-now rounded down and any minus sign fails.
+A slack that `syn/pnr/corners.tcl` wrote as -0.0 once passed the check, and
+slacks are now rounded down and any minus sign fails. The open-net check was
+tried on the `imd_dma` layout and on copies of it with a moved cell, a cut
+wire and 1,850 single wire pieces removed, each of which it reported open.
 
 ## Known issues
 
@@ -381,7 +390,7 @@ now rounded down and any minus sign fails.
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
-| layout | `imd_dma` at full size passes `syn/pnr/check.sh` on this tree's RTL, and `imd_image_small` on an earlier RTL of `imd_image`. `imd_sched_small` missed on two attempts (best -10.2 ps of setup at WC after global routing, stopped in detailed routing) and `imd_rulemem_small` on two (best -339.3 ps of setup and -452.6 ps of hold after clock-tree synthesis), both because the layout SDC does not model the clock insertion delay of 421 to 882 ps (see Layout results). The lane does not fit in memory at either configuration, and the completion unit, the flow store, ingress, the segment buffer, the report path and the register block have no layout. No layout of `imd_top` as a whole exists. A reduced wrapper takes the budget of its full-size unit bit by bit, so in a port of structs whose fields move with the configuration (for example `slot_info_o`) a budget lands on another field. `check.sh` does not read the slew, capacitance and fanout violation counts, and takes a net with any wire as routed |
+| layout | `imd_dma` at full size passes `syn/pnr/check.sh` on this tree's RTL, and `imd_image_small` on an earlier RTL of `imd_image`. `imd_sched_small` missed on two attempts (best -10.2 ps of setup at WC after global routing, stopped in detailed routing) and `imd_rulemem_small` on two (best -339.3 ps of setup and -452.6 ps of hold after clock-tree synthesis), both because the layout SDC does not model the clock insertion delay of 421 to 882 ps (see Layout results). The lane does not fit in memory at either configuration, and the completion unit, the flow store, ingress, the segment buffer, the report path and the register block have no layout. No layout of `imd_top` as a whole exists. A reduced wrapper takes the budget of its full-size unit bit by bit, so in a port of structs whose fields move with the configuration (for example `slot_info_o`) a budget lands on another field. No maximum fanout is set, so the fanout check cannot fail, and `imd_image_small` has not been checked for open nets or limit violations |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
 | stale entries at the reset pulse | an entry of a stale piece chosen in the cycle of its tenant's reset pulse is voided in the take register, neither queued nor charged, and its lane drops and counts it. `lanesmoke_small` (`reset_pulse`) and `report_unit` drive a take and an offer standing in the pulse cycle, and `top_tenant_reset_offers` sweeps 40 resets across the cycles in which the tenant's reports are offered (13 of them with an offer of the tenant standing in the pulse cycle) with every record checked against the model. That test sees the offers and takes at the lanes' ports, so it shows the case happens but cannot see the voided take itself. The lane bench's own take does not refuse a held tenant's entries as the report path does, and no case dispatches a new piece during the hold after a reset |
