@@ -124,7 +124,7 @@ column names the set.
 | line and branch coverage of `rtl/` over the runs of `make test`, every cover point of the test plan | 90% | 98.5% and 97.8%, every cover point hit | `make coverage` | CI |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | CI |
 | node reads of one byte, `c` after 64 bytes of `a` on a bitmap image, and the bound of the specification | at most 64 before the output | 64 | `make test-top_byte_reads` | CI |
-| worst setup slack, whole block, unit netlists linked | 0 | +134.7 ps | `make synth` | this tree |
+| worst setup slack, whole block, unit netlists linked | 0 | +162.1 ps | `make synth` | this tree |
 | worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` | an earlier RTL, not measured again |
 
 The isolation runs on the shared 2,000-pattern image load the rule memory to
@@ -187,17 +187,21 @@ response inputs to `m_axi_req_o` and the write ready outputs in the DMA).
 No path that starts or ends at a register inside a unit fails.
 
 `make synth` (its link step) then linked the eleven netlists of this tree's
-RTL, the ten of commit 04c6b02 and the `imd_report` of commit e6d0b47:
-2,949,577 leaf cells, 8 minutes and 13.3 GB. The whole block meets
-2.222 ns with a worst setup slack of +134.7 ps and no failing endpoint. The
-worst path between units has +148.7 ps, from the scheduler's piece RAM to
-the pool registers of the ingress piece admission, and the image unit's
-tenant reset output reaches the credit registers of the report path with
-+169.9 ps. The table below comes from the earlier link of commit 911c87e
-with `SYNTH_PATHS=100000` (2,949,701 leaf cells, the same worst slack and
-+141.4 ps on the tenant reset path), whose RTL differs from this tree's only
-in `imd_report`'s count of a ring response taken in its tenant's reset
-cycle.
+RTL (commit e32bb55): 2,961,632 leaf cells, 13 minutes for the unit timing
+runs and the link together, and 13.4 GB. The whole block meets 2.222 ns with
+a worst setup slack of +162.1 ps and no failing endpoint. The worst path
+between units is the image unit's tenant reset output into the credit
+registers of the report path, with +162.1 ps, followed by the scheduler's
+piece RAM into the pool registers of the ingress piece admission (+181.1 ps)
+and a lane's context phase into the scheduler's lane choice (+188.2 ps). The
+new paths of this tree meet with margin: the completion unit's record
+release into the in-flight counts of ingress with +1,423.0 ps, and the
+image unit's tenant reset into ingress's alias registers with +1,055.6 ps. The
+table below comes from the earlier link of commit 911c87e with
+`SYNTH_PATHS=100000` (2,949,701 leaf cells, a worst slack of +134.7 ps and
++141.4 ps on the tenant reset path), whose RTL differs from this tree's in
+`imd_report`'s count of a ring response taken in its tenant's reset cycle,
+the tenant reset generation guard and the ring hold.
 
 | Path between units | Linked block, commit 911c87e | Linked block of the previous round's RTL |
 | --- | --- | --- |
@@ -256,12 +260,13 @@ the units under a netlist of `imd_top`'s own logic. It runs `top_single` on
 the netlist in Verilator, built without coverage from the cells' Liberty
 functions, and a reset check from X in Icarus. Both pass on this tree's
 RTL. The run is outside CI. The table gives the first full run, on commit
-911c87e, whose RTL differs only in `imd_report`, taken at the lowest
-priority on six cores beside other jobs (load average 13 to 28 on 8 cores),
-with `COVERAGE=0`. `make gls` then ran again on this tree (commit 6a0e3d4)
-on the otherwise idle machine: it mapped `imd_report` again (486,285 cells
-in all), rebuilt both simulations and passed both with the same checks and
-counts, in 11 minutes 33 seconds (1,683 CPU seconds, 8.7 GB at most).
+911c87e, taken at the lowest priority on six cores beside other jobs (load
+average 13 to 28 on 8 cores), with `COVERAGE=0`. `make gls` ran again on
+commit 6a0e3d4 on the otherwise idle machine in 11 minutes 33 seconds
+(1,683 CPU seconds, 8.7 GB at most), and on this tree's RTL (commit e3e55f8)
+with three jobs beside the whole-block link in 29 minutes 42 seconds (8.8 GB
+at most): 486,299 cells, and both runs passed with the same checks and
+counts as in the table.
 
 | Step | Result | Wall time | CPU time | Peak memory |
 | --- | --- | --- | --- | --- |
@@ -385,7 +390,7 @@ wire and 1,850 single wire pieces removed, each of which it reported open.
 
 | Item | Reason |
 | --- | --- |
-| port budgets | three units miss their committed budgets in their own runs of `make synth`, on paths straight from an input port to an output port: `imd_segbuf` -33.7 ps (17 endpoints), `imd_sched` -15.5 ps, `imd_dma` -14.1 ps (3 endpoints). `imd_ingress` missed by 8.5 ps before the generation guard and meets with +4.2 ps on this tree. The linked block, which is the judge, meets with +134.7 ps. Per-edge budgets without outward rounding, or registered ready outputs, would give those paths their share; neither is built. The block's own ports take budgets from the link that are stricter than the block's SDC. 616 port bits with timed paths inside their unit keep the default fifth of the period, each driven by a constant or unused on the other side |
+| port budgets | three units miss their committed budgets in their own runs of `make synth`, on paths straight from an input port to an output port: `imd_segbuf` -33.7 ps (17 endpoints), `imd_sched` -15.5 ps, `imd_dma` -14.1 ps (3 endpoints). `imd_ingress` missed by 8.5 ps before the generation guard and meets with +4.2 ps on this tree. The linked block, which is the judge, meets with +162.1 ps. Per-edge budgets without outward rounding, or registered ready outputs, would give those paths their share; neither is built. The block's own ports take budgets from the link that are stricter than the block's SDC. 616 port bits with timed paths inside their unit keep the default fifth of the period, each driven by a constant or unused on the other side |
 | throughput with one-byte patterns | about 31 one-byte patterns match one byte in eight, which is more reports than the one report per cycle of the report path, so `matcher_throughput` stays near 7.3 reads per cycle with the report path full; the report path is sized to the AXI write bandwidth, and the test with patterns of 2 to 64 bytes meets the target |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets at most one report every two cycles, and beside a tenant on every other lane it gets 94.8% of its weighted share (`report_unit`, `report_unit_full`), not all of it |
 | performance backlogs | the performance tests hold a tenant's next segment on the blocks and piece records the design has returned, credited 8 cycles late; the 8 cycles are a margin, not a bound from the specification, and a shorter margin would show as a refusal that fails the run |
