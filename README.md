@@ -399,7 +399,7 @@ wire and 1,850 single wire pieces removed, each of which it reported open.
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, and the reports taken meanwhile are shared round robin, so the shares are close to the weights but not exact |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the reads of their list lines |
 | stale entries at the reset pulse | an entry of a stale piece chosen in the cycle of its tenant's reset pulse is voided in the take register, neither queued nor charged, and its lane drops and counts it. `lanesmoke_small` (`reset_pulse`) and `report_unit` drive a take and an offer standing in the pulse cycle, and `top_tenant_reset_offers` sweeps 40 resets across the cycles in which the tenant's reports are offered (13 of them with an offer of the tenant standing in the pulse cycle) with every record checked against the model. That test sees the offers and takes at the lanes' ports, so it shows the case happens but cannot see the voided take itself. The lane bench's own take does not refuse a held tenant's entries as the report path does, and no case dispatches a new piece during the hold after a reset |
-| segment straddling a tenant reset on an open flow | a segment whose first beat is taken before a tenant reset and its last after it, on a flow that an earlier segment opened, is refused with `StNotOpen` (its record has `FlagReset`, no report written and none dropped), because the flow store meets its header after the reset has closed the flow. The interface has such a segment count as one of before the reset in every respect, so the model expects status OK with every report dropped. `top_tenant_reset_straddle_flow` fails on it and is listed in `dv/known_failures.txt`. No report is written, and the record carries `FlagReset`. A fix that checks such a header against the flows of its own generation was built and passed the flow-store bench and 23 top-level tests at the reduced configuration, but it was not taken: it grew `imd_flowctx` from 46,452 to 66,315 cells at full size, kept retired generations one sweep pass longer, needed a time window in the interface, and tied the flow store's generation to every reset, so 256 resets of one tenant within one sweep pass would bring back a generation that flow contexts still hold |
+| segment straddling a tenant reset on an open flow | a segment whose first beat is taken before a tenant reset and its last after it, on a flow that an earlier segment opened, is refused with `StNotOpen` (its record has `FlagReset`, no report written and none dropped), because the flow store meets its header after the reset has closed the flow. The interface has such a segment count as one of before the reset in every respect, so the model expects status OK with every report dropped. `top_tenant_reset_straddle_flow` fails on it and is listed in `dv/known_failures.txt`. No report is written, and the record carries `FlagReset`. A fix that checks such a header against the flows of its own generation was built and passed the flow-store bench and 23 top-level tests at the reduced configuration, but it was not taken: it grew `imd_flowctx` from 46,452 to 66,315 cells at full size, kept retired generations one sweep pass longer, needed a time window in the interface, and moved the flow store's generation by one at every reset, where it had waited for the sweep, so by reasoning (not run) 256 resets of one tenant within one sweep pass could bring back a generation that flow contexts still hold |
 | issued bursts across a tenant reset | a ring burst counts as issued before a reset when the report path fires it, before its AW handshake, so a burst of reports of before the reset can raise AWVALID after the reset; the interface gives no bound on that delay in port cycles, and `top_tenant_reset` accepts such a burst only at the old ring's next position |
 | records beside a held tenant | the specification gives no bound on how long a free tenant's records wait beside a tenant held on the same lanes; `top_stall_shared` checks its own bound (twice the slowest record of the same segments sent alone, plus 1,000 cycles) |
 | crossbar bound | the bound of 8 x NumLanes + 3 cycles on the oldest waiting read of a lane is proved (`xbar_grant2` to `xbar_grant4`). For every waiting context the proved bound is (k + 1) x (8 x NumLanes + 7) cycles from its first offer with k older contexts waiting, at 3 and 4 lanes with three contexts a lane (`xbar_ctx3`, `xbar_ctx4`, k-induction at depth 10), looser than the (k + 1) x (8 x NumLanes + 3) argued before; the tighter form was neither proved nor refuted in 3,000 s. The proofs and the assertion `ctx_grant_wait_bounded` see a context only from its first offer, so the wait of a ready context not yet offered (behind an older one on its bank half, or past the four request slots) is not covered, runs that a lane offers out of age order are not checked, twelve contexts are checked only in the rule-memory bench (the only simulation that builds the run monitor), and the effect of the rotating priority lane on the read shares beside an adversary has not been measured separately from the isolation tests |
