@@ -501,12 +501,16 @@ A third run, on commit e6d0b47, on 8 cores beside other jobs, passed in 18
 minutes 23 seconds (6,786 CPU seconds). A fourth run, on commit e3e55f8 with
 this tree's RTL and tests, passed in 23 minutes 16 seconds (7,990 CPU
 seconds) on 8 cores beside two layouts and unit synthesis at the lowest
-priority: lint and elaboration 114 s, `make test` 1,208 s, `make coverage`
-4 s, `make formal` 67 s and the planted faults 1,116 s beside `make test`.
-Its planted-fault stage printed `55 rows, 46 killed, 7 proved equivalent,
-2 waived, 0 known survivors, 0 other`. The 2-core time was not measured
-again on this tree, which adds three top-level tests of about 60 CPU
-seconds in all.
+priority: lint and elaboration 114 s, `make test` 1,208 s, `make coverage` 4
+s, `make formal` 67 s and the planted faults 1,116 s beside `make test`. Its
+planted-fault stage printed `55 rows, 46 killed, 7 proved equivalent, 2
+waived, 0 known survivors, 0 other`. A fifth run, on commit fed5a17 with the
+same RTL and tests, passed in 24 minutes 4 seconds (8,556 CPU seconds) on
+the otherwise idle 8-core machine: lint and elaboration 95 s, `make test`
+1,270 s, `make coverage` 4 s, `make formal` 72 s and the planted faults
+1,127 s beside `make test`, with the same counts. The 2-core time was not
+measured again on this tree, which adds three top-level tests of about 60
+CPU seconds in all.
 
 The 8-core run counted more CPU seconds than the 2-core one for the same
 work. It shared every core with the other jobs, which were held to cores 2
