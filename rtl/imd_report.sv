@@ -125,7 +125,7 @@ module imd_report
   logic [NumT-1:0] held_q;
   logic [NumT-1:0] credit_q;
   logic [NumT-1:0] ring_hold_q;  // reset, tail not written since
-  logic [NumT-1:0] reset_last_q;
+  logic [NumT-1:0] reset_last_q;  // tenant reset pulse of the last cycle
   logic [NumT-1:0] ring_off;
 
   // Every queued report is resolved in its tenant's queue order: written by
@@ -843,20 +843,10 @@ module imd_report
 
   // Offers registered before the lanes saw a reset pulse are refused in the
   // cycle after it by the rebase hold.
-  logic [NumT-1:0] reset_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen_q <= '0;
-    end else begin
-      reset_seen_q <= tenant_reset_i;
-    end
-  end
-
   rebase_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_seen_q & ~rebase_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_last_q & ~rebase_q) == '0);
   no_entry_at_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_entry |-> !reset_seen_q[take_tenant]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_entry |-> !reset_last_q[take_tenant]);
   // A response taken on the bus in its tenant's reset cycle counts as
   // failed when the ring had failed before the reset
   logic [NumT-1:0] ring_err_last_q;
@@ -876,7 +866,7 @@ module imd_report
 
   failed_ring_at_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_done_valid_i && reset_seen_q[done_tenant] && ring_err_last_q[done_tenant]
+    wr_done_valid_i && reset_last_q[done_tenant] && ring_err_last_q[done_tenant]
     && stale_none_last_q[done_tenant] |-> wr_done_seen.err)
   else $error("imd_report: response of tenant %0d in its reset cycle counted apart from its failed ring", done_tenant);
 `endif
