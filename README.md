@@ -92,7 +92,11 @@ order.
 Every figure comes from the make target in its row. Timing is at the slow
 corner, 2.222 ns, data pins only, before placement. The figures of `make
 test` come from a CI run of commit e3e55f8 (`.ci/run` on a clean clone, with
-coverage), whose RTL and tests equal this tree's. The figures of the long set
+coverage), whose RTL and tests equal this tree's except that the
+simulation assertions of `imd_report` kept a second register of the tenant
+reset pulse. A CI run of this tree (commit bb54181) passed in 23 minutes 46
+seconds with the same coverage percentages and planted-fault counts. The
+figures of the long set
 come from runs without coverage on commit 911c87e, whose RTL differs from
 this tree's in how `imd_report` counts a ring response taken in its tenant's
 reset cycle, in the refusal of a tenant reset that would bring back a
