@@ -35,6 +35,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
+# CLOCK AT THE PORTS
+# Insertion delay in ps expected at a unit's flops, the source latency of
+# the virtual clock that times its ports. 400 ps is the tree that the
+# reduced scheduler built on a 40% floorplan (421 ps), the largest unit
+# laid out that had no macro walls across its flops.
+export IMD_CLOCK_LATENCY ?= 400
+
 # PER-UNIT SETTINGS
 # The scheduler's first layout met setup by only 1.8 ps after global routing,
 # which detailed routing does not keep, so its repair aims 40 ps past zero.
@@ -54,9 +61,11 @@ endif
 # -517 ps. Its 16 RAM macros and 3,497 port bits spread the flops over a
 # 350 um die, so the clock tree reached up to 880 ps of insertion delay
 # against the 100 ps minimum input delay. A denser floorplan and the clock
-# pin at the middle of an edge shorten the tree.
+# pin at the middle of an edge shorten the tree. Its ports are timed for a
+# tree of 800 ps, the middle of the 724 to 882 ps that it reached.
 ifeq ($(IMD_TOP),imd_rulemem_small)
 export CORE_UTILIZATION = 65
 export IO_CONSTRAINTS   = $(IMD_ROOT)/syn/pnr/imd_rulemem_small.io.tcl
+export IMD_CLOCK_LATENCY = 800
 endif
 

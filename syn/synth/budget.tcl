@@ -1,10 +1,11 @@
 # Sets the port delays of a budget file of syn/synth/budget/ on the current
-# design. An input bit takes its figure as its maximum input delay and its
-# transition as its input transition, and an output bit the rest of the
-# period as its maximum output delay and its load as its pin load. Bits past
-# the width of a reduced build are skipped, but a port the design lacks
-# stops the run, because its budget file is then out of date.
-proc imd_port_budget {file_name period} {
+# design, against the given clock. An input bit takes its figure as its
+# maximum input delay and its transition as its input transition, and an
+# output bit the rest of the period as its maximum output delay and its load
+# as its pin load. Bits past the width of a reduced build are skipped, but a
+# port the design lacks stops the run, because its budget file is then out
+# of date.
+proc imd_port_budget {file_name period {clock clk}} {
   set budget [open $file_name]
   set count 0
   while {[gets $budget line] >= 0} {
@@ -33,10 +34,10 @@ proc imd_port_budget {file_name period} {
       continue
     }
     if {$direction eq "input"} {
-      set_input_delay -max $arrival -clock clk $ports
+      set_input_delay -max $arrival -clock $clock $ports
       set_input_transition $extra $ports
     } elseif {$direction eq "output"} {
-      set_output_delay -max [expr {$period - $arrival}] -clock clk $ports
+      set_output_delay -max [expr {$period - $arrival}] -clock $clock $ports
       set_load -pin_load $extra $ports
     } else {
       close $budget
