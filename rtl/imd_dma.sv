@@ -50,9 +50,17 @@ module imd_dma
   end
 
   // WRITE ADDRESS
+  // Every channel that passes through the DMA has a skid slot behind its
+  // output register, and the ready it gives is the slot's empty flag. No
+  // ready of the DMA then waits on a ready from the other side in the same
+  // cycle.
   logic                                  aw_valid_q;
   axi_ax_t                               aw_q;
+  logic                                  aw_skid_valid_q;
+  axi_ax_t                               aw_skid_q;
   logic                                  aw_free;
+  logic                                  aw_load;
+  axi_ax_t                               aw_in;
   logic                                  wr_req_fire;
   logic                                  btrack_in_ready;
   logic                                  btrack_out_valid;
@@ -66,24 +74,36 @@ module imd_dma
   logic      [$clog2(AxiMaxWrOut+1)-1:0] wlen_count;
 
   assign aw_free        = !aw_valid_q || m_axi_rsp_i.aw_ready;
-  assign wr_req_ready_o = live_q && aw_free && btrack_in_ready && wlen_in_ready;
+  assign wr_req_ready_o = live_q && !aw_skid_valid_q && btrack_in_ready;
   assign wr_req_fire    = wr_req_valid_i && wr_req_ready_o;
+  assign aw_load        = aw_free && (aw_skid_valid_q || wr_req_fire);
+
+  always_comb begin
+    aw_in       = '0;
+    aw_in.id    = AxiIdRing;
+    aw_in.addr  = wr_req_i.addr;
+    aw_in.len   = {4'd0, wr_req_i.len};
+    aw_in.size  = BeatSize;
+    aw_in.burst = BurstIncr;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_q       <= '0;
+      aw_valid_q      <= 1'b0;
+      aw_q            <= '0;
+      aw_skid_valid_q <= 1'b0;
+      aw_skid_q       <= '0;
     end else if (aw_free) begin
-      aw_valid_q <= wr_req_fire;
-      if (wr_req_fire) begin
-        aw_q.id    <= AxiIdRing;
-        aw_q.addr  <= wr_req_i.addr;
-        aw_q.len   <= {4'd0, wr_req_i.len};
-        aw_q.size  <= BeatSize;
-        aw_q.burst <= BurstIncr;
-        aw_q.cache <= 4'd0;
-        aw_q.prot  <= 3'd0;
+      aw_valid_q      <= aw_load;
+      aw_skid_valid_q <= 1'b0;
+      if (aw_skid_valid_q) begin
+        aw_q <= aw_skid_q;
+      end else if (wr_req_fire) begin
+        aw_q <= aw_in;
       end
+    end else if (wr_req_fire) begin
+      aw_skid_valid_q <= 1'b1;
+      aw_skid_q       <= aw_in;
     end
   end
 
@@ -105,6 +125,9 @@ module imd_dma
       .count_o    (btrack_count)
   );
 
+  // A burst's length enters here as its AW reaches the bus register, so no
+  // W beat is taken before its AW is presented. It never fills ahead of
+  // u_btrack, which holds the same bursts from their acceptance.
   imd_fifo #(
       .data_t(logic [3:0]),
       .Depth (AxiMaxWrOut)
@@ -112,9 +135,9 @@ module imd_dma
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (wr_req_fire),
+      .in_valid_i (aw_load),
       .in_ready_o (wlen_in_ready),
-      .in_data_i  (wr_req_i.len),
+      .in_data_i  (aw_skid_valid_q ? aw_skid_q.len[3:0] : wr_req_i.len),
       .out_valid_o(wlen_out_valid),
       .out_ready_i(wlen_pop),
       .out_data_o (wlen_out),
@@ -122,34 +145,43 @@ module imd_dma
   );
 
   // WRITE DATA
-  // A beat is taken only once its burst has been accepted, so W never runs
-  // ahead of AW on the bus. WLAST comes from the burst length.
+  // WLAST comes from the burst length.
   logic         w_valid_q;
   axi_w_t       w_q;
+  logic         w_skid_valid_q;
+  axi_w_t       w_skid_q;
+  axi_w_t       w_in;
   logic         w_free;
   logic         wr_data_fire;
   logic   [3:0] beat_q;
   logic         beat_last;
 
   assign w_free          = !w_valid_q || m_axi_rsp_i.w_ready;
-  assign wr_data_ready_o = live_q && w_free && wlen_out_valid;
+  assign wr_data_ready_o = live_q && !w_skid_valid_q && wlen_out_valid;
   assign wr_data_fire    = wr_data_valid_i && wr_data_ready_o;
   assign beat_last       = (beat_q == wlen_out);
   assign wlen_pop        = wr_data_fire && beat_last;
+  assign w_in            = '{data: wr_data_i, strb: '1, last: beat_last};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_q       <= '0;
-      beat_q    <= '0;
+      w_valid_q      <= 1'b0;
+      w_q            <= '0;
+      w_skid_valid_q <= 1'b0;
+      w_skid_q       <= '0;
+      beat_q         <= '0;
     end else begin
       if (w_free) begin
-        w_valid_q <= wr_data_fire;
-        if (wr_data_fire) begin
-          w_q.data <= wr_data_i;
-          w_q.strb <= '1;
-          w_q.last <= beat_last;
+        w_valid_q      <= w_skid_valid_q || wr_data_fire;
+        w_skid_valid_q <= 1'b0;
+        if (w_skid_valid_q) begin
+          w_q <= w_skid_q;
+        end else if (wr_data_fire) begin
+          w_q <= w_in;
         end
+      end else if (wr_data_fire) begin
+        w_skid_valid_q <= 1'b1;
+        w_skid_q       <= w_in;
       end
       if (wr_data_fire) begin
         beat_q <= beat_last ? '0 : beat_q + 4'd1;
@@ -196,6 +228,9 @@ module imd_dma
   // READ ADDRESS
   logic                 ar_valid_q;
   axi_ax_t              ar_q;
+  logic                 ar_skid_valid_q;
+  axi_ax_t              ar_skid_q;
+  axi_ax_t              ar_in;
   logic                 ar_free;
   logic                 rd_req_fire;
   logic    [RdOutW-1:0] rd_out_q;
@@ -207,52 +242,83 @@ module imd_dma
 
   assign ar_free        = !ar_valid_q || m_axi_rsp_i.ar_ready;
   assign rd_room        = (32'(rd_out_q) < AxiMaxRdOut);
-  assign rd_req_ready_o = live_q && ar_free && rd_room;
+  assign rd_req_ready_o = live_q && !ar_skid_valid_q && rd_room;
   assign rd_req_fire    = rd_req_valid_i && rd_req_ready_o;
+
+  always_comb begin
+    ar_in       = '0;
+    ar_in.id    = AxiIdImage;
+    ar_in.addr  = rd_req_i.addr;
+    ar_in.len   = {4'd0, rd_req_i.len};
+    ar_in.size  = BeatSize;
+    ar_in.burst = BurstIncr;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q       <= '0;
+      ar_valid_q      <= 1'b0;
+      ar_q            <= '0;
+      ar_skid_valid_q <= 1'b0;
+      ar_skid_q       <= '0;
     end else if (ar_free) begin
-      ar_valid_q <= rd_req_fire;
-      if (rd_req_fire) begin
-        ar_q.id    <= AxiIdImage;
-        ar_q.addr  <= rd_req_i.addr;
-        ar_q.len   <= {4'd0, rd_req_i.len};
-        ar_q.size  <= BeatSize;
-        ar_q.burst <= BurstIncr;
-        ar_q.cache <= 4'd0;
-        ar_q.prot  <= 3'd0;
+      ar_valid_q      <= ar_skid_valid_q || rd_req_fire;
+      ar_skid_valid_q <= 1'b0;
+      if (ar_skid_valid_q) begin
+        ar_q <= ar_skid_q;
+      end else if (rd_req_fire) begin
+        ar_q <= ar_in;
       end
+    end else if (rd_req_fire) begin
+      ar_skid_valid_q <= 1'b1;
+      ar_skid_q       <= ar_in;
     end
   end
 
   // READ DATA
+  // RREADY is the empty flag of the skid slot, so it never waits on the
+  // image unit's ready in the same cycle.
   logic         rd_valid_q;
   dma_rd_data_t rd_q;
+  logic         rd_skid_valid_q;
+  dma_rd_data_t rd_skid_q;
+  dma_rd_data_t rd_in;
+  logic         rd_free;
   logic         r_ready;
+  logic         r_keep;
 
-  assign r_ready = live_q && (!rd_valid_q || rd_data_ready_i);
-  assign r_fire  = m_axi_rsp_i.r_valid && r_ready;
+  assign r_ready = live_q && !rd_skid_valid_q;
+  assign rd_free = !rd_valid_q || rd_data_ready_i;
+  assign r_fire = m_axi_rsp_i.r_valid && r_ready;
   // Beats with no burst on the bus are left over from before a reset
   assign r_image = (m_axi_rsp_i.r.id == AxiIdImage) && (rd_bus_q != '0);
-  assign r_done  = r_fire && r_image && m_axi_rsp_i.r.last;
+  assign r_keep = r_fire && r_image;
+  assign r_done = r_keep && m_axi_rsp_i.r.last;
+  assign rd_in = '{
+          data: m_axi_rsp_i.r.data,
+          last: m_axi_rsp_i.r.last,
+          err: (m_axi_rsp_i.r.resp != RespOkay)
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_q       <= '0;
-      rd_out_q   <= '0;
-      rd_bus_q   <= '0;
+      rd_valid_q      <= 1'b0;
+      rd_q            <= '0;
+      rd_skid_valid_q <= 1'b0;
+      rd_skid_q       <= '0;
+      rd_out_q        <= '0;
+      rd_bus_q        <= '0;
     end else begin
-      if (r_ready) begin
-        rd_valid_q <= r_fire && r_image;
-        if (r_fire && r_image) begin
-          rd_q.data <= m_axi_rsp_i.r.data;
-          rd_q.last <= m_axi_rsp_i.r.last;
-          rd_q.err  <= (m_axi_rsp_i.r.resp != RespOkay);
+      if (rd_free) begin
+        rd_valid_q      <= rd_skid_valid_q || r_keep;
+        rd_skid_valid_q <= 1'b0;
+        if (rd_skid_valid_q) begin
+          rd_q <= rd_skid_q;
+        end else if (r_keep) begin
+          rd_q <= rd_in;
         end
+      end else if (r_keep) begin
+        rd_skid_valid_q <= 1'b1;
+        rd_skid_q       <= rd_in;
       end
       rd_out_q <= rd_out_q + RdOutW'(rd_req_fire) - RdOutW'(r_done);
       rd_bus_q <= rd_bus_q + RdOutW'(ar_valid_q && m_axi_rsp_i.ar_ready) - RdOutW'(r_done);
@@ -263,7 +329,7 @@ module imd_dma
   assign rd_data_o       = rd_q;
 
   logic unused;
-  assign unused = ^{Cfg.NumLanes, btrack_count, wlen_count};
+  assign unused = ^{Cfg.NumLanes, btrack_count, wlen_count, wlen_in_ready};
 
   // BUS
   always_comb begin
@@ -300,6 +366,37 @@ module imd_dma
     rd_valid_q && !rd_data_ready_i |=> rd_valid_q && $stable(
       rd_q
   ));
+  // Skid slots fill only behind a stalled bus register and hold until it moves
+  aw_skid_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_skid_valid_q |-> aw_valid_q);
+  aw_skid_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_skid_valid_q && !m_axi_rsp_i.aw_ready |=> aw_skid_valid_q && $stable(
+      aw_skid_q
+  ));
+  w_skid_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_skid_valid_q |-> w_valid_q);
+  w_skid_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_skid_valid_q && !m_axi_rsp_i.w_ready |=> w_skid_valid_q && $stable(
+      w_skid_q
+  ));
+  ar_skid_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_skid_valid_q |-> ar_valid_q);
+  ar_skid_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_skid_valid_q && !m_axi_rsp_i.ar_ready |=> ar_skid_valid_q && $stable(
+      ar_skid_q
+  ));
+  rd_skid_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_skid_valid_q |-> rd_valid_q);
+  rd_skid_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_skid_valid_q && !rd_data_ready_i |=> rd_skid_valid_q && $stable(
+      rd_skid_q
+  ));
+  wlen_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> wlen_in_ready);
   wr_no_4k_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_req_fire |-> (13'(wr_req_i.addr[11:0]) + ((13'(wr_req_i.len) + 13'd1) << 4)) <= 13'd4096);

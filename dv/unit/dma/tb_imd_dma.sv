@@ -49,13 +49,15 @@ package tb_dma_pkg;
 
   // Write requests and beats from the report path side
   class wr_source;
-    virtual dma_if         vif;
-    burst_t                req_q       [$];  // not yet offered or accepted
-    logic          [128:0] beat_q      [$];  // {last, data}
-    burst_t                sent_q      [$];  // accepted, awaiting their B
-    logic          [128:0] exp_w_q     [$];
-    int unsigned           bursts_made;
-    int unsigned           busy_pct;
+    virtual dma_if vif;
+    burst_t req_q[$];  // not yet offered or accepted
+    logic [128:0] beat_q[$];  // {last, data}
+    burst_t sent_q[$];  // accepted, awaiting their B
+    logic [128:0] exp_w_q[$];
+    int unsigned bursts_made;
+    int unsigned busy_pct;
+    bit full_rate;  // every request and beat offered at once
+    bit single;  // bursts of one beat
 
     function new(virtual dma_if vif);
       this.vif = vif;
@@ -70,7 +72,7 @@ package tb_dma_pkg;
       page     = {$urandom(), $urandom()} & ~64'hFFF;
       b.addr   = page | (64'($urandom_range(255)) << 4);
       room     = 256 - 32'(b.addr[11:4]);
-      b.beats  = $urandom_range(1, (room < 16) ? room : 16);
+      b.beats  = single ? 1 : $urandom_range(1, (room < 16) ? room : 16);
       req_q.push_back(b);
       for (int unsigned i = 0; i < b.beats; i++) begin
         logic [128:0] beat;
@@ -90,13 +92,13 @@ package tb_dma_pkg;
 
     function void drive(bit enable);
       if (enable && req_q.size() < 3 && chance(busy_pct)) make_burst();
-      vif.wr_req_valid = (req_q.size() != 0) && (chance(80) || vif.wr_req_valid);
+      vif.wr_req_valid = (req_q.size() != 0) && (full_rate || chance(80) || vif.wr_req_valid);
       if (req_q.size() != 0) begin
         vif.wr_req.tenant = req_q[0].tenant;
         vif.wr_req.addr   = req_q[0].addr;
         vif.wr_req.len    = 4'(req_q[0].beats - 1);
       end
-      vif.wr_data_valid = (beat_q.size() != 0) && (chance(80) || vif.wr_data_valid);
+      vif.wr_data_valid = (beat_q.size() != 0) && (full_rate || chance(80) || vif.wr_data_valid);
       if (beat_q.size() != 0) begin
         vif.wr_data      = beat_q[0][127:0];
         vif.wr_data_last = beat_q[0][128];
@@ -116,6 +118,7 @@ package tb_dma_pkg;
     logic          [128:0] exp_q         [$];  // {last, data}
     bit                    err_q         [$];  // filled by the slave in bus order
     int unsigned           beats_checked;
+    bit                    full_rate;
 
     function new(virtual dma_if vif);
       this.vif = vif;
@@ -141,7 +144,7 @@ package tb_dma_pkg;
       end
       vif.rd_req_valid = (req_q.size() != 0) && (chance(80) || vif.rd_req_valid);
       if (req_q.size() != 0) vif.rd_req = req_q[0];
-      vif.rd_data_ready = chance(70);
+      vif.rd_data_ready = full_rate || chance(70);
     endfunction
 
     function void sample ();
@@ -198,6 +201,9 @@ package tb_dma_pkg;
     bit r_is_stale;
     int unsigned stale_sent;
     int unsigned stale_delay;  // cycles after release before the late responses
+    bit full_rate;  // every ready high, B and R at once
+    int unsigned w_beats;
+    int unsigned r_refused;  // R beats offered and not taken
 
     function new(virtual dma_if vif, wr_source wsrc, rd_agent rd);
       this.vif  = vif;
@@ -246,18 +252,18 @@ package tb_dma_pkg;
         end
         return;
       end
-      vif.axi_rsp.aw_ready = chance(60);
-      vif.axi_rsp.w_ready  = chance(70);
-      vif.axi_rsp.ar_ready = chance(60);
+      vif.axi_rsp.aw_ready = full_rate || chance(60);
+      vif.axi_rsp.w_ready  = full_rate || chance(70);
+      vif.axi_rsp.ar_ready = full_rate || chance(60);
       foreach (b_wait_q[i]) if (b_wait_q[i] != 0) b_wait_q[i]--;
       b_err_now = chance(err_pct);
-      if (b_wait_q.size() != 0 && b_wait_q[0] == 0 && chance(70)) begin
+      if (b_wait_q.size() != 0 && b_wait_q[0] == 0 && (full_rate || chance(70))) begin
         vif.axi_rsp.b_valid = 1'b1;
         vif.axi_rsp.b.id    = AxiIdRing;
         vif.axi_rsp.b.resp  = b_err_now ? 2'b10 : 2'b00;
       end
       r_err_now = chance(err_pct / 2);
-      if (ar_q.size() != 0 && chance(70)) begin
+      if (ar_q.size() != 0 && (full_rate || chance(70))) begin
         vif.axi_rsp.r_valid = 1'b1;
         vif.axi_rsp.r.id    = AxiIdImage;
         vif.axi_rsp.r.data  = host_word(ar_q[0].addr + 64'(r_beat * 16));
@@ -311,7 +317,7 @@ package tb_dma_pkg;
           end
         end
         aw_count++;
-        if (aw_count <= w_bursts) b_wait_q.push_back($urandom_range(0, 12));
+        if (aw_count <= w_bursts) b_wait_q.push_back(full_rate ? 0 : $urandom_range(0, 12));
         wr_open++;
         if (wr_open > max_wr_open) max_wr_open = wr_open;
         if (wr_open > AxiMaxWrOut) fail("more than AxiMaxWrOut writes awaiting B");
@@ -320,6 +326,7 @@ package tb_dma_pkg;
       // write data
       if (q.w_valid && s.w_ready) begin
         logic [128:0] e;
+        w_beats++;
         if (q.w.strb != '1) fail("WSTRB not all ones");
         if (wsrc.exp_w_q.size() == 0) begin
           fail("unexpected W beat");
@@ -332,7 +339,7 @@ package tb_dma_pkg;
         end
         if (q.w.last) begin
           w_bursts++;
-          if (w_bursts <= aw_count) b_wait_q.push_back($urandom_range(0, 12));
+          if (w_bursts <= aw_count) b_wait_q.push_back(full_rate ? 0 : $urandom_range(0, 12));
         end
       end
 
@@ -361,6 +368,7 @@ package tb_dma_pkg;
       end
 
       // read data
+      if (s.r_valid && !q.r_ready) r_refused++;
       if (s.r_valid && q.r_ready) begin
         rd.err_q.push_back(s.r.resp != 2'b00);
         if (s.r.last) begin
@@ -438,12 +446,29 @@ module tb_imd_dma;
   axi_slave    slv;
   done_checker done;
 
+  function automatic logic [4:0] readies();
+    return {
+      vif.wr_req_ready,
+      vif.wr_data_ready,
+      vif.rd_req_ready,
+      vif.axi_req.b_ready,
+      vif.axi_req.r_ready
+    };
+  endfunction
+
+  // Every ready output comes from a register, so new inputs in mid-cycle
+  // must leave them unchanged.
   task automatic step(bit enable);
+    logic [4:0] ready_before;
     @(negedge clk);
+    ready_before = readies();
     wsrc.drive(enable);
     rd.drive(enable);
     slv.drive();
     #1;
+    if (readies() != ready_before) begin
+      fail($sformatf("ready outputs %b moved to %b with the inputs", ready_before, readies()));
+    end
     if (vif.rst_ni) begin
       wsrc.sample();
       rd.sample();
@@ -504,6 +529,33 @@ module tb_imd_dma;
         wsrc.make_burst();
       end
     end
+
+    // Full rate: the bus and both sides never stall, first with random
+    // burst lengths and then with bursts of one beat each. W must carry a
+    // beat in every cycle, and R must never wait on the DMA.
+    wsrc.full_rate = 1'b1;
+    wsrc.busy_pct  = 100;
+    rd.full_rate   = 1'b1;
+    slv.full_rate  = 1'b1;
+    slv.err_pct    = 0;
+    for (int unsigned single = 0; single < 2; single++) begin
+      int unsigned w_before;
+      int unsigned r_before;
+      wsrc.single = single[0];
+      repeat (100) step(1'b1);
+      w_before = slv.w_beats;
+      r_before = slv.r_refused;
+      repeat (2000) step(1'b1);
+      $display("full rate, %s bursts: %0d W beats in 2000 cycles, %0d R beats refused",
+               single ? "single-beat" : "random", slv.w_beats - w_before, slv.r_refused - r_before);
+      if (slv.w_beats - w_before != 2000) begin
+        fail($sformatf("full rate: %0d W beats in 2000 cycles", slv.w_beats - w_before));
+      end
+      if (slv.r_refused != r_before) fail("full rate: R beat refused");
+    end
+    wsrc.full_rate = 1'b0;
+    rd.full_rate   = 1'b0;
+    slv.full_rate  = 1'b0;
 
     // drain
     repeat (400) step(1'b0);
