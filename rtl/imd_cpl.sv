@@ -196,10 +196,58 @@ module imd_cpl
       .rec_o     (emit_cand_rec)
   );
 
+  // Piece ends and state hand-offs wait in slots of two entries, so their
+  // ready outputs are registered counts and never wait on the op arbitration.
+  logic             pend_slot_valid;
+  piece_end_t       pend_slot;
+  logic             pend_slot_ready;
+  logic             pend_take;
+  logic       [1:0] pend_slot_count;
+  logic             sdone_slot_valid;
+  rec_t             sdone_slot;
+  logic             sdone_slot_ready;
+  logic             sdone_take;
+  logic       [1:0] sdone_slot_count;
+
+  imd_fifo #(
+      .data_t(piece_end_t),
+      .Depth (2)
+  ) u_pend_slot (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (pend_valid_i && pend_ready_o),
+      .in_ready_o (pend_slot_ready),
+      .in_data_i  (pend_i),
+      .out_valid_o(pend_slot_valid),
+      .out_ready_i(pend_take),
+      .out_data_o (pend_slot),
+      .count_o    (pend_slot_count)
+  );
+
+  imd_fifo #(
+      .data_t(rec_t),
+      .Depth (2)
+  ) u_sdone_slot (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sdone_valid_i && sdone_ready_o),
+      .in_ready_o (sdone_slot_ready),
+      .in_data_i  (sdone_rec_i),
+      .out_valid_o(sdone_slot_valid),
+      .out_ready_i(sdone_take),
+      .out_data_o (sdone_slot),
+      .count_o    (sdone_slot_count)
+  );
+
+  assign pend_ready_o  = init_q && pend_slot_ready;
+  assign sdone_ready_o = init_q && sdone_slot_ready;
+
   assign op_req[ReqLoad]  = init_q && load_cand;
   assign op_req[ReqEmit]  = init_q && emit_cand && out_room;
-  assign op_req[ReqPend]  = init_q && pend_valid_i;
-  assign op_req[ReqSdone] = init_q && sdone_valid_i;
+  assign op_req[ReqPend]  = init_q && pend_slot_valid;
+  assign op_req[ReqSdone] = init_q && sdone_slot_valid;
 
   // Record creation has fixed priority so a record always exists before
   // any piece end or state hand-off that names it.
@@ -220,9 +268,9 @@ module imd_cpl
       .valid_o (op_any)
   );
 
-  assign rc_ready_o    = init_q;
-  assign pend_ready_o  = take_other && op_gnt[ReqPend];
-  assign sdone_ready_o = take_other && op_gnt[ReqSdone];
+  assign rc_ready_o = init_q;
+  assign pend_take  = take_other && op_gnt[ReqPend];
+  assign sdone_take = take_other && op_gnt[ReqSdone];
 
   // STAGE 0, table reads
   op_e   p0_op;
@@ -250,12 +298,12 @@ module imd_cpl
         end
         2'(ReqPend): begin
           p0_op     = OpPend;
-          p0_rec    = ridx_t'(pend_i.rec);
-          p0_tenant = tidx_t'(pend_i.tenant);
+          p0_rec    = ridx_t'(pend_slot.rec);
+          p0_tenant = tidx_t'(pend_slot.tenant);
         end
         default: begin
           p0_op     = OpSdone;
-          p0_rec    = ridx_t'(sdone_rec_i);
+          p0_rec    = ridx_t'(sdone_slot);
           p0_tenant = '0;
         end
       endcase
@@ -307,8 +355,8 @@ module imd_cpl
       if (take_rc) begin
         p1_rc_q <= rc_i;
       end
-      if (pend_ready_o) begin
-        p1_pend_q <= pend_i;
+      if (pend_take) begin
+        p1_pend_q <= pend_slot;
       end
     end
   end
@@ -653,7 +701,9 @@ module imd_cpl
   end
 
   logic unused;
-  assign unused = ^{out_ready, p1_rc_q.rec, p1_pend_q.rec, sdone_rec_i};
+  assign unused = ^{
+    out_ready, p1_rc_q.rec, p1_pend_q.rec, sdone_slot, pend_slot_count, sdone_slot_count
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -677,10 +727,17 @@ module imd_cpl
     take_rc |-> !live_q[ridx_t'(rc_i.rec)] && 32'(rc_i.tenant) < NumT && 32'(rc_i.rec) < NumR);
   pend_live_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pend_ready_o |-> live_q[ridx_t'(pend_i.rec)]);
+    pend_take |-> live_q[ridx_t'(pend_slot.rec)]);
   sdone_live_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sdone_ready_o |-> live_q[ridx_t'(sdone_rec_i)]);
+    sdone_take |-> live_q[ridx_t'(sdone_slot)]);
+  // Each slot takes only entries of records that exist
+  pend_slot_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_valid_i && pend_ready_o |-> live_q[ridx_t'(pend_i.rec)]);
+  sdone_slot_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sdone_valid_i && sdone_ready_o |-> live_q[ridx_t'(sdone_rec_i)]);
   pend_tenant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p1_op_q == OpPend |-> word.tenant == p1_pend_q.tenant
@@ -717,7 +774,7 @@ module imd_cpl
                     && head_rec_q[emit_cand_tenant] == emit_cand_rec);
   one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {take_rc, pend_ready_o, sdone_ready_o}
+      {take_rc, pend_take, sdone_take}
   ));
   tdata_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

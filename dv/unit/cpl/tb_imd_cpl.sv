@@ -555,10 +555,19 @@ module tb_imd_cpl;
     end
   endtask
 
+  // Every ready output comes from a register, so new inputs in mid-cycle
+  // must leave them unchanged.
   task automatic step();
+    logic [3:0] ready_before;
+    logic [3:0] ready_after;
     @(negedge clk);
+    ready_before = {rc_ready, pend_ready, sdone_ready, drop_ready};
     drive_inputs();
     #1;
+    ready_after = {rc_ready, pend_ready, sdone_ready, drop_ready};
+    if (ready_after != ready_before) begin
+      fail($sformatf("ready outputs %b moved to %b with the inputs", ready_before, ready_after));
+    end
     if (rst_ni) begin
       sample_outputs();
     end else if (cpl_req.tvalid || rc_ready || pend_ready || sdone_ready || rec_free_valid
