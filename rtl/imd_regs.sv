@@ -303,6 +303,7 @@ module imd_regs
   logic dec_global_q;
   logic [TenantIdxW-1:0] dec_tenant_q;
   logic [7:0] dec_offset_q;
+  logic dec_write_q;
   logic [31:0] rdata_q;
   logic setup_seen_q;
   logic dec_count_low_q;
@@ -318,6 +319,7 @@ module imd_regs
       dec_global_q <= 1'b0;
       dec_tenant_q <= '0;
       dec_offset_q <= '0;
+      dec_write_q  <= 1'b0;
       rdata_q      <= '0;
       setup_seen_q    <= 1'b0;
       dec_count_low_q <= 1'b0;
@@ -329,6 +331,7 @@ module imd_regs
         dec_global_q <= sel_global;
         dec_tenant_q <= tenant_idx;
         dec_offset_q <= sel_global ? apb.paddr[7:0] : {1'b0, offset};
+        dec_write_q  <= apb.pwrite;
         rdata_q      <= apb.pwrite ? '0 : rdata;
       end
     end
@@ -337,13 +340,15 @@ module imd_regs
   // A command write while the previous command runs is refused. Busy can
   // only fall between setup and access, so it is checked in the access phase.
   assign access_err = dec_err_q || (dec_global_q && (dec_offset_q == RegCmd[7:0]) &&
-                                    apb.pwrite && busy_q);
+                                    dec_write_q && busy_q);
   assign wr_en = access && apb.pwrite && !access_err;
   assign wdata = apb.pwdata;
 
+  // PSLVERR comes from registers alone. With PREADY high the access phase is
+  // the cycle after setup, so no APB input reaches it in the same cycle.
   assign s_apb_rsp_o.pready = ready_q;
   assign s_apb_rsp_o.prdata = dec_count_low_q ? count_rd_data[31:0] : rdata_q;
-  assign s_apb_rsp_o.pslverr = access && access_err;
+  assign s_apb_rsp_o.pslverr = setup_seen_q && ready_q && access_err;
 
   logic gwr;
   logic [31:0] old_word;
@@ -607,6 +612,8 @@ module imd_regs
 `ifndef SYNTHESIS
   access_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> setup_seen_q);
+  pslverr_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_apb_rsp_o.pslverr |-> access);
   apb_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> access && $stable(
       apb.paddr
