@@ -566,11 +566,18 @@ Front end
 - A few paths still run from an input of ingress to one of its outputs, and
   none of them returns to the unit it came from within the cycle:
 
-  - The hold (``bridge_ask_next``) reaches TREADY through one gate.
+  - The hold (``bridge_ask_next``) reaches TREADY through one gate. Taking
+    it from a flop of ingress would need the flow store to know one cycle
+    earlier that a header asks for a bridge record.
   - The count port's ready reaches ``hdr_valid`` in the cycle the last block
-    count is taken, because the header leaves with that count.
+    count is taken, because the header leaves with that count. A header sent
+    a cycle later would make a one-block segment take four cycles, which
+    leaves 64-byte segments no margin for a count update lost to a lane
+    release.
   - The beat checks reach ``alloc_take`` from the tenant configuration, the
-    stop bits and the free list's ``alloc_valid``. This is the worst path of
+    stop bits and the free list's ``alloc_valid``. A block taken ahead into
+    a register of ingress would be charged to no tenant while it waits, so
+    the take stays in the cycle of the beat. This is the worst path of
     ingress alone under the flat port budget of the unit runs (``make
     synth``, +82.0 ps).
 - Ingress takes one extra reference on block 0 of every segment of 64 bytes
@@ -895,10 +902,25 @@ the choice among lanes and back into a lane.
   earlier.
 - The DMA keeps at most eight ring bursts and four image reads outstanding,
   and ignores any response for which it has nothing outstanding.
+- Each channel through the DMA (AW, W, AR and R) has an output register and
+  a skid slot behind it. The DMA's ready on that channel is the slot's empty
+  flag, so no ready of the DMA and no signal of its bus depends on an input
+  in the same cycle. The slot fills only when the output register is held,
+  so W still carries one beat per cycle and AW one burst per cycle while the
+  bus takes them.
+- A ring burst's length enters the W length queue when its AW reaches the
+  output register, not when the report path hands it over. A burst may wait
+  in the AW slot while the W beats of the burst before it leave, and its own
+  beats are taken only once its AW is on the bus.
 - The completion unit keeps each tenant's records as a linked list in arrival
   order, so only the head of each tenant is examined. Record creation, piece
   ends, state hand-offs, head loads and emissions share one read of the
   record table per cycle, and creation goes first.
+- Piece ends and state hand-offs wait in slots of two entries before they
+  compete for the table read, so their ready outputs are registered counts
+  and do not follow the arbitration. Each slot adds one cycle to its
+  message, and a record's creation still comes first, because it is taken
+  at once and its pieces end much later.
 - The next head to load and the next head to emit are each chosen round
   robin over the tenants one cycle ahead and held in a register until the
   table read takes them, so that search stays off the table address. A held
@@ -911,7 +933,10 @@ the choice among lanes and back into a lane.
   outcome in a flop until beat 1 is taken, so the record stays stable while
   TREADY is low. On a mismatch the record leaves with ``FlagReset``, head 0
   and ``FlagRingErr`` clear. The compare is a 64-way select of eight bits
-  between the FIFO and the port, within the port's budget.
+  between the FIFO and the port, within the port's budget. It is the one path
+  from an input of the completion unit to an output, and it starts at the
+  generation flops of ingress. It stays in the cycle of presentation,
+  because the interface decides ``FlagReset`` by that cycle.
 - A record of before a reset needs nothing else in the completion unit. Its
   reports that the lanes meet after the reset arrive as drops in its piece
   ends and the queued ones through the drop table. A snapshot taken before

@@ -193,7 +193,9 @@ are 64 bits.
 
 Bursts never cross a 4 KiB boundary. WSTRB is all ones. AxCACHE and AxPROT are
 zero. The W beats of a burst follow the order of the AW requests and never
-precede their own AW. Responses are taken in order per ID, and
+precede their own AW. Every valid, ready and payload signal of the master is
+driven from a register, so no bus input reaches a bus output in the same
+cycle. Responses are taken in order per ID, and
 the slave may interleave B and R freely because each channel uses one ID. A
 response with RESP other than OKAY is an error (see Errors).
 
@@ -213,7 +215,8 @@ phase. PSTRB selects the bytes a write changes. PSLVERR is raised, and a
 write has no effect, for an address that is not word aligned or lies outside
 the register map, a per-tenant register of a tenant at or above
 ``NumTenants``, a write to a read-only register, a write of a ring size below
-4, and a write to ``RegCmd`` while a command is busy. Reads of write-only
+4, and a write to ``RegCmd`` while a command is busy. PSLVERR is driven from
+registers and is high only in the access phase. Reads of write-only
 registers return zero.
 
 Segments and refusals
