@@ -1251,16 +1251,83 @@ segment's piece count, whichever piece that was.
 Records across a tenant reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A tenant reset takes effect at the end of one clock cycle, the third before
-the first cycle in which ``irq_o`` is high for the end of the command (with
-``RegIrqEnable`` bit 0 set and the cause clear). Ingress numbers a segment in
-the cycle after its first beat is taken, so a segment whose first beat is
-taken before that cycle is a segment of before the reset and keeps its
-sequence number. One whose first beat is taken in that cycle or later is a
-segment of after the reset, and its numbers start at 0. Ingress takes the
-tenant's generation together with the sequence number, and every piece of the
-segment, its bridge piece and its record carry that value. A segment whose
-beats straddle the reset is therefore of before the reset in every respect.
+A tenant reset takes effect at the end of one clock cycle. With cycle A the
+access phase (PSEL, PENABLE and PREADY high) of the APB write of the command
+to ``RegCmd``, that is cycle A + 3, the third before the first cycle in which
+``irq_o`` is high for the end of the command (with ``RegIrqEnable`` bit 0 set
+and the cause clear). Ingress numbers a segment in the cycle after its first
+beat is taken, so a segment whose first beat is taken in cycle A + 2 or
+earlier is a segment of before the reset and keeps its sequence number. One
+whose first beat is taken in cycle A + 3 or later is a segment of after the
+reset, and its numbers start at 0. Ingress takes the tenant's generation
+together with the sequence number, and every piece of the segment, its bridge
+piece and its record carry that value.
+
+The flow store meets a segment only once its last beat has been taken, when it
+takes the segment's header, and judges it against its flow as the flow stands
+in that cycle. A header taken in cycle A + 2 or earlier finds the flows of
+before the reset. A header taken in cycle A + 3 or later finds every flow of
+the tenant closed, also for a segment of before the reset, because the flow
+store keeps one generation per tenant and cannot tell a flow that the reset
+has closed from one that was never open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First beat taken
+     - Header taken
+     - ``open``
+     - Outcome
+   * - by cycle A + 2
+     - by cycle A + 2
+     - either
+     - judged as without the reset, the record follows the rules below
+   * - by cycle A + 2
+     - from cycle A + 3
+     - no
+     - refused with ``StNotOpen``, the record carries ``FlagReset``, no report of the segment is written or dropped (both counts 0, head 0), and the flow stays closed
+   * - by cycle A + 2
+     - from cycle A + 3
+     - yes
+     - accepted and scanned from the root, the record carries ``FlagReset`` and counts every report as dropped, and the flow is open after the reset
+   * - from cycle A + 3
+     - from cycle A + 3
+     - either
+     - a segment of after the reset, without ``FlagReset``, judged against the flows of after the reset, which are closed unless a segment has opened them since
+
+A segment of before the reset that opens its flow and is judged before the
+reset has its flow closed by the reset like any other.
+
+Headers are taken only in frame cycles, the cycles whose number is 3 modulo 4
+when the first cycle that ends with a rising edge of ``clk_i`` at which
+``rst_ni`` is high is cycle 0. While no other segment is in ingress or in the
+lanes (the records of all earlier segments have left), the header of a segment
+of b buffer blocks (b = ceil(len / 64)) whose last beat (TLAST) is taken in
+cycle T reaches the flow store in cycle T + 3 + b. It is taken in the first
+frame cycle from then on, or a frame later when that frame cycle is one of
+A + 4 to A + 6. The flow is therefore judged as before the reset exactly when
+a frame cycle lies in cycles T + 3 + b to A + 2.
+
+With F the last frame cycle at or before A + 2, a last beat taken in cycle
+F - 3 - b or earlier is judged before the reset, and one taken in cycle
+F - 2 - b or later after it. Whatever the frame, a last beat taken by cycle
+A - b - 4 is judged before the reset and one taken in cycle A - b or later
+after it. For a 1,500-byte segment (b = 24) these are cycles A - 28 and
+A - 24.
+
+Segments ahead of it in ingress and block releases by the lanes delay the
+header, and then a segment whose last beat came earlier can be judged after
+the reset too. Where that timing is not known, a record with ``FlagReset`` of
+a segment without ``open`` can show either outcome, and the flow is closed
+after the reset either way. For a segment with ``open``, whether its flow is
+open after the reset then shows only in the outcome of the flow's next
+segment.
+
+The flow store holds a reset back while the tenant's next generation number
+could still be held by a context (see Commands), that is once 255 resets of
+the tenant have taken effect since the start of the last complete pass of its
+background sweep. A header taken in cycle A + 3 is then still judged as before
+the reset, and no other header is taken until the reset applies.
 
 The record of a segment of before the reset carries ``FlagReset`` when its
 beat 0 is first presented (TVALID high) in a cycle after the one in which the
@@ -1765,14 +1832,16 @@ run to their end, and the flow store's background sweep unpins every idle flow
 pinned to the slot, so the slot becomes free after its last segment retires
 and one sweep pass, without waiting for traffic on its flows.
 
-A tenant reset does not wait for the tenant's segments in flight. Their
-pieces run to their end, scan as before and read the same node count. Every
-report of theirs that is not in a ring burst issued before the reset is
-dropped and counted in its record: the queued ones in bulk (see Errors) and
-the others in the lanes, including those a lane has found and not yet handed
-to the report path. Their records leave with ``FlagReset`` (see Records
-across a tenant reset). The ring receives no report of these segments at a
-position of after the reset.
+A tenant reset does not wait for the tenant's segments in flight. The pieces
+of those whose header the flow store took before the reset run to their end,
+scan as before and read the same node count. A segment whose header comes
+later finds the tenant's flows closed (see Records across a tenant reset).
+Every report of a segment of before the reset that is not in a ring burst
+issued before the reset is dropped and counted in its record: the queued ones
+in bulk (see Errors) and the others in the lanes, including those a lane has
+found and not yet handed to the report path. Their records leave with
+``FlagReset`` (see Records across a tenant reset). The ring receives no report
+of these segments at a position of after the reset.
 
 The reset leaves ``RegTRingTail`` as it is, like every register, but the
 tenant has no ring credit from the cycle in which the reset takes effect until
