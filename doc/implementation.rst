@@ -1,0 +1,259 @@
+Synthesis and gate-level simulation
+===================================
+
+We synthesize the block for ASAP7 with the stock OpenROAD flow
+(OpenROAD-flow-scripts in ``$FLOW_HOME``) and time it with OpenSTA at the slow
+corner before placement, at the 2.222 ns clock. The whole ``imd_top`` had not
+reached technology mapping after 27 minutes at 9 GB, so every unit is
+synthesized alone and the unit netlists are then linked under a netlist of
+``imd_top`` and timed as one design. The linked run decides the block's
+timing, and ``make synth`` fails on a negative slack there.
+
+Unit synthesis
+--------------
+
+``make synth`` runs the flow once for every unit in ``SYNTH_UNITS`` with the
+settings of ``syn/synth/config.mk``:
+
+- The RTL is read through slang with ``IMD_FAKERAM`` defined, so every RAM
+  wrapper over 4,096 bits becomes one of the platform's fakeram or
+  fakeregfile macros.
+- The crossbar response slots and the segment read slots stay in flops up to
+  8,192 bits (``SYNTH_MEMORY_MAX_BITS``), because they are register files of
+  16 entries that every lane reads at once.
+- ``imd_rulemem`` is mapped with ABC's area script, because the speed script
+  had not mapped its crossbar after 45 minutes. Its timing is pessimistic,
+  never optimistic.
+- Only data pins are timed, because the reset is not buffered before
+  placement. The block's own ports take a fifth of the period (444 ps)
+  outside the block on both sides, and every port between units takes the
+  unit's budget (see Port budgets).
+
+A unit netlist depends only on the unit's own sources and ``imd_pkg``
+(``syn/synth/sources.sh``), the flow settings and the clock. It is kept while
+they stay byte for byte the same. The port delays do not reach the netlist,
+so a new budget retimes a unit without synthesizing it again.
+``syn/synth/summary.sh`` prints each unit's cells, area, macros, worst and
+total negative slack and failing paths, and fails on a missing report or
+line.
+
+Linked block
+------------
+
+The netlist of ``imd_top`` holds its glue logic, mapped by ABC, and one cell
+for each unit instance. OpenSTA links the unit netlists under it without
+flattening, and the lane netlist serves all 16 lanes. Before the link, the
+port list of every unit as ``imd_top`` connects it is compared bit by bit
+with the port list of the unit's netlist, and a difference stops the run.
+
+The link times every path of the block. To report the paths between units
+apart, the block's input ports are then set false, so that every timed path
+through a unit input pin starts in a unit. ``syn/synth/top_summary.sh``
+summarizes ``build/synth/imd_top/timing.rpt``: the failing paths, and the
+paths between units grouped by endpoint and by the chain of units they
+cross (``SYNTH_PATHS`` groups of each, 40 by default).
+
+``make synth-core`` is a smaller check of the scan loop. It maps the rule
+memory with both crossbars and lane 0 (``syn/core/imd_core_syn.sv``) with
+yosys and ABC and times it with OpenSTA at the slow corner.
+``CORE_TOP=imd_rulemem`` times the rule memory alone.
+
+Port budgets
+------------
+
+A unit run sees ideal input edges and drives no load, so it needs a delay at
+every port that stands for the rest of the block. ``make synth-budget``
+writes these budgets from the linked run into ``syn/synth/budget/``, one
+file per unit:
+
+- Every unit port bit gets its latest arrival in the link plus half the worst
+  slack through it, a negative slack counting as zero. An input bit is
+  measured at its loads inside the unit and an output bit at its driver.
+- A unit of several instances (the lanes) takes the latest input figure and
+  the earliest output figure of its instances.
+- Inputs are rounded up and outputs down to 10 ps.
+- An input bit also carries the worst transition at its loads, and an output
+  bit the pin capacitance that it drives outside the unit.
+- Bits without a timed arrival (clock, reset, constants, and wires straight
+  through) are left out and keep the defaults of the unit SDC.
+
+The rule composes. The slack of a driver is at most that of any path through
+it, so a driver that meets its output budget reaches every load no later
+than the load's input budget. A unit that meets its budgets in its own run
+then meets in the block, as long as the glue of ``imd_top`` is unchanged.
+The linked run stays the judge, because the wires and buffers that placement
+adds are not in the budgets.
+
+The rule leaves no margin for a path that runs through a unit from an input
+port to an output port and is the worst path through both. Half of its slack
+goes to each port, so in the unit's own run it meets at best with zero
+slack. Three effects then make it fail by a few tens of ps while the linked
+block meets:
+
+- the outward rounding to 10 ps, up to 20 ps against the path
+- one figure per port bit for the rising and the falling edge
+- the worst transition at the input, applied to every load
+
+Every failing path against the budgets in the unit runs is of this kind,
+mostly the ready of a handshake that crosses several units in one cycle
+(``sgo_i`` to ``sgo_ready_o`` in the scheduler, ``fetch_req_i`` to
+``fetch_ready_o`` in the segment buffer, and the block's AXI ready and
+response inputs to ``m_axi_req_o`` and the write ready outputs in the DMA).
+No path that starts or ends at a register inside a unit fails. Per-edge
+budgets without outward rounding, or registered ready outputs, would give
+those paths their share. Neither is built.
+
+A unit port wired to a port of the block is budgeted from the link as well,
+which is stricter than the fifth of the period that the block's SDC gives
+the block's ports. A
+reduced wrapper (``syn/pnr/imd_<unit>_small.sv``) takes the budget of its
+full-size unit bit by bit and skips the bits past its widths, so in a struct
+port whose fields move with the configuration (``slot_info_o``, for example)
+a budget can land on another field.
+
+The committed budget files were written from the link of commit 911c87e, as
+their first line says. The unit runs of ``make synth`` and the layout SDC
+read a unit's file where one exists.
+
+Synthesis results
+-----------------
+
+The linked block was timed on commit e32bb55. Its synthesized RTL equals
+this tree's, which differs only in simulation assertions of ``imd_report``
+that synthesis does not read. The unit timing runs and the link took 13
+minutes together and 13.4 GB of memory at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - leaf cells of the linked block
+     - 2,961,632
+   * - worst setup slack, whole block
+     - +162.1 ps, no failing endpoint
+   * - worst path between units
+     - tenant reset output of the image unit to the credit registers of the report path, +162.1 ps
+   * - next paths between units
+     - piece RAM of the scheduler to the pool registers of the ingress piece admission (+181.1 ps), context phase of a lane to the scheduler's lane choice (+188.2 ps)
+
+The unit rows come from the unit runs of ``make synth`` on commit e3e55f8
+against the committed budgets. Their synthesized RTL also equals this
+tree's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2, with macros)
+     - Worst slack against the budgets
+   * - ``imd_sched``
+     - 104,183
+     - 32,671
+     - -15.5 ps (1 endpoint)
+   * - ``imd_cpl``
+     - 36,363
+     - 16,123
+     - +54.1 ps
+   * - ``imd_ingress``
+     - 78,152
+     - 12,945
+     - +4.2 ps
+   * - ``imd_report``
+     - 155,381
+     - 28,180
+     - +35.6 ps
+   * - ``imd_flowctx``
+     - 46,452
+     - 88,544
+     - +294.4 ps
+   * - ``imd_lane`` (one of 16)
+     - 109,549
+     - 15,766
+     - +87.9 ps
+   * - ``imd_regs`` with the counters
+     - 281,425
+     - 42,479
+     - +109.9 ps
+   * - ``imd_segbuf``
+     - 86,702
+     - 36,453
+     - -33.7 ps (17 endpoints)
+   * - ``imd_dma``
+     - 2,636
+     - 376
+     - -14.1 ps (3 endpoints)
+   * - ``imd_rulemem``
+     - 302,255
+     - 214,737
+     - +405.6 ps
+   * - ``imd_image``
+     - 115,296
+     - 14,849
+     - +69.1 ps
+
+``make synth-core`` last gave a worst setup slack of +359.1 ps, on an RTL
+no later than commit 5bcb15f, before the lanes' requests reached the
+crossbar from a register. It has not been run on this tree.
+
+Gate-level simulation
+---------------------
+
+``make gls`` checks the synthesized netlist of the reduced configuration
+(``ImdCfgSmall``). The flattened reduced ``imd_top`` ran out of memory, so
+the netlist is built unit by unit as in ``make synth``:
+
+- Each unit of the reduced ``imd_top`` is mapped to ASAP7 cells alone
+  (``syn/gls/unit.tcl``). Undefined constants are tied low, as in the
+  synthesis flow, and no unmapped cell or undriven net may remain.
+- Every RAM wrapper stays a black box and is simulated by its own RTL over
+  the macro models of ``dv/macros/``.
+- The unit netlists are joined under a netlist of ``imd_top``'s own logic
+  (``make gls-netlist``). A port whose width differs between ``imd_top`` and
+  a unit netlist stops the link.
+
+Two checks run on the netlist:
+
+- ``gls_single`` runs the top-level test ``top_single`` in Verilator, with
+  every cell replaced by its Liberty function, because the netlist of cell
+  instances took 10.8 GB and had not built after 26 minutes. The rule-memory
+  region check is bound to the netlist's ports.
+- ``gls_reset`` starts the netlist from X in Icarus on the platform's cell
+  models. Every input is X for two cycles, then offers a transfer through
+  the eight cycles of reset. Every control output must be known and no port
+  may accept in reset. At release a segment beat, a B beat, an R beat and an
+  APB access are offered, and each must be served.
+
+Both builds run without coverage on ``GLS_JOBS`` cores (2), and start only
+once ``GLS_MEMORY_MB`` (8,000) of memory is free. Each run is limited to
+``GLS_RUN_LIMIT`` (3,600) CPU seconds and four times as many wall-clock
+seconds. A copy of the netlist with the register block's PREADY tied high
+failed the reset check at each of the eight reset cycles, so the check sees
+a port that accepts in reset.
+
+The results below come from commit e3e55f8, whose synthesized RTL and
+testbench for these checks equal this tree's. The run took 29 minutes 42
+seconds on the shared machine and 8.8 GB of memory at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - netlist of the reduced ``imd_top``
+     - 486,299 cells, 14 unit instances, RAM wrappers kept
+   * - ``gls_reset``
+     - pass, 1,691 checks, 0 errors
+   * - ``gls_single``
+     - pass, 13 records, 413 ring entries, 1,595 rule-memory grants checked
+
+The segment beat offered at release is taken at the 1,026th rising edge,
+when the initialization sweeps end, as the interface specifies. The B and R
+beats are taken at the second rising edge after release, because
+``imd_dma`` holds its ready outputs low until the first edge, and the first
+APB access is served in its access phase.
+
+The gate-level checks cover the block reset only. Tenant resets are not
+run on the netlist, the scheduler's context monitor is not bound to it, and
+the full-size configuration has not been simulated at gate level.
