@@ -52,9 +52,10 @@ Parallelism and memory
 ----------------------
 
 The run takes one job per core, at most one per GB of available memory and
-never fewer than two. ``make test`` gets all of them, with half for the
-top-level runs (``TOP_JOBS``), and the planted faults run at ``nice`` 10 on
-half of them. A machine with less than 4 GB of memory fails at the start,
+never fewer than two. ``make test`` runs that many jobs at once. A unit
+bench compiles on two cores, and a top-level testbench on half of the jobs
+(``TOP_JOBS``), because the first runs wait on it. The planted faults run
+at ``nice`` 10, half as many rows at once as there are jobs. A machine with less than 4 GB of memory fails at the start,
 because it cannot hold the Verilator run of the full-size testbench.
 
 Every Verilator and compiler run is started through ``.ci/memgate``, which
@@ -74,18 +75,17 @@ once ``make test`` has written a passing unmutated run of its test and left
 its compiled objects in the cache. A fault whose test ``make test`` has not
 run by its end runs that test itself, so no wait can fail the stage.
 
-A test's time limit counts CPU seconds (900 by default, ``RUN_LIMIT``
-replaces it), with a wall-clock limit of four times as much, so that a loaded
-machine does not end a run that is still working.
+A test's time limit counts CPU seconds (set per test, ``RUN_LIMIT``
+replaces every limit), with a wall-clock limit of four times as much, so
+that a loaded machine does not end a run that is still working.
 
 Result
 ------
 
-``.ci/run`` on a clean clone of commit bb54181, whose RTL and tests are this
-tree's, passed in 23 minutes 46 seconds on the 8-core machine. The stage
-times below come from a run of commit fed5a17 on the otherwise idle 8-core
-machine, which passed in 24 minutes 4 seconds (8,556 CPU seconds) with the
-same coverage and planted-fault results. The planted-fault stage runs beside
+``.ci/run`` on commit bb54181, whose RTL and tests are this tree's, passed
+in 23 minutes 46 seconds. The stage times below come from a run of commit
+fed5a17 on the otherwise idle 8-core machine, which passed in 24 minutes
+4 seconds (8,556 CPU seconds) with the same planted-fault counts. The planted-fault stage runs beside
 ``make test``, and its time counts from the start of ``make test``.
 
 .. list-table::
