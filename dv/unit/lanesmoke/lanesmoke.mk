@@ -8,3 +8,6 @@ FAST_BENCHES += tb_lanesmoke
 $(eval $(call vtest,lanesmoke_small,tb_lanesmoke,$(LANESMOKE_SRC),+define+IMD_SMALL,1,+test=all))
 $(eval $(call vtest,lanesmoke_full,tb_lanesmoke,$(LANESMOKE_SRC),,7,+test=all))
 $(eval $(call vtest,lanesmoke_full_fast,tb_lanesmoke,$(LANESMOKE_SRC),,3,+test=all +fast))
+
+# Four contexts, as in the lane's layout wrapper
+$(eval $(call vtest,lanesmoke_ctx4,tb_lanesmoke,$(LANESMOKE_SRC),+define+IMD_SMALL -GLaneCtx=4,2,+test=all))

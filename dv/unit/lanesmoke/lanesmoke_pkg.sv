@@ -1,6 +1,14 @@
 package lanesmoke_pkg;
   import imd_pkg::*;
 
+  // Configuration with another context count per lane
+  function automatic imd_cfg_t with_contexts(imd_cfg_t base, int unsigned contexts);
+    imd_cfg_t cfg;
+    cfg        = base;
+    cfg.NumCtx = contexts;
+    return cfg;
+  endfunction
+
   typedef byte unsigned bytes_t[$];
 
   typedef struct {

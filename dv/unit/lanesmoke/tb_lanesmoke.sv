@@ -1,8 +1,11 @@
-module tb_lanesmoke;
+module tb_lanesmoke
   import imd_pkg::*;
   import lanesmoke_pkg::*;
+#(
+    parameter int unsigned LaneCtx = ImdCfg.NumCtx  // contexts per lane
+);
 
-  localparam imd_cfg_t Cfg = ImdCfg;
+  localparam imd_cfg_t Cfg = with_contexts(ImdCfg, LaneCtx);
   localparam int unsigned NumCtx = Cfg.NumCtx;
   localparam int unsigned HalfW = $clog2(Cfg.NumBanks) + 1;
   localparam int unsigned TenIdxW = clog2_min1(Cfg.NumTenants);
@@ -888,18 +891,21 @@ module tb_lanesmoke;
       fail("malformed: pulse for a stopped tenant");
   endtask
 
-  // Tenant 1 held in stall mode for a while, tenant 3 keeps reporting
+  // Tenant 1 held in stall mode for a while, tenant 3 keeps reporting.
+  // Tenant 1 takes at most half the contexts, because a held tenant keeps
+  // its own and tenant 3 needs some left.
   task automatic t_stall();
     image_builder image = new();
     int first_job = jobs.size();
     int held_from;
     int count1;
     int count3;
+    int held_pieces = (NumCtx >= 8) ? 4 : NumCtx / 2;
     image.add_str("ab", 1);
     image.add_str("ba", 2);
     image.add_str("a", 3);
     image.build(mem, 1500);
-    for (int i = 0; i < 4; i++) add_whole(image, 1, random_text(400, "ab"), 1500, 0);
+    for (int i = 0; i < held_pieces; i++) add_whole(image, 1, random_text(400, "ab"), 1500, 0);
     for (int i = 0; i < 4; i++) add_whole(image, 3, random_text(400, "ab"), 1500, 0);
     fork
       run_jobs(first_job, 200000);
@@ -977,8 +983,10 @@ module tb_lanesmoke;
     run_jobs(first_job, 200000);
     check_jobs(first_job);
 
+    // Every piece of the reset must be running when it comes, because a
+    // piece of held tenant 6 dispatched after it is not stale and stalls.
     second_job = jobs.size();
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < ((NumCtx >= 9) ? 3 : NumCtx / 3); i++) begin
       add_whole(image, 6, random_text(400, "ab"), 1700, 0, 0);
       jobs[jobs.size()-1].reset_mid = 1;
       add_whole(image, 7, random_text(400, "ab"), 1700, 0, 1);

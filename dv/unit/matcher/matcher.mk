@@ -37,6 +37,12 @@ $(eval $(call vtest,matcher_badkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),1
 $(eval $(call vtest,matcher_badrange,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),18,+mode=badrange +segments=120 +paths=0))
 $(eval $(call vtest,matcher_throughput_short,tb_matcher,$(MATCHER_SRC),,28,+mode=throughput +window=20000 +paths=0 +min_len=2 +max_len=4))
 
+# Four contexts per lane, as in the lane's layout wrapper
+MATCHER_CTX4 := $(MATCHER_SMALL) -GLaneCtx=4
+$(eval $(call vtest,matcher_path_random_ctx4,tb_matcher,$(MATCHER_SRC),$(MATCHER_CTX4),41,+mode=random +segments=300))
+$(eval $(call vtest,matcher_random_ctx4,tb_matcher,$(MATCHER_SRC),$(MATCHER_CTX4),42,+mode=random +segments=300 +paths=0))
+$(eval $(call vtest,matcher_depth63_ctx4,tb_matcher,$(MATCHER_SRC),$(MATCHER_CTX4),43,+mode=depth63 +segments=120))
+
 $(eval $(call vtest,image_budget,tb_image_budget,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_budget.sv $(MATCHER_C),,20,))
 $(eval $(call vtest,image_walk,tb_image_walk,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_walk.sv $(MATCHER_C),,33,))
 $(eval $(call vtest,image_limits,tb_image_limits,rtl/imd_pkg.sv dv/model/imd_dpi_pkg.sv dv/unit/matcher/tb_image_limits.sv $(MATCHER_C),,34,))

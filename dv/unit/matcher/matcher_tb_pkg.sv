@@ -2,6 +2,14 @@ package matcher_tb_pkg;
   import imd_pkg::*;
   import imd_dpi_pkg::*;
 
+  // Configuration with another context count per lane
+  function automatic imd_cfg_t with_contexts(imd_cfg_t base, int unsigned contexts);
+    imd_cfg_t cfg;
+    cfg        = base;
+    cfg.NumCtx = contexts;
+    return cfg;
+  endfunction
+
   // ERROR LOG
   class error_log;
     int errors;

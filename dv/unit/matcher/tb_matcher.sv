@@ -1,9 +1,12 @@
-module tb_matcher;
+module tb_matcher
   import imd_pkg::*;
   import imd_dpi_pkg::*;
   import matcher_tb_pkg::*;
+#(
+    parameter int unsigned LaneCtx = ImdCfg.NumCtx  // contexts per lane
+);
 
-  localparam imd_cfg_t Cfg = ImdCfg;
+  localparam imd_cfg_t Cfg = with_contexts(ImdCfg, LaneCtx);
   localparam int Lanes     = Cfg.NumLanes;
   localparam int RmLines   = Cfg.NumBanks * 512;
   localparam int HalfBits  = $clog2(Cfg.NumBanks) + 1;
