@@ -466,9 +466,9 @@ lane's charge that releases it.
 Context limits
 ~~~~~~~~~~~~~~
 
-The contexts of all lanes form one pool of ``NumLanes`` x 12. The reservation
-is the sum over tenants of the contexts each is short of its minimum, with a
-minimum above the pool counted as the pool. A tenant with a negative deficit
+The contexts of all lanes form one pool of ``NumLanes`` x ``NumCtx``. The
+reservation is the sum over tenants of the contexts each is short of its
+minimum, with a minimum above the pool counted as the pool. A tenant with a negative deficit
 reserves nothing, because it could not take the contexts held for it, so its
 minimum is met only after its debt is repaid and contexts come free.
 
