@@ -32,29 +32,29 @@ Units
    * - Module
      - Work
    * - ``imd_ingress``
-     - stream slave, admission of records, blocks and pieces, write combining, cutting into pieces
+     - stream slave, admission of records, blocks and pieces (``imd_ingress_admit``, one per kind), write combining, cutting into pieces (``imd_ingress_cut``)
    * - ``imd_segbuf``
-     - eight single-port banks interleaved by 32-byte chunk, free-block list, reference counts, lane fetch and release ports
+     - eight single-port banks interleaved by 32-byte chunk, free-block list (``imd_segbuf_freelist``), reference counts, lane fetch and release ports
    * - ``imd_flowctx``
      - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (header op in ``imd_flowctx_hdr``, generations and flow counts in ``imd_flowctx_gen``, pin events in ``imd_flowctx_pins``, piece stamping and bridge pieces in ``imd_flowctx_stamp``)
    * - ``imd_sched``
-     - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch
+     - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch (tenant and lane trees in ``imd_sched_pick``)
    * - ``imd_lane``
      - twelve contexts, byte windows, the node-read loop, cached root and path lines, image checks, ownership, piece end
    * - ``imd_outwalk``
      - per-context match-list unrolling and report slots inside each lane
-   * - ``imd_rulemem``, ``imd_xbar``, ``imd_bank``
-     - 16 banks of two halves, the request and response crossbars, region check, load writes
+   * - ``imd_rulemem``, ``imd_xbar``, ``imd_xbar_rsp``, ``imd_bank``
+     - 16 banks of two halves, the request crossbar with the region check, the response crossbar, load writes
    * - ``imd_report``
-     - report collection, per-tenant queues in one RAM, hold signals, ring credits, bursts
+     - report collection (``imd_report_take``), per-tenant queues in one RAM, hold signals, ring credits, bursts, ring responses and queued drops (``imd_report_drop``)
    * - ``imd_dma``
      - AXI4 master for ring bursts and image reads
    * - ``imd_image``
-     - image slots, load, activate, attach, drain, slot counts, tenant stop and reset
+     - image slots, load (``imd_image_load``), activate, attach, drain, slot counts, tenant stop and reset
    * - ``imd_cpl``
      - segment records in per-tenant arrival order, completion stream (head choice in ``imd_cpl_pick``, drop table in ``imd_cpl_drop``)
    * - ``imd_regs``
-     - APB register block, commands, interrupt, counters
+     - APB register block, commands, interrupt, counters (``imd_counters`` with ``imd_counter_bank``)
 
 Every unit takes the one configuration struct ``imd_cfg_t``. Messages between
 units are packed structs of ``imd_pkg`` on valid/ready handshakes, with
@@ -156,17 +156,16 @@ context, so a failure to the root costs no second read and a step at the
 root costs no read.
 
 The lane chooses its candidates one cycle ahead of REQ and registers them,
-and the crossbar starts from that register. With the choice and the first
-iteration in one cycle, the path from the context state through the choice
-to the crossbar's accept and lane-done registers missed 2.222 ns by
-228.2 ps in the linked block (``make synth``). Each cycle the lane picks up
-to four contexts, oldest first and at most one per bank half, from those
-that are ready and the one in NEXT. A pass whose result is a read offers
-that read from NEXT, which keeps the loop at eight stages. The rule memory
-still sees an offer, its grant two cycles later and its data five cycles
-later at its ports.
+and the crossbar starts from that register. The choice and the first
+iteration do not fit in one 2.222 ns cycle together, because the path runs
+from the context state through the choice to the crossbar's accept and
+lane-done registers. Each cycle the lane picks up to four contexts, oldest
+first and at most one per bank half, from those that are ready and the one
+in NEXT. A pass whose result is a read offers that read from NEXT, which
+keeps the loop at eight stages. The rule memory sees an offer, its grant
+two cycles later and its data five cycles later at its ports.
 
-Some reads wait one cycle more than before.
+The request register makes some reads wait one cycle longer.
 
 - A denied context is offered again in the REQ three cycles after its last
   one, because its grant reaches the lane at the end of ARB and the next
@@ -177,10 +176,9 @@ Some reads wait one cycle more than before.
   walker or from a dispatch, is offered one cycle after it becomes ready.
 
 The rule-memory bench models the lane with this loop (a granted context
-offered again eight cycles later, a denied one three cycles later) and gives
-14.74 node reads per cycle on uniform random lines with 192 contexts
-(``make test-rulemem_full``), against 15.30 with denials offered again after
-two cycles.
+offered again eight cycles later, a denied one three cycles later). On
+uniform random lines with 192 contexts it gives 14.74 and 14.73 node reads
+per cycle in its two phases (``make test-rulemem_full``).
 
 A context on a path-compressed node keeps the path line in a per-lane cache
 of one line per context, written in RANK1 of the pass that read it and read
@@ -225,30 +223,20 @@ It is charged as one node read and does not count towards the 256 list
 lines. A child base plus a rank is formed in 14 bits, and a carry into the
 14th bit is a pointer out of region, so it stops the tenant without a read.
 
-The reads per cycle of the 16-lane matcher bench (``make
-test-matcher_throughput_min2``) follow how many contexts its feed keeps
-busy, and the loss seen there was the bench's. We profiled the window with
-read-only probes of every lane. On random text with 2,000 patterns of 2 to
-64 bytes nearly every byte is one read of a depth-1 bitmap node (97% of the
-reads), path lines take 3% to 4%, and no list line is read, on the previous
-format and on this one alike. The bank halves are evenly loaded (0.35 to
-0.49 reads per cycle each), the output walker holds 0.02 contexts on
-average, and a fed lane issues 0.91 to 0.96 reads per cycle in every run.
+The 16-lane matcher bench gives 14.64 node reads per cycle on random text
+with 2,000 patterns of 2 to 64 bytes (``make
+test-matcher_throughput_min2``). Its reads per cycle follow how many
+contexts its feed keeps busy. The bench samples ``disp_ready`` before the
+clock edge, so a lane that has just taken its last free context still looks
+ready, and a piece offered to it would wait for a whole piece of about
+7,000 cycles while other lanes run empty. The bench therefore skips a lane
+whose pieces fill its twelve contexts by its own count.
 
-The bench samples ``disp_ready`` before the clock edge, so right after a
-lane took its last free context it still looked ready, and the bench could
-offer the next piece to that full lane. The piece then waited until the
-lane freed a context, up to a whole piece of about 7,000 cycles, while the
-other lanes ran empty. How often that happened depended on when the
-generations of equal pieces ended, so it moved with the seed and the image.
-On the tagged-slot image the same binary gave 11.59 reads per cycle with
-seed 34 (50 contexts free on average, down to 12 of 192 held) and 15.12 and
-15.11 with seeds 35 and 36 (4.8 and 2.2 free). On the previous format seed
-35 gave 14.30 against 14.98. The bench now skips a lane whose pieces fill
-its twelve contexts by its own count, and the tagged-slot image then gives
-15.27 reads per cycle with seed 34, with 0.06 contexts free on average.
-With the lane's request register and the priority lane the same run gives
-14.64 reads per cycle.
+Read-only probes of every lane show where the reads go on that text. Nearly
+every byte is one read of a depth-1 bitmap node (97% of the reads), path
+lines take 3% to 4%, and no list line is read. The bank halves are evenly
+loaded (0.35 to 0.49 reads per cycle each), the output walker holds 0.02
+contexts on average, and a fed lane issues 0.91 to 0.96 reads per cycle.
 
 The lane is split by function into these modules.
 
@@ -297,9 +285,9 @@ slot, because the lane can form them from the cached root bitmap.
   byte has no child at the root fails to the root. Without that rule a
   sparse set, where about a third of the bytes have no depth-1 node, mixes
   both kinds on every chain and splits its chains at the slot limit. A
-  300-pattern image then took 1,238 lines against 817 in the previous
-  format, and eight such images no longer fitted the rule memory of the
-  own-image isolation and latency tests. With the rule it takes 492 lines.
+  300-pattern image takes 492 lines with the rule and 1,238 without it, and
+  eight images of 1,238 lines would not fit the rule memory of the
+  own-image isolation and latency tests.
 - An output that is exactly the output of the depth-1 node of the last
   byte, which one-byte patterns give to many states.
 
@@ -313,7 +301,7 @@ builder on that set.
 
    * - Layout
      - Lines
-   * - bitmap nodes and path nodes without leaves, four pointers (previous format)
+   * - bitmap nodes and path nodes without leaves, four pointers
      - 5,397
    * - tagged slots, leaves, implicit failures, no implicit outputs
      - 4,414
@@ -820,8 +808,8 @@ the choice among lanes and back into a lane.
   report path neither queues it nor charges it, and its lane, which sees no
   take, treats it as a refused offer and drops and counts it with the rest
   of its stale output. The take is voided rather than refused in the lane
-  choice, because the pulse on the path through the choice missed 2.222 ns
-  by 44.0 ps in the linked block. The second cycle is covered by the
+  choice, because a path from the pulse through the choice does not meet
+  2.222 ns in the linked block. The second cycle is covered by the
   post-reset hold, which starts in the cycle after the pulse in every case
   and refuses the tenant's entries while it lasts. An entry taken in the
   cycle before the pulse is still in the take register during the pulse. The
@@ -959,7 +947,7 @@ Budgets
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - worst slack +359.1 ps at the slow corner, data pins only, before placement, on the RTL before the lane's request register (not run again)
+     - not run on this RTL
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
