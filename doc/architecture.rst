@@ -293,16 +293,16 @@ slot, because the lane can form them from the cached root bitmap.
 
 In the image of ``make test-image_budget`` (63,272 states) only 1,912
 failures need a slot, while 5,883 states have an implicit output and would
-otherwise take a slot each. We counted both candidate layouts in the image
-builder on that set.
+otherwise take a slot each. The image builder also counts the other
+layouts below on that set, and the test prints them.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
      - Lines
-   * - bitmap nodes and path nodes without leaves, four pointers
-     - 5,397
+   * - tagged slots, implicit failures, no leaves and no implicit outputs
+     - 5,814
    * - tagged slots, leaves, implicit failures, no implicit outputs
      - 4,414
    * - tagged slots, leaves, implicit failures and outputs (chosen)
@@ -951,7 +951,7 @@ Budgets
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 14.73 per cycle
+     - 14.74 and 14.73 per cycle in its two phases
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
