@@ -565,9 +565,7 @@ Front end
   - The beat checks reach ``alloc_take`` from the tenant configuration, the
     stop bits and the free list's ``alloc_valid``. A block taken ahead into
     a register of ingress would be charged to no tenant while it waits, so
-    the take stays in the cycle of the beat. This is the worst path of
-    ingress alone under the flat port budget of the unit runs (``make
-    synth``, +82.0 ps).
+    the take stays in the cycle of the beat.
 - Ingress takes one extra reference on block 0 of every segment of 64 bytes
   or more when it cuts the segment. A reference taken by the flow store would
   be too late, because scan piece 0 may end and release block 0 before it
