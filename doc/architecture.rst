@@ -232,11 +232,12 @@ ready, and a piece offered to it would wait for a whole piece of about
 7,000 cycles while other lanes run empty. The bench therefore skips a lane
 whose pieces fill its twelve contexts by its own count.
 
-Read-only probes of every lane show where the reads go on that text. Nearly
-every byte is one read of a depth-1 bitmap node (97% of the reads), path
-lines take 3% to 4%, and no list line is read. The bank halves are evenly
-loaded (0.35 to 0.49 reads per cycle each), the output walker holds 0.02
-contexts on average, and a fed lane issues 0.91 to 0.96 reads per cycle.
+Read-only probes of every lane show where the reads go on that text, with
+all 192 contexts held through the window. Nearly every byte is one read of a
+depth-1 node (97% of the reads), path lines take 3.8%, and no list line is
+read. The bank halves are evenly loaded (0.43 to 0.48 reads per cycle each),
+the output walker holds 0.04 contexts on average, and each lane issues 0.91
+to 0.92 reads per cycle.
 
 The lane is split by function into these modules.
 
