@@ -22,6 +22,9 @@
 #define UNREC_MAX 4095
 #define RGEN_MASK 0xff
 #define RGEN_HALF 0x80
+#define FRAME_CYCLES 4
+#define FRAME_PHASE 3  // cycle of a frame in which the flow store takes a header
+#define HEADER_LAG 3   // cycles from the last beat to the flow store, less one per block
 
 #define KIND_HEADER 4
 #define IMAGE_MAGIC 0x494D4431u
@@ -644,4 +647,46 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
 
   if (close) close_flow(f);
   return o;
+}
+
+// SEGMENTS ACROSS A TENANT RESET
+// The flow store takes a header only in frame cycles. On an idle path the
+// header reaches it HEADER_LAG cycles plus one per block after the last beat.
+long long imd_model_late_slack(long long last, int len, long long reset) {
+  long long phase = ((reset - 1 - FRAME_PHASE) % FRAME_CYCLES + FRAME_CYCLES) % FRAME_CYCLES;
+  long long frame = reset - 1 - phase;
+  return frame - HEADER_LAG - (len + LINE_BYTES - 1) / LINE_BYTES - last;
+}
+
+int imd_model_late_header(long long last, int len, long long reset, int alone) {
+  if (imd_model_late_slack(last, len, reset) < 0) return 1;
+  return alone ? 0 : -1;
+}
+
+// Every flow of the tenant is closed by then, so only an open passes, and
+// it opens the flow in the new generation.
+int imd_model_late_segment(int tenant, int flow, int instance, int status, int *flags) {
+  tenant_t *t = &m.tenant[tenant];
+  flow_t *f = &m.flow[flow];
+  if (status != IMD_ST_OK) return status;
+  if (!t->cur_valid)
+    status = IMD_ST_NO_IMAGE;
+  else if (flow_open_current(f) && f->owner != tenant)
+    status = IMD_ST_NOT_OWNER;
+  else if (!(*flags & IMD_FLAG_OPEN))
+    status = IMD_ST_NOT_OPEN;
+  else if (!flow_live(f, tenant) && t->open_flows >= t->flow_max)
+    status = IMD_ST_FLOW_QUOTA;
+  if (status != IMD_ST_OK) {
+    *flags &= IMD_FLAG_OPEN | IMD_FLAG_CLOSE;
+    return status;
+  }
+
+  // A flow that the segment closes stays closed.
+  if (f->open && f->owner == tenant && f->instance == instance && f->gen != t->gen) {
+    f->gen = t->gen;
+    t->open_flows++;
+    pin(t, f);
+  }
+  return status;
 }

@@ -145,6 +145,22 @@ int imd_model_ring_held(int tenant);
 // as dropped for the reset, or to -1 when no reset came after admission.
 int imd_model_reset_record(int tenant, int rgen, int total, int written, int *dropped);
 
+// SEGMENTS ACROSS A TENANT RESET
+// Cycles are counted from the first one that ends with rst_ni high. The
+// reset takes effect at the end of cycle `reset`, and the segment's last
+// beat is taken in cycle `last`. Slack is how many cycles later the last
+// beat could come with the flow store still taking the header before the
+// reset (0 for the last such cycle, -1 for the first cycle after them).
+long long imd_model_late_slack(long long last, int len, long long reset);
+// 1 when the flow store takes the header after the reset, 0 before it, and
+// -1 when it may do either because other segments were in flight
+int imd_model_late_header(long long last, int len, long long reset, int alone);
+// Status of a segment of before the reset whose header the flow store
+// takes after it, from its status without the reset. Clears the flags that
+// only a scanned segment carries when it is refused, and opens the flow of
+// a segment with open in the new generation.
+int imd_model_late_segment(int tenant, int flow, int instance, int status, int *flags);
+
 // SEGMENTS
 // keep_beat is the first beat with an unpacked TKEEP and nobuf_beat the beat
 // whose block cannot be granted (one past the last beat for piece records).
