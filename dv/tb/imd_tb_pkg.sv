@@ -50,6 +50,9 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_ref_rgen();
   import "DPI-C" function int imd_model_reset_record(int tenant, int rgen, int total, int written,
                                                       output int dropped);
+  import "DPI-C" function longint imd_model_late_slack(longint last, int len, longint reset);
+  import "DPI-C" function int imd_model_late_header(longint last, int len, longint reset, int alone);
+  import "DPI-C" function int imd_model_late_segment(int tenant, int flow, int opens, int status, inout int flags);
   import "DPI-C" function void imd_model_bridge_grant(int tenant, int grant);
   import "DPI-C" function int imd_ref_set_paths(int set, int on);
   import "DPI-C" function int imd_ref_naive_count();
@@ -202,13 +205,18 @@ package imd_tb_pkg;
     int seen_written = -1;  // the record's fields once it has left
     int seen_dropped = -1;
     int seen_flags = -1;
+    int seen_status = -1;
     longint last_beat;  // time of the segment's last beat and of its record
+    bit alone;          // no other record outstanding at the last beat
+    bit late_known;
+    longint slack;      // the model's slack of the last beat against the next reset
     longint done;
   endclass
 
   // SEGMENT STREAM DRIVER
   class imd_seg_driver;
     virtual imd_tb_if vif;
+    imd_scoreboard sb;  // tells a segment whether its record is the only one outstanding
     mailbox #(imd_segment) queue = new();
     int gap_pct = 20;       // idle cycle between beats
     int seg_gap_max = 4;    // idle cycles between segments
@@ -275,7 +283,10 @@ package imd_tb_pkg;
           while (seg.held) @(posedge vif.clk);
         end
       end
-      if (seg.rec != null) seg.rec.last_beat = $time;
+      if (seg.rec != null) begin
+        seg.rec.last_beat = $time;
+        seg.rec.alone = sb != null && sb.pending == 1;
+      end
       if (seg.tenant < 64) tenant_bytes[seg.tenant] += len;
       vif.seg_req.tvalid <= 1'b0;
     endtask
@@ -751,6 +762,7 @@ package imd_tb_pkg;
     int out_pieces[64];
     longint last_progress;
     longint cycle;
+    longint run_from;        // cycle 0 of the design, the first after the block reset
     bit loose[64];           // admission refusals of the tenant are not predicted
     int loose_refused[64];   // StNoBuffer records and segments without a record seen
     longint drops[64];       // dropped reports counted in records
@@ -1064,6 +1076,7 @@ package imd_tb_pkg;
       r.seen_written = int'(b1.n_reports);
       r.seen_dropped = int'(b1.n_drops);
       r.seen_flags = int'(b0.flags);
+      r.seen_status = int'(b0.status);
       sk = rec_key(r);
       if (loose[t]) begin
         r.unrec = int'(b0.unrec);
@@ -1087,18 +1100,10 @@ package imd_tb_pkg;
         tb_error($sformatf("record %s: out of order, expected seq %0d", id, r.seq));
         return;
       end
-      if (int'(b0.flow) != r.flow) tb_error($sformatf("record %s: flow, expected %0d", id, r.flow));
-      if (int'(b0.status) != r.status && int'(b0.status) != r.alt_status)
-        tb_error($sformatf("record %s: status %0d, expected %0d%s", id, b0.status, r.status,
-                           r.alt_status >= 0 ? $sformatf(" or %0d", r.alt_status) : ""));
-      if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
-      if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
-      if ((b0.flags & FlagsPredicted) != r.flags)
-        tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap/migrate 0x%02x", id, b0.flags, r.flags));
-      if (b0.flags[7]) tb_error($sformatf("record %s: reserved flags 0x%02x", id, b0.flags));
 
       // A record of a segment of before a reset that is still running is
-      // judged once the reset edge is known.
+      // judged once the reset edge is known, because the edge can change
+      // its status.
       if (r.resets != resets[t] && reset_open[t]) begin
         deferred_t d;
         d.r = r;
@@ -1129,6 +1134,8 @@ package imd_tb_pkg;
       imd_ring rg = stale ? old_ring[t] : ring[t];
       string id = $sformatf("tenant %0d seq %0d flow %0d", t, b0.seq, b0.flow);
 
+      if (stale) late_segment(r, int'(b0.status), b0.flags[FlagResetBit]);
+      field_check(r, b0, b1, id);
       if (stale) begin
         reset_at = reset_edges[t][r.resets];
         after_edge = presented > reset_at;
@@ -1175,6 +1182,50 @@ package imd_tb_pkg;
       end
       seq_keys.delete(sk);
       imd_model_retire(t, r.slot, r.slot_vld, r.old_slot, r.old_vld);
+    endfunction
+
+    function void field_check(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, string id);
+      if (int'(b0.flow) != r.flow) tb_error($sformatf("record %s: flow, expected %0d", id, r.flow));
+      if (int'(b0.status) != r.status && int'(b0.status) != r.alt_status)
+        tb_error($sformatf("record %s: status %0d, expected %0d%s", id, b0.status, r.status,
+                           r.alt_status >= 0 ? $sformatf(" or %0d", r.alt_status) : ""));
+      if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
+      if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
+      if ((b0.flags & FlagsPredicted) != r.flags)
+        tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap/migrate 0x%02x", id, b0.flags, r.flags));
+      if (b0.flags[7]) tb_error($sformatf("record %s: reserved flags 0x%02x", id, b0.flags));
+    endfunction
+
+    // The flow store takes a segment's header after its last beat, and a
+    // reset that took effect before then has closed the segment's flow.
+    // Other segments in flight can delay the header by a time that is not
+    // specified, so for a record with FlagReset the status that the design
+    // gives then decides between the model's two. The model learns of a
+    // flow that the segment opens again only here, so a test sends nothing
+    // more on that flow before the record has left.
+    function void late_segment(imd_record r, int seen_status, bit flagged);
+      int t = r.tenant;
+      int status = r.status;
+      int flags = r.flags;
+      int header;
+      bit [29:0] sk = rec_key(r);
+      longint last = (r.last_beat + 5) / 10 - run_from;  // edge n comes at 10 n - 5
+      longint reset;
+      if (r.late_known || r.resets >= reset_edges[t].size()) return;
+      reset = reset_edges[t][r.resets] - run_from;
+      r.late_known = 1;
+      r.slack = imd_model_late_slack(last, r.len, reset);
+      header = imd_model_late_header(last, r.len, reset, int'(r.alone));
+      if (header == 0 || (header < 0 && (!flagged || r.flags[FlagOpen] || seen_status != StNotOpen))) return;
+      status = imd_model_late_segment(t, r.flow, r.opens, r.status, flags);
+      if (status == r.status) return;
+      r.status = status;
+      r.flags = flags;
+      r.n_reports = 0;
+      r.reads = 0;
+      r.exact = 1;
+      foreach (seq_keys[sk][i]) forget(seq_keys[sk][i]);
+      seq_keys[sk].delete();
     endfunction
 
     function void normal_record(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, bit [29:0] sk, string id, int written,
@@ -1426,6 +1477,7 @@ package imd_tb_pkg;
       sb = new();
       axi.sb = sb;
       apb.sb = sb;
+      seg.sb = sb;
       apb.axi = axi;
     endfunction
 
@@ -1452,6 +1504,7 @@ package imd_tb_pkg;
         @(posedge vif.clk);
         cycle++;
         sb.cycle = cycle;
+        if (!vif.rst_n) sb.run_from = cycle + 1;
         if (check_reset_ports && !vif.rst_n && cycle > 1) begin
           if (vif.seg_rsp.tready) tb_error("reset: TREADY high in reset");
           if (vif.apb_rsp.pready) tb_error("reset: PREADY high in reset");
