@@ -290,39 +290,228 @@
 
   // A SEGMENT THAT CONTINUES ITS FLOW ACROSS A TENANT RESET
   // The segment's first beat is taken before the reset and its last after
-  // it, so it is a segment of before the reset in every respect. Its flow
-  // was opened by an earlier segment whose record has left, by one still in
-  // flight, and, for comparison, by the segment itself.
+  // it, so it is numbered before the reset. The flow store takes its header
+  // after its last beat, when the reset may already have closed its flow.
+  // The first cases take the last beat long after the reset, on a flow that
+  // the segment opens, on one opened by a segment whose record has left and
+  // on one opened by a segment still in flight. The later cases hold the
+  // last beat of a one-block segment and let it go so that it is taken in
+  // each cycle around the boundary of the model, with the reset cycle in
+  // each phase of the flow store's frame, on a flow opened before and on
+  // one that the segment opens. Every case is followed by a segment
+  // on the same flow without open and by one on a new flow, whose reports
+  // must fill the ring from position 0.
   class test_reset_straddle_flow extends imd_top_test;
+    localparam int Tenant = 0;
+    localparam int Reach = 2;     // slack swept on each side of the boundary
+    localparam int Attempts = 3;  // cases per slack and phase before the sweep gives up
+
+    int next_flow = 10;
+    int startup = 1;   // cycles from the start of the reset task to its first APB access
+    int lead = 11;     // cycles from that access to the reset edge
+    int settle = 2;    // cycles from the release delay to the taken last beat
+    int cases;
+    int refused;
+
     function new(imd_env env);
       super.new(env);
     endfunction
+
+    // The stated outcome, which the model must give, and the record against
+    // it. The scoreboard has already checked the split of the reports and
+    // the reset flag by the rule.
+    function void judge(imd_segment s, string what, output bit reopened);
+      imd_record r = s.rec;
+      bit late;
+      int want;
+      reopened = 0;
+      cases++;
+      if (r == null || r.seen_status < 0) begin
+        tb_error($sformatf("straddle: %s left no record", what));
+        return;
+      end
+      if (!r.late_known) begin
+        tb_error($sformatf("straddle: %s, the record was never placed against the reset edge", what));
+        return;
+      end
+      if (!r.alone) what = {what, " with other segments in flight"};
+      $display("[%0t] straddle: %s, slack %0d: model status %0d with %0d reports, record status %0d flags 0x%02x with %0d written and %0d dropped",
+               $time, what, r.slack, r.status, r.n_reports, r.seen_status, r.seen_flags, r.seen_written, r.seen_dropped);
+      if (r.seen_status != r.status)
+        tb_error($sformatf("straddle: %s, record status %0d, model %0d", what, r.seen_status, r.status));
+      if (r.slack >= 0 && !r.alone) return;
+      late = r.slack < 0;
+      want = late && !s.open ? StNotOpen : StOk;
+      if (r.status != want || (want != StOk && r.n_reports != 0))
+        tb_error($sformatf("straddle: %s, the model gives status %0d with %0d reports, the rule %0d", what, r.status, r.n_reports, want));
+      if (want != StOk) begin
+        refused++;
+        if (!r.seen_flags[FlagResetBit] || r.seen_written != 0 || r.seen_dropped != 0)
+          tb_error($sformatf("straddle: %s, refused with flags 0x%02x, %0d written and %0d dropped, FlagReset and none expected",
+                             what, r.seen_flags, r.seen_written, r.seen_dropped));
+      end else if (r.seen_written + r.seen_dropped != r.n_reports) begin
+        tb_error($sformatf("straddle: %s, %0d written and %0d dropped, model %0d", what, r.seen_written, r.seen_dropped, r.n_reports));
+      end
+      reopened = late && s.open && r.seen_status == StOk;
+    endfunction
+
+    // The reset has closed the flow, unless the flow store opened it again
+    // for the late segment, and the reports of after the reset start at
+    // ring position 0.
+    task after_reset(int flow, bit reopened, string what);
+      imd_segment more = env.make(Tenant, flow, 0, 0, 100, 4);
+      imd_segment fresh = env.make(Tenant, next_flow++, 1, 1, 200, 4);
+      int want = reopened ? StOk : StNotOpen;
+      int written;
+      logic [31:0] head;
+      env.send(more);
+      env.send(fresh);
+      env.wait_tenant(Tenant);
+      env.apb.read(env.apb.treg(Tenant, RegTRingHead), head);
+      if (more.rec == null || fresh.rec == null) begin
+        tb_error($sformatf("straddle: %s, no record for the segments after the reset", what));
+        return;
+      end
+      if (more.rec.status != want || more.rec.seen_status != want)
+        tb_error($sformatf("straddle: %s, the next segment on flow %0d has model status %0d and record status %0d, %0d expected",
+                           what, flow, more.rec.status, more.rec.seen_status, want));
+      if (fresh.rec.n_reports == 0 || (reopened && more.rec.n_reports == 0))
+        tb_error($sformatf("straddle: %s, a segment after the reset has no report", what));
+      written = fresh.rec.n_reports + (more.rec.status == StOk ? more.rec.n_reports : 0);
+      if (fresh.rec.seen_flags[FlagResetBit] || more.rec.seen_flags[FlagResetBit] || fresh.rec.seen_written != fresh.rec.n_reports ||
+          (more.rec.status == StOk && more.rec.seen_written != more.rec.n_reports) || env.sb.ring[Tenant].head != written ||
+          head[15:0] != 16'(written))
+        tb_error($sformatf("straddle: %s, after the reset %0d and %0d reports written with flags 0x%02x and 0x%02x, ring head %0d and RegTRingHead %0d, %0d expected",
+                           what, more.rec.seen_written, fresh.rec.seen_written, more.rec.seen_flags, fresh.rec.seen_flags,
+                           env.sb.ring[Tenant].head, head[15:0], written));
+    endtask
 
     task straddle(int flow, bit opener_done, bit self_open);
       imd_segment opener, s;
       int waited = 0;
       longint edge_time;
+      bit reopened;
       string opened = "by a segment still in flight";
       if (self_open) opened = "by the segment itself";
       if (opener_done) opened = "by a segment whose record had left";
       if (!self_open) begin
-        opener = env.make(0, flow, 1, 0, 600, 4);
+        opener = env.make(Tenant, flow, 1, 0, 600, 4);
         env.send(opener);
-        if (opener_done) env.wait_tenant(0);
+        if (opener_done) env.wait_tenant(Tenant);
       end
-      s = env.make(0, flow, self_open, 0, 1500, 4);
+      s = env.make(Tenant, flow, self_open, 0, 1500, 4);
       env.seg.gap_pct = 60;
       env.send(s);
       while (!s.first_taken && waited++ < 20000) @(posedge env.vif.clk);
-      env.tenant_reset(0);
-      edge_time = 10 * env.sb.reset_edges[0][$] - 5;
-      env.wait_tenant(0);
+      env.tenant_reset(Tenant);
+      edge_time = 10 * env.sb.reset_edges[Tenant][$] - 5;
+      env.wait_tenant(Tenant);
       env.seg.gap_pct = 20;
-      if (s.rec == null) return;
-      if (s.rec.last_beat <= edge_time)
+      if (s.rec != null && s.rec.last_beat <= edge_time)
         tb_error($sformatf("straddle: the segment on flow %0d ended at %0t, before the reset edge at %0t", flow, s.rec.last_beat, edge_time));
-      $display("[%0t] straddle: flow %0d opened %s: model status %0d with %0d reports, record flags 0x%02x with %0d written and %0d dropped",
-               $time, flow, opened, s.rec.status, s.rec.n_reports, s.rec.seen_flags, s.rec.seen_written, s.rec.seen_dropped);
+      judge(s, $sformatf("flow %0d opened %s", flow, opened), reopened);
+      after_reset(flow, reopened, $sformatf("flow %0d", flow));
+    endtask
+
+    // Lets the held last beat go so that the model gives it the wanted
+    // slack. The reset edge is taken to follow the reset task's first APB
+    // access (its read of RegIrqEnable) by the lead of the last case, and
+    // the beat is released at a falling edge, so the driver sees it at the
+    // next rising edge whatever the thread order.
+    task release_late(imd_segment s, int slack, output longint trigger, output int delay);
+      int waited = 0;
+      longint target;
+      apb_req_t req;
+      do begin
+        @(posedge env.vif.clk);
+        req = env.vif.apb_req;
+      end while (!(req.psel && req.penable && !req.pwrite && req.paddr == RegIrqEnable && env.vif.apb_rsp.pready) &&
+                 waited++ < 2000);
+      trigger = ($time + 5) / 10;
+      if (waited > 2000) tb_error("straddle: the reset task never read RegIrqEnable");
+      target = trigger + imd_model_late_slack(trigger - env.sb.run_from, s.data.size(),
+                                              trigger + lead - env.sb.run_from) - slack;
+      delay = int'(target - trigger) - settle;
+      if (delay < 0) delay = 0;
+      repeat (delay) @(posedge env.vif.clk);
+      @(negedge env.vif.clk);
+      s.held = 0;
+    endtask
+
+    // One case aimed at a slack and at a frame phase of the reset cycle.
+    // Returns the key of the pair it landed on.
+    task boundary(bit self_open, int slack, int phase, output string landed);
+      imd_segment opener, s;
+      int flow = next_flow++;
+      int beats = 4;
+      int delay;
+      int reset_phase;
+      int waited = 0;
+      longint start;
+      longint trigger;
+      bit reopened;
+      string what;
+      landed = "";
+      if (!self_open) begin
+        opener = env.make(Tenant, flow, 1, 0, 300, 4);
+        env.send(opener);
+        env.wait_tenant(Tenant);
+      end
+      s = env.make(Tenant, flow, self_open, 0, 16 * beats, 4);
+      s.hold_beat = beats - 2;
+      s.held = 1;
+      env.seg.gap_pct = 0;
+      env.send(s);
+      while ((s.rec == null || !s.first_taken) && waited++ < 20000) @(posedge env.vif.clk);
+      env.idle(4 * beats);
+      if (s.rec == null || s.rec.last_beat != 0) begin
+        tb_error($sformatf("straddle: the held segment on flow %0d has no record or took its last beat early", flow));
+        s.held = 0;
+        return;
+      end
+
+      // Starting the reset task up to three cycles later moves the reset
+      // cycle to the wanted phase.
+      start = ($time + 5) / 10;
+      env.idle(int'(((phase - start - startup - lead + env.sb.run_from) % 4 + 4) % 4));
+      start = ($time + 5) / 10;
+      fork
+        env.tenant_reset(Tenant);
+        release_late(s, slack, trigger, delay);
+      join
+      env.wait_tenant(Tenant);
+      env.seg.gap_pct = 20;
+      startup = int'(trigger - start);
+      lead = int'(env.sb.reset_edges[Tenant][$] - trigger);
+      settle = int'((s.rec.last_beat + 5) / 10 - trigger) - delay;
+      reset_phase = int'((env.sb.reset_edges[Tenant][$] - env.sb.run_from) % 4);
+      what = $sformatf("flow %0d opened before, reset in frame phase %0d, aimed at slack %0d", flow, reset_phase, slack);
+      if (self_open) what = $sformatf("flow %0d opened by itself, reset in frame phase %0d, aimed at slack %0d", flow, reset_phase, slack);
+      if (!s.rec.alone) tb_error($sformatf("straddle: %s, other segments were in flight at the last beat", what));
+      judge(s, what, reopened);
+      after_reset(flow, reopened, what);
+      if (s.rec.late_known) landed = $sformatf("%0d/%0d", s.rec.slack, reset_phase);
+    endtask
+
+    // Cases from Reach - 1 cycles of slack down to -Reach, with the reset
+    // cycle in each phase of the frame, because the boundary moves with
+    // it. Every pair must be met.
+    task sweep(bit self_open);
+      bit met[string];
+      string opened = "earlier";
+      if (self_open) opened = "by itself";
+      for (int phase = 0; phase < 4; phase++)
+        for (int slack = Reach - 1; slack >= -Reach; slack--)
+          for (int n = 0; n < Attempts && !met.exists($sformatf("%0d/%0d", slack, phase)); n++) begin
+            string landed;
+            boundary(self_open, slack, phase, landed);
+            met[landed] = 1;
+          end
+      for (int phase = 0; phase < 4; phase++)
+        for (int slack = Reach - 1; slack >= -Reach; slack--)
+          if (!met.exists($sformatf("%0d/%0d", slack, phase)))
+            tb_error($sformatf("straddle: no last beat of a segment on a flow opened %s landed on slack %0d with the reset in frame phase %0d",
+                               opened, slack, phase));
     endtask
 
     task body();
@@ -332,9 +521,18 @@
       c.ring_log2 = 10;
       c.blk_floor = 80;
       c.blk_cap = 120;
-      tenant(0, set, c);
+      tenant(Tenant, set, c);
+      // Software reads no entry, so no tail write meets the reset task's
+      // APB accesses. Every reset gives the ring back whole.
+      env.sb.ring[Tenant].drain = 0;
       straddle(1, 0, 1);
       straddle(2, 1, 0);
       straddle(3, 0, 0);
+      sweep(0);
+      sweep(1);
+      env.wait_done();
+      $display("straddle: %0d straddling segments, %0d refused by the reset", cases, refused);
+      if (refused == 0) tb_error("straddle: no straddling segment was refused");
+      env.check_counters(Tenant);
     endtask
   endclass
