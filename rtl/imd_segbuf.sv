@@ -217,6 +217,63 @@ module imd_segbuf
   assign free_push       = upd_valid_q && (count_new == '0);
   assign free_push_block = upd_block_q;
 
+  // REQUEST SKIDS
+  // The write and fetch ready outputs come straight from registers, so that
+  // no path runs from a lane or ingress through the bank arbitration back
+  // out. A request that does not win its bank in the cycle it is taken waits
+  // in its port's skid and competes from there, which leaves the requests
+  // the banks see as they were without the skids.
+  logic                     wr_ready_q;
+  logic                     wr_skid_valid_q;
+  chunk_t                   wr_skid_chunk_q;
+  logic                     wr_valid;
+  chunk_t                   wr_chunk;
+  logic                     wr_won;
+  logic      [NumLanes-1:0] fetch_ready_q;
+  logic      [NumLanes-1:0] fetch_skid_valid_q;
+  fetch_req_t               fetch_skid_q      [NumLanes];
+  logic      [NumLanes-1:0] fetch_valid;
+  fetch_req_t               fetch_req         [NumLanes];
+  logic      [NumLanes-1:0] fetch_won;
+
+  assign wr_ready_o = wr_ready_q;
+  assign wr_valid   = wr_skid_valid_q || (wr_valid_i && wr_ready_q);
+  assign wr_chunk   = wr_skid_valid_q ? wr_skid_chunk_q : wr_chunk_i;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      fetch_ready_o[l] = fetch_ready_q[l];
+      fetch_valid[l]   = fetch_skid_valid_q[l] || (fetch_valid_i[l] && fetch_ready_q[l]);
+      fetch_req[l]     = fetch_skid_valid_q[l] ? fetch_skid_q[l] : fetch_req_i[l];
+    end
+  end
+
+  // Both ready registers are low in reset and in the first cycle after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ready_q         <= 1'b0;
+      wr_skid_valid_q    <= 1'b0;
+      fetch_ready_q      <= '0;
+      fetch_skid_valid_q <= '0;
+    end else begin
+      wr_ready_q         <= !(wr_valid && !wr_won);
+      wr_skid_valid_q    <= wr_valid && !wr_won;
+      fetch_ready_q      <= ~(fetch_valid & ~fetch_won);
+      fetch_skid_valid_q <= fetch_valid & ~fetch_won;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i && wr_ready_q) begin
+      wr_skid_chunk_q <= wr_chunk_i;
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (fetch_valid_i[l] && fetch_ready_q[l]) begin
+        fetch_skid_q[l] <= fetch_req_i[l];
+      end
+    end
+  end
+
   // BANK ARBITRATION
   // A write and a fetch that meet at a bank alternate, so a write waits at most
   // one cycle and a fetch at most 2*NumLanes-1 cycles behind the other lanes.
@@ -231,10 +288,9 @@ module imd_segbuf
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_arb
     always_comb begin
-      wr_bank_hit[b] = active_q && wr_valid_i && (32'(wr_chunk_i[BankSelW-1:0]) == b);
+      wr_bank_hit[b] = wr_valid && (32'(wr_chunk[BankSelW-1:0]) == b);
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        fetch_hit[b][l] = active_q && fetch_valid_i[l]
-                       && (32'(fetch_req_i[l].chunk[BankSelW-1:0]) == b);
+        fetch_hit[b][l] = fetch_valid[l] && (32'(fetch_req[l].chunk[BankSelW-1:0]) == b);
       end
     end
 
@@ -266,13 +322,13 @@ module imd_segbuf
     end
   end
 
-  assign wr_ready_o = |(wr_bank_hit & write_win);
+  assign wr_won = |(wr_bank_hit & write_win);
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      fetch_ready_o[l] = 1'b0;
+      fetch_won[l] = 1'b0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        fetch_ready_o[l] |= fetch_gnt[b][l] && fetch_win[b];
+        fetch_won[l] |= fetch_gnt[b][l] && fetch_win[b];
       end
     end
   end
@@ -308,12 +364,12 @@ module imd_segbuf
         mem_req_q[b]  <= write_win[b] || fetch_win[b];
         mem_we_q[b]   <= write_win[b];
         mem_lane_q[b] <= fetch_idx[b];
-        mem_ctx_q[b]  <= fetch_req_i[fetch_idx[b]].ctx;
-        mem_sel_q[b]  <= fetch_req_i[fetch_idx[b]].sel;
+        mem_ctx_q[b]  <= fetch_req[fetch_idx[b]].ctx;
+        mem_sel_q[b]  <= fetch_req[fetch_idx[b]].sel;
         if (write_win[b]) begin
-          mem_row_q[b] <= row_t'(wr_chunk_i[ChunkW-1:BankSelW]);
+          mem_row_q[b] <= row_t'(wr_chunk[ChunkW-1:BankSelW]);
         end else begin
-          mem_row_q[b] <= row_t'(fetch_req_i[fetch_idx[b]].chunk[ChunkW-1:BankSelW]);
+          mem_row_q[b] <= row_t'(fetch_req[fetch_idx[b]].chunk[ChunkW-1:BankSelW]);
         end
       end
       rd_valid_q <= mem_req_q & ~mem_we_q;
@@ -323,7 +379,10 @@ module imd_segbuf
     end
   end
 
-  // Write data needs no reset, it is used only with mem_we_q.
+  // Write data needs no reset, it is used only with mem_we_q. It loads when
+  // the write is taken, which may be a cycle before the write wins its bank.
+  // No other write is taken until the skid has emptied, so the data stays
+  // until the bank has written it.
   always_ff @(posedge clk_i) begin
     if (wr_valid_i && wr_ready_o) begin
       mem_wdata_q <= wr_data_i;
@@ -451,6 +510,10 @@ module imd_segbuf
   ));
   write_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> wr_ready_o);
+  // A held write has lost one meeting, so the turn is its own.
+  held_write_wins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_skid_valid_q || wr_won)
+  else $error("imd_segbuf: held write to chunk %0d lost its bank again", wr_skid_chunk_q);
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_assert
     for (genvar c = b + 1; c < NumBanks; c++) begin : g_pair
       one_answer_per_lane :
@@ -499,6 +562,35 @@ module imd_segbuf
     end
   end
 
+  // Each held fetch keeps its fields until it wins, and its ready stays low.
+  logic       [NumLanes-1:0] skid_kept_q;
+  fetch_req_t                skid_prev_q         [NumLanes];
+  logic       [NumLanes-1:0] skid_changed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_kept_q <= '0;
+    end else begin
+      skid_kept_q <= fetch_skid_valid_q & ~fetch_won;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      skid_prev_q[l] <= fetch_skid_q[l];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      skid_changed[l] = skid_kept_q[l]
+                     && (!fetch_skid_valid_q[l] || fetch_ready_o[l] || (fetch_skid_q[l] != skid_prev_q[l]));
+    end
+  end
+
+  fetch_skid_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_changed == '0)
+  else $error("imd_segbuf: held fetch lost or changed before it won its bank");
   fetch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_dropped == '0);
   rel_stable :

@@ -63,8 +63,9 @@ package tb_segbuf_pkg;
   class segbuf_env;
     virtual segbuf_if vif;
 
-    // model state
+    // model state, as written by the writes taken and by those that won their bank
     logic [255:0] chunk_data[int unsigned];
+    logic [255:0] bank_data[int unsigned];
     bit allocated[NumBlocks];
     tenant_t owner[NumBlocks];
     int unsigned refs_left[NumBlocks];
@@ -72,17 +73,25 @@ package tb_segbuf_pkg;
 
     // ports
     write_t wr_queue[$];
-    int unsigned wr_wait;
     int unsigned ref_queue[$];
     int unsigned ref_count_of[NumBlocks];
     int unsigned ref_wait;
     int unsigned lane_tokens[NumLanes][$];
-    int unsigned fetch_wait[NumLanes];
     int unsigned rel_pick[NumLanes];
     bit fetch_on[NumLanes];
     fetch_req_t fetch_held[NumLanes];
     bit rel_on[NumLanes];
     fetch_exp_t fetch_exp[NumLanes][$];
+    // Requests that competed for their bank in the last cycle, taken then or
+    // held in the port's skid. Whether one won shows in the next cycle's
+    // ready, which is high exactly when the port's skid is empty.
+    bit wr_bank_on;
+    chunk_t wr_bank_chunk;
+    logic [255:0] wr_bank_data;
+    int unsigned wr_since;
+    bit fetch_bank_on[NumLanes];
+    fetch_req_t fetch_bank_req[NumLanes];
+    int unsigned fetch_since[NumLanes];
     freed_exp_t freed_exp[$];
     bit write_first[NumSegBanks];  // the write wins the next meeting on the bank
 
@@ -122,6 +131,7 @@ package tb_segbuf_pkg;
 
     function void clear();
       chunk_data.delete();
+      bank_data.delete();
       foreach (allocated[b]) begin
         allocated[b]   = 0;
         refs_left[b]   = 0;
@@ -133,12 +143,12 @@ package tb_segbuf_pkg;
       for (int l = 0; l < NumLanes; l++) begin
         lane_tokens[l].delete();
         fetch_exp[l].delete();
-        fetch_wait[l] = 0;
+        fetch_bank_on[l] = 0;
         fetch_on[l] = 0;
         rel_on[l] = 0;
         rel_wait[l] = 0;
       end
-      wr_wait  = 0;
+      wr_bank_on = 0;
       ref_wait = 0;
       foreach (write_first[b]) write_first[b] = 1;
     endfunction
@@ -232,29 +242,67 @@ package tb_segbuf_pkg;
       freed_exp.push_back('{cycle + FreedLatency, owner[b]});
     endfunction
 
+    // Requests of the last cycle that won their bank. A write and a fetch
+    // that met on a bank took turns, the write first after reset, and a
+    // lone access changed no turn.
+    function void resolve_banks();
+      bit wr_won = wr_bank_on && vif.wr_ready;
+      bit fetch_won[NumLanes];
+
+      for (int l = 0; l < NumLanes; l++) begin
+        fetch_won[l] = fetch_bank_on[l] && vif.fetch_ready[l];
+      end
+      for (int unsigned b = 0; b < NumSegBanks; b++) begin
+        bit write_here = wr_bank_on && (wr_bank_chunk[2:0] == 3'(b));
+        bit fetch_here = 0;
+        bit fetch_took = 0;
+        for (int l = 0; l < NumLanes; l++) begin
+          if (fetch_bank_on[l] && (fetch_bank_req[l].chunk[2:0] == 3'(b))) begin
+            fetch_here = 1;
+            fetch_took |= fetch_won[l];
+          end
+        end
+        if (write_here && fetch_here) begin
+          if (wr_won != write_first[b] || fetch_took == write_first[b])
+            fail($sformatf("bank %0d meeting: write won %0b, fetch won %0b, write's turn %0b",
+                           b, wr_won, fetch_took, write_first[b]));
+          write_first[b] = !write_first[b];
+        end
+      end
+
+      // A fetch reads the chunk as the writes that won in earlier cycles left
+      // it. A write of the same chunk is on the same bank, so it cannot win
+      // in the fetch's cycle.
+      for (int l = 0; l < NumLanes; l++) begin
+        if (fetch_won[l]) begin
+          chunk_t c = fetch_bank_req[l].chunk;
+          bit     known = bank_data.exists(c);
+          if (!known) fail($sformatf("lane %0d fetch of chunk %0d won before the chunk's write", l, c));
+          fetch_exp[l].push_back('{cycle - 1 + FetchLatency, fetch_bank_req[l].ctx, fetch_bank_req[l].sel,
+                                   known ? bank_data[c] : '0, known});
+          if (cycle - 1 - fetch_since[l] > max_fetch_wait) max_fetch_wait = cycle - 1 - fetch_since[l];
+          fetch_bank_on[l] = 0;
+        end
+      end
+      if (wr_won) begin
+        bank_data[wr_bank_chunk] = wr_bank_data;
+        if (cycle - 1 - wr_since > max_wr_wait) max_wr_wait = cycle - 1 - wr_since;
+        wr_bank_on = 0;
+      end
+
+      // a port's ready is low only while its skid holds a request
+      if (!wr_bank_on && !vif.wr_ready) fail("wr_ready low with no write held");
+      for (int l = 0; l < NumLanes; l++) begin
+        if (!fetch_bank_on[l] && !vif.fetch_ready[l])
+          fail($sformatf("lane %0d fetch_ready low with no fetch held", l));
+      end
+    endfunction
+
     // Sample the handshakes of the cycle, just before the clock edge
     function void sample ();
       int unsigned offers = 0;
 
-      // bank turns: a write and a fetch that meet on a bank take turns, the
-      // write first after reset, and a lone access changes no turn
-      for (int unsigned b = 0; b < NumSegBanks; b++) begin
-        bit write_here = vif.wr_valid && (vif.wr_chunk[2:0] == 3'(b));
-        bit fetch_here = 0;
-        bit fetch_won = 0;
-        for (int l = 0; l < NumLanes; l++) begin
-          if (vif.fetch_valid[l] && (vif.fetch_req[l].chunk[2:0] == 3'(b))) begin
-            fetch_here = 1;
-            fetch_won |= vif.fetch_ready[l];
-          end
-        end
-        if (write_here && fetch_here) begin
-          if (vif.wr_ready != write_first[b] || fetch_won == write_first[b])
-            fail($sformatf("bank %0d meeting: write taken %0b, fetch taken %0b, write's turn %0b",
-                           b, vif.wr_ready, fetch_won, write_first[b]));
-          write_first[b] = !write_first[b];
-        end
-      end
+      resolve_banks();
 
       // allocation
       if (vif.alloc_take) begin
@@ -281,8 +329,10 @@ package tb_segbuf_pkg;
           write_t w = wr_queue.pop_front();
           n_writes++;
           chunk_data[w.chunk] = w.data;
-          if (wr_wait > max_wr_wait) max_wr_wait = wr_wait;
-          wr_wait = 0;
+          wr_bank_on = 1;
+          wr_bank_chunk = w.chunk;
+          wr_bank_data = w.data;
+          wr_since = cycle;
           if (w.block >= 0) begin
             writes_left[w.block]--;
             if (writes_left[w.block] == 0) begin
@@ -294,8 +344,6 @@ package tb_segbuf_pkg;
           end else if (hammer) begin
             wr_queue.push_back('{w.chunk, random_data(), -1});
           end
-        end else begin
-          wr_wait++;
         end
       end
 
@@ -314,22 +362,14 @@ package tb_segbuf_pkg;
 
       // lane fetches and releases
       for (int l = 0; l < NumLanes; l++) begin
-        if (vif.fetch_valid[l]) begin
-          if (vif.fetch_ready[l]) begin
-            chunk_t c = vif.fetch_req[l].chunk;
-            n_fetches++;
-            if (!chunk_data.exists(c)) begin
-              fail($sformatf("lane %0d fetch of unwritten chunk %0d", l, c));
-            end else begin
-              fetch_exp[l].push_back('{cycle + FetchLatency, vif.fetch_req[l].ctx,
-                                     vif.fetch_req[l].sel, chunk_data[c], 1'b1});
-            end
-            if (fetch_wait[l] > max_fetch_wait) max_fetch_wait = fetch_wait[l];
-            fetch_wait[l] = 0;
-            fetch_on[l]   = 0;
-          end else begin
-            fetch_wait[l]++;
-          end
+        if (vif.fetch_valid[l] && vif.fetch_ready[l]) begin
+          chunk_t c = vif.fetch_req[l].chunk;
+          n_fetches++;
+          if (!chunk_data.exists(c)) fail($sformatf("lane %0d fetch of unwritten chunk %0d", l, c));
+          fetch_bank_on[l]  = 1;
+          fetch_bank_req[l] = vif.fetch_req[l];
+          fetch_since[l]    = cycle;
+          fetch_on[l]       = 0;
         end
         if (vif.rel_valid[l]) offers++;
         if (vif.rel_valid[l] && !vif.rel_ready[l]) begin
@@ -428,8 +468,9 @@ package tb_segbuf_pkg;
 
     function int unsigned tokens();
       int unsigned n = 0;
-      for (int l = 0; l < NumLanes; l++) n += lane_tokens[l].size() + fetch_on[l] + rel_on[l];
-      return n;
+      for (int l = 0; l < NumLanes; l++)
+        n += lane_tokens[l].size() + fetch_on[l] + rel_on[l] + fetch_bank_on[l];
+      return n + wr_bank_on;
     endfunction
 
     // Let every block go back and check that the whole buffer is free again
@@ -548,7 +589,8 @@ module tb_segbuf;
     #1;
     env.clear();
     env.idle_inputs();
-    if (sif.init_done || sif.alloc_valid || sif.ref_ready || sif.freed_valid)
+    if (sif.init_done || sif.alloc_valid || sif.ref_ready || sif.freed_valid || sif.wr_ready
+        || sif.fetch_ready[0])
       env.fail("outputs active in reset");
     // first cycle after reset: a write and a fetch on another bank are offered
     sif.rst_n = 1;
