@@ -224,6 +224,24 @@ module imd_sched
     end
   end
 
+  // STATE HAND-OFF SKID
+  // sgo_ready_o comes straight from a register, so that no path runs from
+  // the flow store through the parked lookup and back. A hand-off that is
+  // not taken in the cycle it arrives waits in the skid and is taken from
+  // there, so the takes fall in the same cycles as without the skid.
+  logic      sgo_ready_q;
+  logic      sgo_held_q;
+  state_go_t sgo_held_data_q;
+  logic      go_valid;
+  // the discard flag is not used here
+  // verilator lint_off UNUSEDSIGNAL
+  state_go_t go;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign sgo_ready_o = sgo_ready_q;
+  assign go_valid    = sgo_held_q || (sgo_valid_i && sgo_ready_q);
+  assign go          = sgo_held_q ? sgo_held_data_q : sgo_i;
+
   // PARKED PIECES
   logic   [NumRecords-1:0] parked_q;
   logic                    park_we;
@@ -240,7 +258,7 @@ module imd_sched
       .waddr_i(park_waddr),
       .wdata_i(alloc_entry),
       .re_i   (park_re),
-      .raddr_i(RecIdxW'(sgo_i.rec)),
+      .raddr_i(RecIdxW'(go.rec)),
       .rdata_o(park_rdata)
   );
 
@@ -256,8 +274,7 @@ module imd_sched
   logic   [TenIdxW-1:0] enq_tenant;
   entry_t               enq_entry;
 
-  assign sgo_take    = sgo_valid_i && !sgo_stage_q && parked_q[RecIdxW'(sgo_i.rec)];
-  assign sgo_ready_o = sgo_take;
+  assign sgo_take    = go_valid && !sgo_stage_q && parked_q[RecIdxW'(go.rec)];
   assign sp_take     = sp_valid_i && alloc_valid && !sgo_stage_q;
   assign sp_ready_o  = sp_take;
   assign alloc_take  = sp_take;
@@ -298,13 +315,29 @@ module imd_sched
     end else begin
       sgo_stage_q <= sgo_take;
       if (sgo_take) begin
-        sgo_tenant_q <= TenIdxW'(sgo_i.tenant);
-        sgo_start_q <= '{state: sgo_i.state, gap: sgo_i.gap};
-        parked_q[RecIdxW'(sgo_i.rec)] <= 1'b0;
+        sgo_tenant_q <= TenIdxW'(go.tenant);
+        sgo_start_q <= '{state: go.state, gap: go.gap};
+        parked_q[RecIdxW'(go.rec)] <= 1'b0;
       end
       if (park_we) begin
         parked_q[park_waddr] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sgo_ready_q <= 1'b0;
+      sgo_held_q  <= 1'b0;
+    end else begin
+      sgo_held_q  <= go_valid && !sgo_take;
+      sgo_ready_q <= !(go_valid && !sgo_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sgo_valid_i && sgo_ready_q) begin
+      sgo_held_data_q <= sgo_i;
     end
   end
 
@@ -788,6 +821,25 @@ module imd_sched
 
   assign shadow_out_start = shadow_start_q[out_entry_q];
 
+  // copy of the hand-off skid one cycle back
+  logic      sgo_held_last_q;
+  logic      sgo_take_last_q;
+  state_go_t sgo_held_last_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sgo_held_last_q <= 1'b0;
+      sgo_take_last_q <= 1'b0;
+    end else begin
+      sgo_held_last_q <= sgo_held_q;
+      sgo_take_last_q <= sgo_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sgo_held_last_data_q <= sgo_held_data_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_out_q    <= '0;
@@ -907,7 +959,13 @@ module imd_sched
   else $error("imd_sched: dequeue of an empty queue or of a stale head");
   sgo_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !sgo_take || parked_q[RecIdxW'(sgo_i.rec)]);
+    !sgo_take || parked_q[RecIdxW'(go.rec)]);
+  // A held hand-off keeps its place and its fields until it is taken.
+  sgo_skid_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(sgo_held_last_q && !sgo_take_last_q) || (sgo_held_q && !sgo_ready_o
+                                             && (sgo_held_data_q == sgo_held_last_data_q)))
+  else $error("imd_sched: held state hand-off lost or changed before it was taken");
   no_double_park :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !park_we || !parked_q[park_waddr])
   else $error("imd_sched: record parked twice");

@@ -160,35 +160,69 @@ module imd_formal_sched
   end
 
   // FLOW STORE
-  // Pieces name a configured tenant. A record is parked once at a time, and
-  // its hand-off names the tenant of the parked piece.
+  // Pieces name a configured tenant, and a record is parked once at a time.
+  // A hand-off names the tenant of its record's piece, which may be parked
+  // after the hand-off was sent. The port holds one hand-off at a time, and
+  // sgo_ready high in a later cycle shows that it has been taken on, so the
+  // record can be parked again only after that.
   logic [NumRecords-1:0] rec_parked_q;
   logic [   TenIdxW-1:0] rec_tenant_q [NumRecords];
+  logic                  go_open_q;  // hand-off taken by the port, not yet on
+  logic                  go_matched_q;  // its piece is parked
+  logic [   RecIdxW-1:0] go_rec_q;
+  logic [   TenIdxW-1:0] go_tenant_q;
+  logic                  go_pending;
+  logic                  park_take;
+  logic                  go_take;
   logic                  sp_ready;
   logic                  sgo_ready;
+
+  assign go_pending = go_open_q && !sgo_ready;
+  assign park_take  = sp_valid_i && sp_ready && sp_park_i;
+  assign go_take    = sgo_valid_i && sgo_ready;
 
   always_comb begin
     assume (32'(sp_tenant_i) < NumTenants);
     assume (32'(sgo_tenant_i) < NumTenants);
     assume (!(sp_valid_i && sp_park_i) || !rec_parked_q[sp_rec_i]);
+    assume (!(sp_valid_i && sp_park_i && go_pending && (go_rec_q == sp_rec_i)) || !go_matched_q);
+    assume (!(sp_valid_i && sp_park_i && go_pending && (go_rec_q == sp_rec_i))
+            || (sp_tenant_i == go_tenant_q));
     assume (!(sgo_valid_i && rec_parked_q[sgo_rec_i]) || (sgo_tenant_i == rec_tenant_q[sgo_rec_i]));
+    assume (!(sgo_valid_i && sp_valid_i && sp_park_i && (sgo_rec_i == sp_rec_i))
+            || (sgo_tenant_i == sp_tenant_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_parked_q <= '0;
+      go_open_q    <= 1'b0;
+      go_matched_q <= 1'b0;
+      go_rec_q     <= '0;
+      go_tenant_q  <= '0;
     end else begin
-      if (sgo_valid_i && sgo_ready) begin
-        rec_parked_q[sgo_rec_i] <= 1'b0;
+      if (go_open_q && sgo_ready) begin
+        go_open_q <= 1'b0;
       end
-      if (sp_valid_i && sp_ready && sp_park_i) begin
-        rec_parked_q[sp_rec_i] <= 1'b1;
+      if (park_take) begin
+        if (go_pending && (go_rec_q == sp_rec_i)) begin
+          go_matched_q <= 1'b1;
+        end else begin
+          rec_parked_q[sp_rec_i] <= 1'b1;
+        end
+      end
+      if (go_take) begin
+        rec_parked_q[sgo_rec_i] <= 1'b0;
+        go_open_q    <= 1'b1;
+        go_matched_q <= rec_parked_q[sgo_rec_i] || (park_take && (sp_rec_i == sgo_rec_i));
+        go_rec_q     <= sgo_rec_i;
+        go_tenant_q  <= sgo_tenant_i;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sp_valid_i && sp_ready && sp_park_i) begin
+    if (park_take) begin
       rec_tenant_q[sp_rec_i] <= sp_tenant_i;
     end
   end

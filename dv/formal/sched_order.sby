@@ -10,7 +10,7 @@ read_slang --no-synthesis-define -D FORMAL -G Tenants=2 -G Pieces=2 imd_pkg.sv i
 prep -top imd_formal_sched
 flatten
 cutpoint w:u_sched.credit w:u_sched.lend_ok
-chformal -assert -remove c:* c:*enqueue_once c:*dispatch_queued %u c:*handoff_parked %u c:*tenant_chosen %u c:*sgo_parked %u c:*no_double_park %u %d
+chformal -assert -remove c:* c:*enqueue_once c:*dispatch_queued %u c:*handoff_parked %u c:*tenant_chosen %u c:*sgo_parked %u c:*no_double_park %u c:*sgo_skid_kept %u %d
 
 [files]
 rtl/imd_pkg.sv

@@ -367,6 +367,12 @@ package tb_sched_pkg;
     sched_ref     ref_model;
     cycle_rec     hist [$];
     int           sgo_enq;        // tenant of a hand-off taken last cycle
+    int           go_take;        // tenant of a hand-off taken this cycle
+    // state hand-off skid of the scheduler's port
+    bit           go_held;
+    state_go_t    held_go;
+    bit           go_stage;       // a hand-off was taken last cycle
+    bit           go_ready;
     int unsigned  n_ref_cycles;
 
     // stimulus
@@ -383,7 +389,6 @@ package tb_sched_pkg;
     // reference
     tracked_piece tracked [int unsigned];
     tracked_piece parked [int unsigned];
-    state_go_t    early_go [int unsigned];
     tracked_piece queue [NumTenants][$];
     hold_vec_t    held;
     int unsigned  outstanding;
@@ -476,7 +481,10 @@ package tb_sched_pkg;
       foreach (lanes[l]) lanes[l].clear();
       tracked.delete();
       parked.delete();
-      early_go.delete();
+      go_held = 0;
+      go_stage = 0;
+      go_ready = 0;
+      go_take = -1;
       foreach (queue[t]) begin
         queue[t].delete();
         held[t] = 0;
@@ -666,7 +674,7 @@ package tb_sched_pkg;
 
     function bit idle();
       bit quiet = sp_q.size() == 0 && go_wait.size() == 0 && sgo_q.size() == 0
-                  && parked.size() == 0 && early_go.size() == 0;
+                  && parked.size() == 0 && !go_held;
       foreach (queue[t]) if (queue[t].size() != 0) quiet = 0;
       foreach (lanes[l]) if (!lanes[l].idle()) quiet = 0;
       return quiet;
@@ -819,9 +827,9 @@ package tb_sched_pkg;
         end
       end
 
-      // pieces and state hand-offs in
+      // pieces and state hand-offs in, a piece parked now is seen from the next cycle on
+      go_step();
       if (vif.sp_valid && vif.sp_ready === 1'b1) accept_piece();
-      if (vif.sgo_valid && vif.sgo_ready === 1'b1) accept_go();
 
       if (trace) begin
         foreach (lanes[l]) if (vif.disp_valid[l] === 1'b1)
@@ -909,7 +917,7 @@ package tb_sched_pkg;
       end
       r.enq = sgo_enq;
       if (vif.sp_valid && vif.sp_ready === 1'b1 && !vif.sp.park) r.enq = vif.sp.piece.tenant;
-      sgo_enq = (vif.sgo_valid && vif.sgo_ready === 1'b1) ? int'(vif.sgo.tenant) : -1;
+      sgo_enq = go_take;
       r.deq = -1;
       r.chg_tenant = -1;
       r.chg_reads = 0;
@@ -1071,25 +1079,40 @@ package tb_sched_pkg;
         tp.state = PcQueued;
         tp.queued_at = cycle;
         queue[tp.wanted.tenant].push_back(tp);
-      end else if (early_go.exists(rec)) begin
-        release_piece(tp, early_go[rec]);
-        early_go.delete(rec);
       end else begin
         tp.state = PcParked;
         parked[rec] = tp;
       end
     endfunction
 
-    function void accept_go();
-      state_go_t go = sgo_q.pop_front();
-      sgo_offering = 0;
-      if (parked.exists(go.rec)) begin
+    // The hand-off port takes a hand-off whenever its skid is empty, except
+    // in the first cycle after reset. A hand-off is taken on into the queue
+    // once its piece is parked and no hand-off was taken in the cycle
+    // before, and it waits in the skid until then.
+    function void go_step();
+      bit        offered = vif.sgo_valid && vif.sgo_ready === 1'b1;
+      bit        have = go_held || offered;
+      state_go_t go = held_go;
+      bit        take;
+
+      check(vif.sgo_ready === go_ready,
+            $sformatf("sgo_ready %0b, expected %0b with the skid %s", vif.sgo_ready, go_ready,
+                      go_held ? "full" : "empty"));
+      if (offered) begin
+        go = sgo_q.pop_front();
+        sgo_offering = 0;
+        if (!parked.exists(go.rec)) n_early_go++;
+      end
+      take = have && !go_stage && parked.exists(go.rec);
+      go_take = take ? int'(go.tenant) : -1;
+      if (take) begin
         release_piece(parked[go.rec], go);
         parked.delete(go.rec);
-      end else begin
-        early_go[go.rec] = go;
-        n_early_go++;
       end
+      held_go = go;
+      go_held = have && !take;
+      go_stage = take;
+      go_ready = !go_held;
     endfunction
 
     // Totals once the traffic has drained
@@ -1168,9 +1191,9 @@ module tb_sched;
       n++;
     end
     if (!e.idle())
-      e.fail($sformatf("not idle after %0d cycles: %0d to offer, %0d hand-offs to offer, %0d parked, %0d early hand-offs, %0d queued",
+      e.fail($sformatf("not idle after %0d cycles: %0d to offer, %0d hand-offs to offer, %0d parked, %0d held hand-offs, %0d queued",
                        limit, e.sp_q.size(), e.sgo_q.size() + e.go_wait.size(), e.parked.size(),
-                       e.early_go.size(), e.queued_total()));
+                       e.go_held, e.queued_total()));
     cycles(30);
   endtask
 
@@ -1430,7 +1453,7 @@ module tb_sched;
     e.sp_gap_pct = 100;
     send(2, 1, 1, 0);
     cycles(60);
-    e.check(e.early_go.size() + e.sgo_q.size() == 1 && e.dispatched[2] == base,
+    e.check(int'(e.go_held) + e.sgo_q.size() == 1 && e.dispatched[2] == base,
             "early state_go neither taken nor held");
     e.sp_gap_pct = 0;
     wait_idle(20000);
@@ -1703,7 +1726,7 @@ module tb_sched;
     $display("reference: %0d cycles compared, %0d rounds, %0d dispatches by the minimum, %0d tenant-cycles waiting in debt",
              e.n_ref_cycles, e.ref_model.n_refills, e.ref_model.n_first, e.ref_model.n_debt_waits);
     $display("bridge pieces parked behind unparked scan pieces: %0d", e.n_bridge);
-    $display("checks %0d, dispatches %0d (%0d above the minimum, %0d of stopped tenants), parked %0d, hand-offs offered ahead of their piece %0d (%0d taken early), discarded %0d, charges %0d",
+    $display("checks %0d, dispatches %0d (%0d above the minimum, %0d of stopped tenants), parked %0d, hand-offs offered ahead of their piece %0d (%0d taken into the skid ahead of it), discarded %0d, charges %0d",
              e.checks, e.n_disp, e.n_lend, e.n_stopped_disp, e.n_parked, e.n_go_ahead, e.n_early_go, e.n_discard,
              e.n_charges);
     $display("stale dispatches %0d of %0d", e.n_stale, e.n_disp);
