@@ -224,6 +224,17 @@ module imd_sched
     end
   end
 
+  // No port takes a transfer before the first cycle out of reset.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // STATE HAND-OFF SKID
   // sgo_ready_o comes straight from a register, so that no path runs from
   // the flow store through the parked lookup and back. A hand-off that is
@@ -275,8 +286,8 @@ module imd_sched
   entry_t               enq_entry;
 
   assign sgo_take    = go_valid && !sgo_stage_q && parked_q[RecIdxW'(go.rec)];
-  assign sp_take     = sp_valid_i && alloc_valid && !sgo_stage_q;
-  assign sp_ready_o  = sp_take;
+  assign sp_ready_o  = active_q && alloc_valid && !sgo_stage_q;
+  assign sp_take     = sp_valid_i && sp_ready_o;
   assign alloc_take  = sp_take;
   assign park_re     = sgo_take;
   assign park_we     = sp_take && sp_i.park;
@@ -747,7 +758,11 @@ module imd_sched
   assign piece_free_tenant_o = piece_rdata.tenant;
 
   // CHARGES
-  logic    [NumLanes-1:0] charge_req;
+  // Each lane's charge waits in a slot, and the choice among the lanes looks
+  // at the slots alone, so charge_ready_o depends on no input. A chosen slot
+  // takes the lane's next charge in the same cycle.
+  logic    [NumLanes-1:0] charge_held_q;
+  charge_t                charge_slot_q [NumLanes];
   logic    [NumLanes-1:0] charge_gnt;
   logic    [LaneIdxW-1:0] charge_idx;
   logic                   charge_any;
@@ -755,10 +770,29 @@ module imd_sched
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      charge_req[l]     = charge_valid_i[l];
-      charge_ready_o[l] = charge_gnt[l];
+      charge_ready_o[l] = active_q && (!charge_held_q[l] || charge_gnt[l]);
     end
-    charge_sel = charge_i[charge_idx];
+    charge_sel = charge_slot_q[charge_idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_held_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (charge_ready_o[l]) begin
+          charge_held_q[l] <= charge_valid_i[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (charge_valid_i[l] && charge_ready_o[l]) begin
+        charge_slot_q[l] <= charge_i[l];
+      end
+    end
   end
 
   imd_rr_arb #(
@@ -766,7 +800,7 @@ module imd_sched
   ) u_charge_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (charge_req),
+      .req_i   (charge_held_q),
       .accept_i(charge_any),
       .gnt_o   (charge_gnt),
       .idx_o   (charge_idx),
@@ -838,6 +872,33 @@ module imd_sched
 
   always_ff @(posedge clk_i) begin
     sgo_held_last_data_q <= sgo_held_data_q;
+  end
+
+  // copy of the charge slots one cycle back
+  logic    [NumLanes-1:0] charge_kept_q;
+  charge_t                charge_last_q       [NumLanes];
+  logic    [NumLanes-1:0] charge_slot_changed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_kept_q <= '0;
+    end else begin
+      charge_kept_q <= charge_held_q & ~charge_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      charge_last_q[l] <= charge_slot_q[l];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      charge_slot_changed[l] = charge_kept_q[l]
+          && (!charge_held_q[l] || (charge_ready_o[l] != charge_gnt[l])
+              || (charge_slot_q[l] != charge_last_q[l]));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -957,6 +1018,9 @@ module imd_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !deq_valid || ((count_q[deq_tenant] != '0) && (piece_raddr == head_q[deq_tenant])))
   else $error("imd_sched: dequeue of an empty queue or of a stale head");
+  charge_slot_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) charge_slot_changed == '0)
+  else $error("imd_sched: held charge lost or changed before it was taken");
   sgo_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !sgo_take || parked_q[RecIdxW'(go.rec)]);

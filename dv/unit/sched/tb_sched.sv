@@ -87,6 +87,9 @@ package tb_sched_pkg;
     charge_t     charges [$];
     bit          offering;
     int unsigned head_wait;
+    // the scheduler's charge slot of this lane
+    bit          slot_on;
+    charge_t     slot;
     bit          rate_mode;     // one read per cycle per context
     bit          no_reads;      // charges carry no reads
 
@@ -101,10 +104,11 @@ package tb_sched_pkg;
       charges.delete();
       offering = 0;
       head_wait = 0;
+      slot_on = 0;
     endfunction
 
     function bit idle();
-      return busy == 0 && ctxs.size() == 0 && charges.size() == 0;
+      return busy == 0 && ctxs.size() == 0 && charges.size() == 0 && !slot_on;
     endfunction
 
     // Spaced so that all lanes together stay well below one intermediate charge per cycle
@@ -397,6 +401,9 @@ package tb_sched_pkg;
     longint       charged_reads [NumTenants];
     longint       counted_reads [NumTenants];
     bit           init_seen;
+    bit           first_cycle;    // the first cycle after reset, no port takes a transfer
+    int           chosen;         // lane whose charge slot is taken this cycle, or -1
+    charge_t      chosen_charge;
     int unsigned  reset_at;
     int unsigned  stall;
     int unsigned  charge_idle;
@@ -499,6 +506,7 @@ package tb_sched_pkg;
       charge_idle = 0;
       early_free.delete();
       init_seen = 0;
+      first_cycle = 1;
       ref_model.reset();
       hist.delete();
       sgo_enq = -1;
@@ -667,8 +675,8 @@ package tb_sched_pkg;
       foreach (go_wait[i]) if (go_wait[i].go.rec == rec) go_wait[i].due = cycle;
     endfunction
 
-    function bit charges_offered();
-      foreach (lanes[l]) if (vif.charge_valid[l]) return 1;
+    function bit charges_held();
+      foreach (lanes[l]) if (lanes[l].slot_on) return 1;
       return 0;
     endfunction
 
@@ -761,21 +769,29 @@ package tb_sched_pkg;
         check(vif.init_done === 1'b1, "init_done_o fell without a reset");
       end
 
-      // charges
+      // charges, taken from the lanes into their slots and chosen from a slot
+      // whose ready is high while it holds a charge
       post = held;
+      chosen = -1;
+      chosen_charge = '0;
       foreach (lanes[l]) begin
-        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
+        if (!lanes[l].slot_on) begin
+          if (vif.charge_ready[l] !== !first_cycle)
+            fail($sformatf("lane %0d: charge_ready %0b with an empty slot", l, vif.charge_ready[l]), "charge slot");
+        end else if (vif.charge_ready[l] === 1'b1) begin
           n_fire++;
-          if (vif.charge[l].ctx_free && post[vif.charge[l].tenant] != 0) begin
-            post[vif.charge[l].tenant]--;
+          chosen = l;
+          chosen_charge = lanes[l].slot;
+          if (lanes[l].slot.ctx_free && post[lanes[l].slot.tenant] != 0) begin
+            post[lanes[l].slot.tenant]--;
             charge_now = 1;
           end
         end
       end
       check(n_fire <= 1, $sformatf("%0d charges taken in one cycle", n_fire));
-      if (n_fire == 0 && charges_offered()) begin
+      if (n_fire == 0 && charges_held()) begin
         charge_idle++;
-        if (charge_idle == 4) fail("charges offered for 4 cycles and none taken", "charge idle");
+        if (charge_idle == 4) fail("charges held for 4 cycles and none taken", "charge idle");
       end else charge_idle = 0;
 
       // eligibility ahead of this cycle's transfers
@@ -849,22 +865,27 @@ package tb_sched_pkg;
         end
       end
 
-      // charges applied
+      // charges applied from the chosen slot, and taken from the lanes, which
+      // free a context as their final charge is taken
       foreach (lanes[l]) begin
-        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
-          charge_t c = lanes[l].charges.pop_front();
-          lanes[l].offering = 0;
+        if (lanes[l].slot_on && l == chosen) begin
+          charge_t c = lanes[l].slot;
+          lanes[l].slot_on = 0;
           lanes[l].head_wait = 0;
           n_charges++;
           charged_reads[c.tenant] += c.reads;
-          if (c.ctx_free) begin
-            lanes[l].busy--;
-            held[c.tenant]--;
-          end
-        end else if (vif.charge_valid[l]) begin
+          if (c.ctx_free) held[c.tenant]--;
+        end else if (lanes[l].slot_on) begin
           lanes[l].head_wait++;
           if (lanes[l].head_wait == 8 * NumLanes)
             fail($sformatf("charge of lane %0d waited %0d cycles", l, lanes[l].head_wait), "charge");
+        end
+        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
+          charge_t c = lanes[l].charges.pop_front();
+          lanes[l].offering = 0;
+          lanes[l].slot_on = 1;
+          lanes[l].slot = c;
+          if (c.ctx_free) lanes[l].busy--;
         end
       end
       if (vif.read_count_valid === 1'b1) begin
@@ -904,6 +925,7 @@ package tb_sched_pkg;
         lanes[disp_lane].start(disp_tenant, cycle, hold[disp_tenant] ? Never
                                                    : dur_scale[disp_tenant] * $urandom_range(dur_min, dur_max));
       end
+      first_cycle = 0;
     endfunction
 
     function void ref_cycle(int disp_lane, int unsigned disp_tenant);
@@ -922,12 +944,10 @@ package tb_sched_pkg;
       r.chg_tenant = -1;
       r.chg_reads = 0;
       r.chg_free = 0;
-      foreach (lanes[l]) begin
-        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
-          r.chg_tenant = vif.charge[l].tenant;
-          r.chg_reads = vif.charge[l].reads;
-          r.chg_free = vif.charge[l].ctx_free;
-        end
+      if (chosen >= 0) begin
+        r.chg_tenant = chosen_charge.tenant;
+        r.chg_reads = chosen_charge.reads;
+        r.chg_free = chosen_charge.ctx_free;
       end
       hist.push_back(r);
       if (disp_lane >= 0) begin
@@ -1613,7 +1633,7 @@ module tb_sched;
     bit          busy = 1;
     while (busy && n < 200000) begin
       busy = 0;
-      foreach (e.lanes[l]) if (e.lanes[l].charges.size() != 0) busy = 1;
+      foreach (e.lanes[l]) if (e.lanes[l].charges.size() != 0 || e.lanes[l].slot_on) busy = 1;
       cycles(1);
       n++;
     end
