@@ -109,17 +109,25 @@ module imd_segbuf
 
   // REFERENCE COUNT ARBITRATION
   // One count update per cycle, round robin over the lanes' releases and the
-  // ingress count setting.
+  // ingress count setting. Each lane's release waits in a slot, and the
+  // ingress port takes its turn whether it asks or not, so the choice and
+  // every ready output depend on registers alone. A chosen slot takes the
+  // lane's next release in the same cycle. A turn of the ingress port
+  // without a count is lost, which leaves each waiting release the same bound
+  // of NumLanes other turns.
   logic [RefPorts-1:0] ref_req;
   logic [RefPorts-1:0] ref_gnt;
   logic [ RefIdxW-1:0] ref_idx;
   logic                ref_any;
+  logic                ref_op;
+  logic [NumLanes-1:0] rel_slot_valid_q;
+  block_t              rel_slot_q       [NumLanes];
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      ref_req[l] = active_q && rel_valid_i[l];
+      ref_req[l] = rel_slot_valid_q[l];
     end
-    ref_req[NumLanes] = active_q && ref_valid_i;
+    ref_req[NumLanes] = active_q;
   end
 
   imd_rr_arb #(
@@ -136,10 +144,31 @@ module imd_segbuf
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      rel_ready_o[l] = active_q && ref_gnt[l];
+      rel_ready_o[l] = active_q && (!rel_slot_valid_q[l] || ref_gnt[l]);
     end
   end
-  assign ref_ready_o = active_q && ref_gnt[NumLanes];
+  assign ref_ready_o = ref_gnt[NumLanes];
+  assign ref_op      = ref_any && (!ref_gnt[NumLanes] || ref_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_slot_valid_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (rel_ready_o[l]) begin
+          rel_slot_valid_q[l] <= rel_valid_i[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (rel_valid_i[l] && rel_ready_o[l]) begin
+        rel_slot_q[l] <= rel_block_i[l];
+      end
+    end
+  end
 
   // REFERENCE COUNT UPDATE
   // Stage one reads the count and owner, stage two writes the new count. The
@@ -164,7 +193,7 @@ module imd_segbuf
     if (!ref_gnt[NumLanes]) begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
         if (ref_gnt[l]) begin
-          sel_block = block_idx_t'(rel_block_i[l]);
+          sel_block = block_idx_t'(rel_slot_q[l]);
         end
       end
     end
@@ -184,7 +213,7 @@ module imd_segbuf
       last_block_q   <= '0;
       last_count_q   <= '0;
     end else begin
-      ref_op_valid_q <= ref_any;
+      ref_op_valid_q <= ref_op;
       ref_op_block_q <= sel_block;
       ref_op_set_q   <= (32'(ref_idx) == NumLanes) && !ref_release_i;
       ref_op_count_q <= ref_count_i;
@@ -562,22 +591,31 @@ module imd_segbuf
     end
   end
 
-  // Each held fetch keeps its fields until it wins, and its ready stays low.
+  // Each held fetch and release keeps its fields until it is chosen, and
+  // its port takes nothing else meanwhile.
   logic       [NumLanes-1:0] skid_kept_q;
+  logic       [NumLanes-1:0] slot_kept_q;
   fetch_req_t                skid_prev_q         [NumLanes];
+  block_t                    slot_prev_q         [NumLanes];
   logic       [NumLanes-1:0] skid_changed;
+  logic       [NumLanes-1:0] slot_changed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_kept_q <= '0;
+      slot_kept_q <= '0;
     end else begin
       skid_kept_q <= fetch_skid_valid_q & ~fetch_won;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        slot_kept_q[l] <= rel_slot_valid_q[l] && !ref_gnt[l];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
       skid_prev_q[l] <= fetch_skid_q[l];
+      slot_prev_q[l] <= rel_slot_q[l];
     end
   end
 
@@ -585,12 +623,18 @@ module imd_segbuf
     for (int unsigned l = 0; l < NumLanes; l++) begin
       skid_changed[l] = skid_kept_q[l]
                      && (!fetch_skid_valid_q[l] || fetch_ready_o[l] || (fetch_skid_q[l] != skid_prev_q[l]));
+      slot_changed[l] = slot_kept_q[l]
+                     && (!rel_slot_valid_q[l] || (rel_ready_o[l] != ref_gnt[l])
+                         || (rel_slot_q[l] != slot_prev_q[l]));
     end
   end
 
   fetch_skid_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_changed == '0)
   else $error("imd_segbuf: held fetch lost or changed before it won its bank");
+  release_slot_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_changed == '0)
+  else $error("imd_segbuf: held release lost or changed before it was chosen");
   fetch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_dropped == '0);
   rel_stable :

@@ -92,6 +92,12 @@ package tb_segbuf_pkg;
     bit fetch_bank_on[NumLanes];
     fetch_req_t fetch_bank_req[NumLanes];
     int unsigned fetch_since[NumLanes];
+    // Releases taken into their lane's slot, which competes for the count
+    // update from the next cycle on. The lane's ready is high exactly when
+    // its slot is empty or chosen in that cycle.
+    bit rel_slot_on[NumLanes];
+    int unsigned rel_slot_block[NumLanes];
+    int unsigned rel_since[NumLanes];
     freed_exp_t freed_exp[$];
     bit write_first[NumSegBanks];  // the write wins the next meeting on the bank
 
@@ -116,7 +122,6 @@ package tb_segbuf_pkg;
     int unsigned n_takes;
     int unsigned multi_release_cycles;
     int unsigned n_freed_start;
-    int unsigned rel_wait[NumLanes];
     int unsigned max_rel_wait;
 
     function new(virtual segbuf_if vif);
@@ -144,9 +149,9 @@ package tb_segbuf_pkg;
         lane_tokens[l].delete();
         fetch_exp[l].delete();
         fetch_bank_on[l] = 0;
+        rel_slot_on[l] = 0;
         fetch_on[l] = 0;
         rel_on[l] = 0;
-        rel_wait[l] = 0;
       end
       wr_bank_on = 0;
       ref_wait = 0;
@@ -301,6 +306,7 @@ package tb_segbuf_pkg;
     // Sample the handshakes of the cycle, just before the clock edge
     function void sample ();
       int unsigned offers = 0;
+      int unsigned n_chosen = 0;
 
       resolve_banks();
 
@@ -350,6 +356,7 @@ package tb_segbuf_pkg;
       // counts
       if (vif.ref_valid && vif.ref_ready) begin
         int unsigned b = ref_queue.pop_front();
+        n_chosen++;
         refs_left[b] = ref_count_of[b];
         if (refs_left[b] == 0) begin
           block_freed(b);
@@ -371,25 +378,31 @@ package tb_segbuf_pkg;
           fetch_since[l]    = cycle;
           fetch_on[l]       = 0;
         end
-        if (vif.rel_valid[l]) offers++;
-        if (vif.rel_valid[l] && !vif.rel_ready[l]) begin
-          rel_wait[l]++;
-          if (rel_wait[l] > max_rel_wait) max_rel_wait = rel_wait[l];
-        end
-        if (vif.rel_valid[l] && vif.rel_ready[l]) begin
-          int unsigned b = vif.rel_block[l];
-          rel_wait[l] = 0;
-          n_releases++;
-          lane_tokens[l].delete(rel_pick[l]);
+        if (rel_slot_on[l]) offers++;
+        if (rel_slot_on[l] && vif.rel_ready[l]) begin
+          int unsigned b = rel_slot_block[l];
+          n_chosen++;
+          if (cycle - rel_since[l] > max_rel_wait) max_rel_wait = cycle - rel_since[l];
           if (refs_left[b] == 0) begin
             fail($sformatf("release of block %0d beyond its count", b));
           end else begin
             refs_left[b]--;
             if (refs_left[b] == 0) block_freed(b);
           end
+          rel_slot_on[l] = 0;
+        end else if (!rel_slot_on[l] && !vif.rel_ready[l]) begin
+          fail($sformatf("lane %0d rel_ready low with an empty slot", l));
+        end
+        if (vif.rel_valid[l] && vif.rel_ready[l]) begin
+          n_releases++;
+          rel_slot_block[l] = vif.rel_block[l];
+          rel_since[l] = cycle + 1;
+          rel_slot_on[l] = 1;
+          lane_tokens[l].delete(rel_pick[l]);
           rel_on[l] = 0;
         end
       end
+      if (n_chosen > 1) fail($sformatf("%0d count updates chosen in one cycle", n_chosen));
       if (offers > 1) multi_release_cycles++;
     endfunction
 
@@ -469,7 +482,7 @@ package tb_segbuf_pkg;
     function int unsigned tokens();
       int unsigned n = 0;
       for (int l = 0; l < NumLanes; l++)
-        n += lane_tokens[l].size() + fetch_on[l] + rel_on[l] + fetch_bank_on[l];
+        n += lane_tokens[l].size() + fetch_on[l] + rel_on[l] + fetch_bank_on[l] + rel_slot_on[l];
       return n + wr_bank_on;
     endfunction
 
@@ -686,9 +699,9 @@ module tb_segbuf;
     // RANDOM: heavy releases, then reset in mid-traffic
     env.rel_pct = 40;
     env.run(3000);
-    $display("cycles with several releases offered: %0d, release wait max %0d (bound %0d)",
+    $display("cycles with several releases waiting: %0d, release wait max %0d (bound %0d)",
              env.multi_release_cycles, env.max_rel_wait, NumLanes);
-    if (env.multi_release_cycles == 0) env.fail("no cycle with several releases offered");
+    if (env.multi_release_cycles == 0) env.fail("no cycle with several releases waiting");
     reset_pulse(4);
     env.rel_pct = 10;
     env.run(3000);
