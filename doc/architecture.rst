@@ -454,11 +454,38 @@ Front end
   most one cycle and a fetch at most 2 x NumLanes - 1 cycles. The write wins
   the first meeting on a bank after reset, and an access alone on its bank
   leaves the turn as it is. Fetch data
-  returns three cycles after the request is taken.
+  returns three cycles after the fetch wins its bank.
+- The buffer's write port and each lane's fetch port take a request whenever
+  the port's skid register is empty, and their ready outputs come straight
+  from flops. A request competes for its bank in the cycle it is taken, and
+  one that loses waits in the skid and competes from there while the port's
+  ready is low. The banks therefore see the same requests in the same cycles
+  as when a port waited for its grant, and the waits above count from the
+  cycle a request is taken. Before the skids, ``fetch_req_i`` reached
+  ``fetch_ready_o`` through the bank arbitration and missed its port budget
+  by 33.7 ps, on a path that runs from one lane through the buffer into
+  another lane or into ingress.
+- A held write always wins in the next cycle, because it has just lost a
+  meeting. Its data is registered for the bank when the write is taken, and
+  no other write is taken until it has won, so the skid keeps only the chunk
+  number. A chunk taken by the write port reaches its bank at most one cycle
+  later, long before a lane can fetch it, because the segment's pieces pass
+  the flow store's four-cycle frame and the scheduler's dispatch first.
 - Block releases from the lanes and the count port of ingress share one
   count update per cycle, round robin, so a release waits at most NumLanes
   cycles. Ingress sets the reference counts of new blocks on that port and
   releases the block-0 reference of a segment that does not migrate.
+- Each lane's release is taken into a slot of its own, and the round robin
+  chooses among the slots and the count port. The count port takes its turn
+  whether ingress offers a count or not, so the choice and the ready outputs
+  of both kinds of port depend on registers alone. A chosen slot takes the
+  lane's next release in the same cycle. The bound above counts from the
+  cycle after a release is taken, and a lane's releases get at most NumLanes
+  of every NumLanes + 1 cycles, because an unused turn of the count port is
+  lost. The count port's ready is still its turn, so a count is set in the
+  cycle ingress sees it taken. Before the slots, ``rel_valid_i`` reached
+  ``ref_ready_o``, and through the header valid of ingress the flow store,
+  across two units in one cycle.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the
@@ -626,6 +653,19 @@ written to the store on arrival and parked by record index. Its state
 hand-off reads the parked entry in one cycle and links it to the tail in the
 next, which has priority over a new piece.
 
+The hand-off port has a skid, and ``sgo_ready_o`` comes straight from a flop.
+The port takes a hand-off whenever the skid is empty. A hand-off is taken on
+in the cycle it arrives when its piece is parked and no hand-off was taken on
+in the cycle before. Otherwise it waits in the skid, and the port's ready is
+low until it is taken on. Hand-offs are therefore taken on in the same cycles
+as before, at most one every second cycle. Before the skid, ``sgo_ready_o``
+was the result of the parked lookup of ``sgo_i.rec`` and missed its port
+budget by 15.5 ps. A hand-off can now be taken ahead of its piece, and it then
+holds the port until the piece is parked. The flow store's own queue of
+hand-offs waited the same way before, so no new wait is added. The piece
+port's ready looks only at the free entries and the hand-off stage, never at
+``sp_valid_i``. Neither port takes a transfer in the first cycle after reset.
+
 A dispatch takes three cycles and a new one starts at most every second
 cycle. The tenant is chosen in the cycle ahead of the first one, from the
 eligibility of that cycle, and the choice is registered together with the
@@ -666,13 +706,18 @@ earliest read of its entry. The eligibility of each tenant compares its held con
 with its limits and the registered reservation, and reads the sign of its
 deficit.
 
-Deficits are 24-bit registers per tenant. A charge is arbitrated round robin
-over the lanes, counted and released in the cycle it is taken, and subtracted
-from the deficit one cycle later. A round is detected from the eligibility
-inputs and applied in the next cycle to all tenants at once, each with its
-own adder and clip. The reservation is summed in eight interleaved partial
-sums and one final sum, so it is two cycles old when it is used, and lending
-keeps two contexts in hand for that delay.
+Deficits are 24-bit registers per tenant. Each lane's charge is taken into a
+slot of its own, and the slots are arbitrated round robin. A charge is counted
+and its context released in the cycle its slot is chosen, and subtracted from
+the deficit one cycle later. The lane frees its context when the charge is
+taken into the slot, so the scheduler's count of free contexts lags the lanes'
+and never runs ahead of them. ``charge_ready_o`` is high while the lane's slot
+is empty or chosen, so it depends on registers alone, and a lane alone still
+gives one charge per cycle. A round is detected from the eligibility inputs
+and applied in the next cycle to all tenants at once, each with its own adder
+and clip. The reservation is summed in eight interleaved partial sums and one
+final sum, so it is two cycles old when it is used, and lending keeps two
+contexts in hand for that delay.
 
 The deficits only decide which queued piece goes next, so a tenant's read
 share follows its weight only while the tenant has pieces waiting. A

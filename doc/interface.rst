@@ -2010,7 +2010,7 @@ Ordering
    * - lanes on one bank half
      - round robin across lanes with a priority lane that changes every 8 cycles, one read per half per cycle, a lane's oldest waiting read granted within 8 x NumLanes + 3 cycles of its first offer
    * - ingress writes and lane fetches on one buffer bank
-     - they take turns, a write waits at most 1 cycle and a fetch at most 2 x NumLanes - 1 cycles
+     - they take turns, a write waits at most 1 cycle and a fetch at most 2 x NumLanes - 1 cycles from the cycle the buffer takes it
    * - record indices
      - an index is reused only after its record has left and its final state was consumed
    * - buffer blocks

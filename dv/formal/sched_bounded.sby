@@ -11,7 +11,7 @@ read_slang --no-synthesis-define -D FORMAL -G Tenants=2 -G Pieces=2 imd_pkg.sv i
 prep -top imd_formal_sched
 flatten
 cutpoint w:u_sched.credit w:u_sched.lend_ok
-chformal -assert -remove c:* c:*start_from_handoff c:*held_no_underflow %u c:*stale_current %u %d
+chformal -assert -remove c:* c:*start_from_handoff c:*held_no_underflow %u c:*stale_current %u c:*charge_slot_kept %u %d
 
 [files]
 rtl/imd_pkg.sv
