@@ -551,14 +551,22 @@ module imd_segbuf
     end
   end
 
-  // Held requests, checked against registered copies because $stable inside a
-  // generate loop is mis-sampled by Verilator
+  // Held requests at the ports and in the skids and slots, checked against
+  // registered copies because $stable inside a generate loop is mis-sampled
+  // by Verilator. A held fetch or release keeps its fields until it is
+  // chosen, and its port takes nothing else meanwhile.
   logic       [NumLanes-1:0] fetch_held_q;
   logic       [NumLanes-1:0] rel_held_q;
+  logic       [NumLanes-1:0] skid_kept_q;
+  logic       [NumLanes-1:0] slot_kept_q;
   fetch_req_t                fetch_prev_q       [NumLanes];
   block_t                    rel_prev_q         [NumLanes];
+  fetch_req_t                skid_prev_q        [NumLanes];
+  block_t                    slot_prev_q        [NumLanes];
   logic       [NumLanes-1:0] fetch_dropped;
   logic       [NumLanes-1:0] rel_dropped;
+  logic       [NumLanes-1:0] skid_changed;
+  logic       [NumLanes-1:0] slot_changed;
   logic       [NumLanes-1:0] fetch_out_of_range;
   logic       [NumLanes-1:0] rel_out_of_range;
 
@@ -566,10 +574,14 @@ module imd_segbuf
     if (!rst_ni) begin
       fetch_held_q <= '0;
       rel_held_q   <= '0;
+      skid_kept_q  <= '0;
+      slot_kept_q  <= '0;
     end else begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
         fetch_held_q[l] <= fetch_valid_i[l] && !fetch_ready_o[l];
         rel_held_q[l]   <= rel_valid_i[l] && !rel_ready_o[l];
+        skid_kept_q[l]  <= fetch_skid_valid_q[l] && !fetch_won[l];
+        slot_kept_q[l]  <= rel_slot_valid_q[l] && !ref_gnt[l];
       end
     end
   end
@@ -578,6 +590,8 @@ module imd_segbuf
     for (int unsigned l = 0; l < NumLanes; l++) begin
       fetch_prev_q[l] <= fetch_req_i[l];
       rel_prev_q[l]   <= rel_block_i[l];
+      skid_prev_q[l]  <= fetch_skid_q[l];
+      slot_prev_q[l]  <= rel_slot_q[l];
     end
   end
 
@@ -586,46 +600,13 @@ module imd_segbuf
       fetch_dropped[l] = fetch_held_q[l]
                       && (!fetch_valid_i[l] || (fetch_req_i[l] != fetch_prev_q[l]));
       rel_dropped[l] = rel_held_q[l] && (!rel_valid_i[l] || (rel_block_i[l] != rel_prev_q[l]));
-      fetch_out_of_range[l] = fetch_valid_i[l] && (32'(fetch_req_i[l].chunk) >= 2 * NumBlocks);
-      rel_out_of_range[l] = rel_valid_i[l] && (32'(rel_block_i[l]) >= NumBlocks);
-    end
-  end
-
-  // Each held fetch and release keeps its fields until it is chosen, and
-  // its port takes nothing else meanwhile.
-  logic       [NumLanes-1:0] skid_kept_q;
-  logic       [NumLanes-1:0] slot_kept_q;
-  fetch_req_t                skid_prev_q         [NumLanes];
-  block_t                    slot_prev_q         [NumLanes];
-  logic       [NumLanes-1:0] skid_changed;
-  logic       [NumLanes-1:0] slot_changed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_kept_q <= '0;
-      slot_kept_q <= '0;
-    end else begin
-      skid_kept_q <= fetch_skid_valid_q & ~fetch_won;
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        slot_kept_q[l] <= rel_slot_valid_q[l] && !ref_gnt[l];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      skid_prev_q[l] <= fetch_skid_q[l];
-      slot_prev_q[l] <= rel_slot_q[l];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
       skid_changed[l] = skid_kept_q[l]
                      && (!fetch_skid_valid_q[l] || fetch_ready_o[l] || (fetch_skid_q[l] != skid_prev_q[l]));
       slot_changed[l] = slot_kept_q[l]
                      && (!rel_slot_valid_q[l] || (rel_ready_o[l] != ref_gnt[l])
                          || (rel_slot_q[l] != slot_prev_q[l]));
+      fetch_out_of_range[l] = fetch_valid_i[l] && (32'(fetch_req_i[l].chunk) >= 2 * NumBlocks);
+      rel_out_of_range[l] = rel_valid_i[l] && (32'(rel_block_i[l]) >= NumBlocks);
     end
   end
 
