@@ -1116,8 +1116,8 @@ package tb_sched_pkg;
       bit        take;
 
       check(vif.sgo_ready === go_ready,
-            $sformatf("sgo_ready %0b, expected %0b with the skid %s", vif.sgo_ready, go_ready,
-                      go_held ? "full" : "empty"));
+            $sformatf("sgo_ready %0b, expected %0b with %0d hand-offs in the skid", vif.sgo_ready, go_ready,
+                      go_held));
       if (offered) begin
         go = sgo_q.pop_front();
         sgo_offering = 0;
