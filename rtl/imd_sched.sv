@@ -224,6 +224,35 @@ module imd_sched
     end
   end
 
+  // No port takes a transfer before the first cycle out of reset.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // STATE HAND-OFF SKID
+  // sgo_ready_o comes straight from a register, so that no path runs from
+  // the flow store through the parked lookup and back. A hand-off that is
+  // not taken in the cycle it arrives waits in the skid and is taken from
+  // there, so the takes fall in the same cycles as without the skid.
+  logic      sgo_ready_q;
+  logic      sgo_held_q;
+  state_go_t sgo_held_data_q;
+  logic      go_valid;
+  // the discard flag is not used here
+  // verilator lint_off UNUSEDSIGNAL
+  state_go_t go;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign sgo_ready_o = sgo_ready_q;
+  assign go_valid    = sgo_held_q || (sgo_valid_i && sgo_ready_q);
+  assign go          = sgo_held_q ? sgo_held_data_q : sgo_i;
+
   // PARKED PIECES
   logic   [NumRecords-1:0] parked_q;
   logic                    park_we;
@@ -240,7 +269,7 @@ module imd_sched
       .waddr_i(park_waddr),
       .wdata_i(alloc_entry),
       .re_i   (park_re),
-      .raddr_i(RecIdxW'(sgo_i.rec)),
+      .raddr_i(RecIdxW'(go.rec)),
       .rdata_o(park_rdata)
   );
 
@@ -256,10 +285,9 @@ module imd_sched
   logic   [TenIdxW-1:0] enq_tenant;
   entry_t               enq_entry;
 
-  assign sgo_take    = sgo_valid_i && !sgo_stage_q && parked_q[RecIdxW'(sgo_i.rec)];
-  assign sgo_ready_o = sgo_take;
-  assign sp_take     = sp_valid_i && alloc_valid && !sgo_stage_q;
-  assign sp_ready_o  = sp_take;
+  assign sgo_take    = go_valid && !sgo_stage_q && parked_q[RecIdxW'(go.rec)];
+  assign sp_ready_o  = active_q && alloc_valid && !sgo_stage_q;
+  assign sp_take     = sp_valid_i && sp_ready_o;
   assign alloc_take  = sp_take;
   assign park_re     = sgo_take;
   assign park_we     = sp_take && sp_i.park;
@@ -298,13 +326,29 @@ module imd_sched
     end else begin
       sgo_stage_q <= sgo_take;
       if (sgo_take) begin
-        sgo_tenant_q <= TenIdxW'(sgo_i.tenant);
-        sgo_start_q <= '{state: sgo_i.state, gap: sgo_i.gap};
-        parked_q[RecIdxW'(sgo_i.rec)] <= 1'b0;
+        sgo_tenant_q <= TenIdxW'(go.tenant);
+        sgo_start_q <= '{state: go.state, gap: go.gap};
+        parked_q[RecIdxW'(go.rec)] <= 1'b0;
       end
       if (park_we) begin
         parked_q[park_waddr] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sgo_ready_q <= 1'b0;
+      sgo_held_q  <= 1'b0;
+    end else begin
+      sgo_held_q  <= go_valid && !sgo_take;
+      sgo_ready_q <= !(go_valid && !sgo_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sgo_valid_i && sgo_ready_q) begin
+      sgo_held_data_q <= sgo_i;
     end
   end
 
@@ -714,7 +758,11 @@ module imd_sched
   assign piece_free_tenant_o = piece_rdata.tenant;
 
   // CHARGES
-  logic    [NumLanes-1:0] charge_req;
+  // Each lane's charge waits in a slot, and the choice among the lanes looks
+  // at the slots alone, so charge_ready_o depends on no input. A chosen slot
+  // takes the lane's next charge in the same cycle.
+  logic    [NumLanes-1:0] charge_held_q;
+  charge_t                charge_slot_q [NumLanes];
   logic    [NumLanes-1:0] charge_gnt;
   logic    [LaneIdxW-1:0] charge_idx;
   logic                   charge_any;
@@ -722,10 +770,29 @@ module imd_sched
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      charge_req[l]     = charge_valid_i[l];
-      charge_ready_o[l] = charge_gnt[l];
+      charge_ready_o[l] = active_q && (!charge_held_q[l] || charge_gnt[l]);
     end
-    charge_sel = charge_i[charge_idx];
+    charge_sel = charge_slot_q[charge_idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_held_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (charge_ready_o[l]) begin
+          charge_held_q[l] <= charge_valid_i[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (charge_valid_i[l] && charge_ready_o[l]) begin
+        charge_slot_q[l] <= charge_i[l];
+      end
+    end
   end
 
   imd_rr_arb #(
@@ -733,7 +800,7 @@ module imd_sched
   ) u_charge_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (charge_req),
+      .req_i   (charge_held_q),
       .accept_i(charge_any),
       .gnt_o   (charge_gnt),
       .idx_o   (charge_idx),
@@ -787,6 +854,52 @@ module imd_sched
   start_t                 shadow_out_start;
 
   assign shadow_out_start = shadow_start_q[out_entry_q];
+
+  // copy of the hand-off skid one cycle back
+  logic      sgo_held_last_q;
+  logic      sgo_take_last_q;
+  state_go_t sgo_held_last_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sgo_held_last_q <= 1'b0;
+      sgo_take_last_q <= 1'b0;
+    end else begin
+      sgo_held_last_q <= sgo_held_q;
+      sgo_take_last_q <= sgo_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sgo_held_last_data_q <= sgo_held_data_q;
+  end
+
+  // copy of the charge slots one cycle back
+  logic    [NumLanes-1:0] charge_kept_q;
+  charge_t                charge_last_q       [NumLanes];
+  logic    [NumLanes-1:0] charge_slot_changed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_kept_q <= '0;
+    end else begin
+      charge_kept_q <= charge_held_q & ~charge_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      charge_last_q[l] <= charge_slot_q[l];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      charge_slot_changed[l] = charge_kept_q[l]
+          && (!charge_held_q[l] || (charge_ready_o[l] != charge_gnt[l])
+              || (charge_slot_q[l] != charge_last_q[l]));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -905,9 +1018,18 @@ module imd_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !deq_valid || ((count_q[deq_tenant] != '0) && (piece_raddr == head_q[deq_tenant])))
   else $error("imd_sched: dequeue of an empty queue or of a stale head");
+  charge_slot_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) charge_slot_changed == '0)
+  else $error("imd_sched: held charge lost or changed before it was taken");
   sgo_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !sgo_take || parked_q[RecIdxW'(sgo_i.rec)]);
+    !sgo_take || parked_q[RecIdxW'(go.rec)]);
+  // A held hand-off keeps its place and its fields until it is taken.
+  sgo_skid_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(sgo_held_last_q && !sgo_take_last_q) || (sgo_held_q && !sgo_ready_o
+                                             && (sgo_held_data_q == sgo_held_last_data_q)))
+  else $error("imd_sched: held state hand-off lost or changed before it was taken");
   no_double_park :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !park_we || !parked_q[park_waddr])
   else $error("imd_sched: record parked twice");

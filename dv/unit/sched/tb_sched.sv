@@ -87,6 +87,9 @@ package tb_sched_pkg;
     charge_t     charges [$];
     bit          offering;
     int unsigned head_wait;
+    // the scheduler's charge slot of this lane
+    bit          slot_on;
+    charge_t     slot;
     bit          rate_mode;     // one read per cycle per context
     bit          no_reads;      // charges carry no reads
 
@@ -101,10 +104,11 @@ package tb_sched_pkg;
       charges.delete();
       offering = 0;
       head_wait = 0;
+      slot_on = 0;
     endfunction
 
     function bit idle();
-      return busy == 0 && ctxs.size() == 0 && charges.size() == 0;
+      return busy == 0 && ctxs.size() == 0 && charges.size() == 0 && !slot_on;
     endfunction
 
     // Spaced so that all lanes together stay well below one intermediate charge per cycle
@@ -367,6 +371,12 @@ package tb_sched_pkg;
     sched_ref     ref_model;
     cycle_rec     hist [$];
     int           sgo_enq;        // tenant of a hand-off taken last cycle
+    int           go_take;        // tenant of a hand-off taken this cycle
+    // state hand-off skid of the scheduler's port
+    bit           go_held;
+    state_go_t    held_go;
+    bit           go_stage;       // a hand-off was taken last cycle
+    bit           go_ready;
     int unsigned  n_ref_cycles;
 
     // stimulus
@@ -383,7 +393,6 @@ package tb_sched_pkg;
     // reference
     tracked_piece tracked [int unsigned];
     tracked_piece parked [int unsigned];
-    state_go_t    early_go [int unsigned];
     tracked_piece queue [NumTenants][$];
     hold_vec_t    held;
     int unsigned  outstanding;
@@ -392,6 +401,9 @@ package tb_sched_pkg;
     longint       charged_reads [NumTenants];
     longint       counted_reads [NumTenants];
     bit           init_seen;
+    bit           first_cycle;    // the first cycle after reset, no port takes a transfer
+    int           chosen;         // lane whose charge slot is taken this cycle, or -1
+    charge_t      chosen_charge;
     int unsigned  reset_at;
     int unsigned  stall;
     int unsigned  charge_idle;
@@ -476,7 +488,10 @@ package tb_sched_pkg;
       foreach (lanes[l]) lanes[l].clear();
       tracked.delete();
       parked.delete();
-      early_go.delete();
+      go_held = 0;
+      go_stage = 0;
+      go_ready = 0;
+      go_take = -1;
       foreach (queue[t]) begin
         queue[t].delete();
         held[t] = 0;
@@ -491,6 +506,7 @@ package tb_sched_pkg;
       charge_idle = 0;
       early_free.delete();
       init_seen = 0;
+      first_cycle = 1;
       ref_model.reset();
       hist.delete();
       sgo_enq = -1;
@@ -659,14 +675,14 @@ package tb_sched_pkg;
       foreach (go_wait[i]) if (go_wait[i].go.rec == rec) go_wait[i].due = cycle;
     endfunction
 
-    function bit charges_offered();
-      foreach (lanes[l]) if (vif.charge_valid[l]) return 1;
+    function bit charges_held();
+      foreach (lanes[l]) if (lanes[l].slot_on) return 1;
       return 0;
     endfunction
 
     function bit idle();
       bit quiet = sp_q.size() == 0 && go_wait.size() == 0 && sgo_q.size() == 0
-                  && parked.size() == 0 && early_go.size() == 0;
+                  && parked.size() == 0 && !go_held;
       foreach (queue[t]) if (queue[t].size() != 0) quiet = 0;
       foreach (lanes[l]) if (!lanes[l].idle()) quiet = 0;
       return quiet;
@@ -753,21 +769,29 @@ package tb_sched_pkg;
         check(vif.init_done === 1'b1, "init_done_o fell without a reset");
       end
 
-      // charges
+      // charges, taken from the lanes into their slots and chosen from a slot
+      // whose ready is high while it holds a charge
       post = held;
+      chosen = -1;
+      chosen_charge = '0;
       foreach (lanes[l]) begin
-        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
+        if (!lanes[l].slot_on) begin
+          if (vif.charge_ready[l] !== !first_cycle)
+            fail($sformatf("lane %0d: charge_ready %0b with an empty slot", l, vif.charge_ready[l]), "charge slot");
+        end else if (vif.charge_ready[l] === 1'b1) begin
           n_fire++;
-          if (vif.charge[l].ctx_free && post[vif.charge[l].tenant] != 0) begin
-            post[vif.charge[l].tenant]--;
+          chosen = l;
+          chosen_charge = lanes[l].slot;
+          if (lanes[l].slot.ctx_free && post[lanes[l].slot.tenant] != 0) begin
+            post[lanes[l].slot.tenant]--;
             charge_now = 1;
           end
         end
       end
       check(n_fire <= 1, $sformatf("%0d charges taken in one cycle", n_fire));
-      if (n_fire == 0 && charges_offered()) begin
+      if (n_fire == 0 && charges_held()) begin
         charge_idle++;
-        if (charge_idle == 4) fail("charges offered for 4 cycles and none taken", "charge idle");
+        if (charge_idle == 4) fail("charges held for 4 cycles and none taken", "charge idle");
       end else charge_idle = 0;
 
       // eligibility ahead of this cycle's transfers
@@ -819,9 +843,9 @@ package tb_sched_pkg;
         end
       end
 
-      // pieces and state hand-offs in
+      // pieces and state hand-offs in, a piece parked now is seen from the next cycle on
+      go_step();
       if (vif.sp_valid && vif.sp_ready === 1'b1) accept_piece();
-      if (vif.sgo_valid && vif.sgo_ready === 1'b1) accept_go();
 
       if (trace) begin
         foreach (lanes[l]) if (vif.disp_valid[l] === 1'b1)
@@ -841,22 +865,27 @@ package tb_sched_pkg;
         end
       end
 
-      // charges applied
+      // charges applied from the chosen slot, and taken from the lanes, which
+      // free a context as their final charge is taken
       foreach (lanes[l]) begin
-        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
-          charge_t c = lanes[l].charges.pop_front();
-          lanes[l].offering = 0;
+        if (lanes[l].slot_on && l == chosen) begin
+          charge_t c = lanes[l].slot;
+          lanes[l].slot_on = 0;
           lanes[l].head_wait = 0;
           n_charges++;
           charged_reads[c.tenant] += c.reads;
-          if (c.ctx_free) begin
-            lanes[l].busy--;
-            held[c.tenant]--;
-          end
-        end else if (vif.charge_valid[l]) begin
+          if (c.ctx_free) held[c.tenant]--;
+        end else if (lanes[l].slot_on) begin
           lanes[l].head_wait++;
           if (lanes[l].head_wait == 8 * NumLanes)
             fail($sformatf("charge of lane %0d waited %0d cycles", l, lanes[l].head_wait), "charge");
+        end
+        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
+          charge_t c = lanes[l].charges.pop_front();
+          lanes[l].offering = 0;
+          lanes[l].slot_on = 1;
+          lanes[l].slot = c;
+          if (c.ctx_free) lanes[l].busy--;
         end
       end
       if (vif.read_count_valid === 1'b1) begin
@@ -896,6 +925,7 @@ package tb_sched_pkg;
         lanes[disp_lane].start(disp_tenant, cycle, hold[disp_tenant] ? Never
                                                    : dur_scale[disp_tenant] * $urandom_range(dur_min, dur_max));
       end
+      first_cycle = 0;
     endfunction
 
     function void ref_cycle(int disp_lane, int unsigned disp_tenant);
@@ -909,17 +939,15 @@ package tb_sched_pkg;
       end
       r.enq = sgo_enq;
       if (vif.sp_valid && vif.sp_ready === 1'b1 && !vif.sp.park) r.enq = vif.sp.piece.tenant;
-      sgo_enq = (vif.sgo_valid && vif.sgo_ready === 1'b1) ? int'(vif.sgo.tenant) : -1;
+      sgo_enq = go_take;
       r.deq = -1;
       r.chg_tenant = -1;
       r.chg_reads = 0;
       r.chg_free = 0;
-      foreach (lanes[l]) begin
-        if (vif.charge_valid[l] && vif.charge_ready[l] === 1'b1) begin
-          r.chg_tenant = vif.charge[l].tenant;
-          r.chg_reads = vif.charge[l].reads;
-          r.chg_free = vif.charge[l].ctx_free;
-        end
+      if (chosen >= 0) begin
+        r.chg_tenant = chosen_charge.tenant;
+        r.chg_reads = chosen_charge.reads;
+        r.chg_free = chosen_charge.ctx_free;
       end
       hist.push_back(r);
       if (disp_lane >= 0) begin
@@ -1071,25 +1099,40 @@ package tb_sched_pkg;
         tp.state = PcQueued;
         tp.queued_at = cycle;
         queue[tp.wanted.tenant].push_back(tp);
-      end else if (early_go.exists(rec)) begin
-        release_piece(tp, early_go[rec]);
-        early_go.delete(rec);
       end else begin
         tp.state = PcParked;
         parked[rec] = tp;
       end
     endfunction
 
-    function void accept_go();
-      state_go_t go = sgo_q.pop_front();
-      sgo_offering = 0;
-      if (parked.exists(go.rec)) begin
+    // The hand-off port takes a hand-off whenever its skid is empty, except
+    // in the first cycle after reset. A hand-off is taken on into the queue
+    // once its piece is parked and no hand-off was taken in the cycle
+    // before, and it waits in the skid until then.
+    function void go_step();
+      bit        offered = vif.sgo_valid && vif.sgo_ready === 1'b1;
+      bit        have = go_held || offered;
+      state_go_t go = held_go;
+      bit        take;
+
+      check(vif.sgo_ready === go_ready,
+            $sformatf("sgo_ready %0b, expected %0b with %0d hand-offs in the skid", vif.sgo_ready, go_ready,
+                      go_held));
+      if (offered) begin
+        go = sgo_q.pop_front();
+        sgo_offering = 0;
+        if (!parked.exists(go.rec)) n_early_go++;
+      end
+      take = have && !go_stage && parked.exists(go.rec);
+      go_take = take ? int'(go.tenant) : -1;
+      if (take) begin
         release_piece(parked[go.rec], go);
         parked.delete(go.rec);
-      end else begin
-        early_go[go.rec] = go;
-        n_early_go++;
       end
+      held_go = go;
+      go_held = have && !take;
+      go_stage = take;
+      go_ready = !go_held;
     endfunction
 
     // Totals once the traffic has drained
@@ -1168,9 +1211,9 @@ module tb_sched;
       n++;
     end
     if (!e.idle())
-      e.fail($sformatf("not idle after %0d cycles: %0d to offer, %0d hand-offs to offer, %0d parked, %0d early hand-offs, %0d queued",
+      e.fail($sformatf("not idle after %0d cycles: %0d to offer, %0d hand-offs to offer, %0d parked, %0d held hand-offs, %0d queued",
                        limit, e.sp_q.size(), e.sgo_q.size() + e.go_wait.size(), e.parked.size(),
-                       e.early_go.size(), e.queued_total()));
+                       e.go_held, e.queued_total()));
     cycles(30);
   endtask
 
@@ -1430,7 +1473,7 @@ module tb_sched;
     e.sp_gap_pct = 100;
     send(2, 1, 1, 0);
     cycles(60);
-    e.check(e.early_go.size() + e.sgo_q.size() == 1 && e.dispatched[2] == base,
+    e.check(int'(e.go_held) + e.sgo_q.size() == 1 && e.dispatched[2] == base,
             "early state_go neither taken nor held");
     e.sp_gap_pct = 0;
     wait_idle(20000);
@@ -1590,7 +1633,7 @@ module tb_sched;
     bit          busy = 1;
     while (busy && n < 200000) begin
       busy = 0;
-      foreach (e.lanes[l]) if (e.lanes[l].charges.size() != 0) busy = 1;
+      foreach (e.lanes[l]) if (e.lanes[l].charges.size() != 0 || e.lanes[l].slot_on) busy = 1;
       cycles(1);
       n++;
     end
@@ -1703,7 +1746,7 @@ module tb_sched;
     $display("reference: %0d cycles compared, %0d rounds, %0d dispatches by the minimum, %0d tenant-cycles waiting in debt",
              e.n_ref_cycles, e.ref_model.n_refills, e.ref_model.n_first, e.ref_model.n_debt_waits);
     $display("bridge pieces parked behind unparked scan pieces: %0d", e.n_bridge);
-    $display("checks %0d, dispatches %0d (%0d above the minimum, %0d of stopped tenants), parked %0d, hand-offs offered ahead of their piece %0d (%0d taken early), discarded %0d, charges %0d",
+    $display("checks %0d, dispatches %0d (%0d above the minimum, %0d of stopped tenants), parked %0d, hand-offs offered ahead of their piece %0d (%0d taken into the skid ahead of it), discarded %0d, charges %0d",
              e.checks, e.n_disp, e.n_lend, e.n_stopped_disp, e.n_parked, e.n_go_ahead, e.n_early_go, e.n_discard,
              e.n_charges);
     $display("stale dispatches %0d of %0d", e.n_stale, e.n_disp);
