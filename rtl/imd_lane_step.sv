@@ -253,6 +253,7 @@ module imd_lane_step
           ((r2_q.step == StepStart) && p_pos_bad);
     end else begin
       bad = bad || (fields_node.kind != LineBitmap) || (fields_node.n_inline > 4'(InlineIds)) ||
+          (fields_node.depth > DepthW'(MaxDepth)) ||
           ((r2_q.step == StepStart) && (r2_q.cpos != '0));
     end
     unique case (r2_q.step)
@@ -420,6 +421,10 @@ module imd_lane_step
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r1_i.valid && path_pass |-> (line_data[3:0] == LinePath))
   else $error("imd_lane_step: pass along a chain without its path line");
+
+  state_within_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    next_q.valid && next_q.st_upd |-> (next_q.st_depth <= DepthW'(MaxDepth)));
 
   no_output_on_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
