@@ -167,6 +167,21 @@ int imd_dpi_image_corrupt(int handle, int kind, int seed)
   return result;
 }
 
+int imd_dpi_image_corrupt_deep(int handle, int seed)
+{
+  imd_image_t *image = image_of(handle);
+  if (!image)
+    return IMD_ERR_ARG;
+  uint8_t trigger[IMD_MAX_DEPTH + 1];
+  int len = 0;
+  int result = imd_image_corrupt_deep(image, (uint32_t)seed, trigger, &len);
+  if (result == IMD_OK) {
+    memcpy(staged, trigger, (size_t)len);
+    staged_len = len;
+  }
+  return result;
+}
+
 int imd_dpi_image_walk(int handle, int limit, int start_line, int start_pos, int start_depth,
                        int own_lo, int own_hi, int *malformed, int *reads,
                        int *final_line, int *final_pos, int *final_depth)

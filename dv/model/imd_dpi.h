@@ -29,6 +29,7 @@ int  imd_dpi_image_line(int handle, int line, svBitVecVal *data);
 int  imd_dpi_image_state(int handle, int start_line, int start_pos, int *line, int *pos,
                          int *depth);
 int  imd_dpi_image_corrupt(int handle, int kind, int seed);
+int  imd_dpi_image_corrupt_deep(int handle, int seed);
 int  imd_dpi_image_walk(int handle, int limit, int start_line, int start_pos, int start_depth,
                         int own_lo, int own_hi, int *malformed, int *reads,
                         int *final_line, int *final_pos, int *final_depth);

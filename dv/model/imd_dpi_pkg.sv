@@ -44,6 +44,7 @@ package imd_dpi_pkg;
                                                    output int pos, output int depth);
   import "DPI-C" function int  imd_dpi_image_corrupt(input int handle, input int kind,
                                                      input int seed);
+  import "DPI-C" function int  imd_dpi_image_corrupt_deep(input int handle, input int seed);
   import "DPI-C" function int  imd_dpi_image_walk(input int handle, input int limit,
                                                   input int start_line, input int start_pos,
                                                   input int start_depth,

@@ -1103,6 +1103,37 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
   return IMD_OK;
 }
 
+// A depth-64 bitmap leaf gains a child on the line of another depth-64
+// bitmap node, whose depth becomes 65. Every goto from the leaf to its new
+// child is one deeper, so only the maximum depth makes the image malformed.
+int imd_image_corrupt_deep(imd_image_t *image, uint32_t seed, uint8_t *trigger, int *trigger_len)
+{
+  if (!image->lines)
+    return IMD_ERR_ARG;
+  seed = seed * 2654435761u + 1u;
+
+  int32_t a = pick_node(image, IMD_MAX_DEPTH, &seed, keep_bitmap);
+  if (a < 0 || image->nodes[a].depth != IMD_MAX_DEPTH || image->nodes[a].n_kids != 0)
+    return IMD_ERR_NO_SITE;
+  int32_t b = -1;
+  for (uint32_t i = 0; i < image->n_nodes && b < 0; i++)
+    if ((int32_t)i != a && image->nodes[i].depth == IMD_MAX_DEPTH && keep_bitmap(image, (int32_t)i))
+      b = (int32_t)i;
+  if (b < 0)
+    return IMD_ERR_NO_SITE;
+
+  unsigned byte = next_random(&seed) & 255u;
+  uint8_t *line = line_of_node(image, a);
+  put_field(line, N_BITMAP + byte, 1, 1);
+  put_field(line, N_CHILD, image->nodes[b].line);
+  put_field(line_of_node(image, b), F_DEPTH, IMD_MAX_DEPTH + 1);
+
+  int len = node_bytes(image, a, trigger);
+  trigger[len++] = (uint8_t)byte;
+  *trigger_len = len;
+  return IMD_OK;
+}
+
 // REFERENCE WALK
 typedef struct {
   imd_match_t *matches;

@@ -107,6 +107,10 @@ int imd_image_state(const imd_image_t *image, imd_state_t start, const uint8_t *
 int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
                       uint8_t *trigger, int *trigger_len);
 
+// A bitmap node deeper than the maximum, reached by a goto from a depth-64
+// leaf. The trigger is the leaf's bytes and the goto's byte.
+int imd_image_corrupt_deep(imd_image_t *image, uint32_t seed, uint8_t *trigger, int *trigger_len);
+
 // REFERENCE WALK
 // imd_walk over the image lines, a region of limit lines from line 0.
 // Matches beyond max_matches are counted but not written.

@@ -35,6 +35,7 @@ $(eval $(call vtest,matcher_badcont,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),1
 $(eval $(call vtest,matcher_badids,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),38,+mode=badids +segments=120 +paths=0))
 $(eval $(call vtest,matcher_badkind,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),17,+mode=badkind +segments=120 +paths=0))
 $(eval $(call vtest,matcher_badrange,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),18,+mode=badrange +segments=120 +paths=0))
+$(eval $(call vtest,matcher_toodeep,tb_matcher,$(MATCHER_SRC),$(MATCHER_SMALL),39,+mode=toodeep +segments=120 +paths=0))
 $(eval $(call vtest,matcher_throughput_short,tb_matcher,$(MATCHER_SRC),,28,+mode=throughput +window=20000 +paths=0 +min_len=2 +max_len=4))
 
 # Four contexts per lane, as in the lane's layout wrapper

@@ -343,7 +343,10 @@ module tb_matcher
     foreach (tenants[i]) tenants[i].trigger = prefix;
   endfunction
 
-  function automatic void setup_corrupt(int kind, int max_len = 8);
+  // With deep set, two 64-byte patterns give the image depth-64 bitmap
+  // leaves, and one of them gains a goto to a node of depth 65.
+  function automatic void setup_corrupt(int kind, int max_len = 8, bit deep = 0);
+    byte unsigned long_bytes[$];
     tenant_item t;
     int result;
 
@@ -355,13 +358,21 @@ module tb_matcher
     // damaged image, on a wider alphabet so that some pieces miss the damage
     t = new_tenant(1);
     set_alphabet(t, 8'h61, 26);
+    if (deep) begin
+      for (int i = 0; i < 64; i++) long_bytes.push_back(byte'(8'h61 + $urandom % 26));
+      stim.add_pattern(t, long_bytes, 1);
+      long_bytes[63] = byte'(8'h61 + (long_bytes[63] - 8'h61 + 1) % 26);
+      stim.add_pattern(t, long_bytes, 2);
+    end
     stim.random_patterns(t, 100, 1, max_len, 5000);
     build(t);
     t.corrupt = 1;
-    result = imd_dpi_image_corrupt(t.image, kind, int'($urandom));
+    if (deep) result = imd_dpi_image_corrupt_deep(t.image, int'($urandom));
+    else result = imd_dpi_image_corrupt(t.image, kind, int'($urandom));
     if (result != 0) log.fail($sformatf("corruption %0d not applied, code %0d", kind, result));
     for (int i = 0; i < imd_dpi_bytes_len(); i++) t.trigger.push_back(imd_dpi_bytes_get(i));
-    $display("corrupt image: kind %0d, trigger of %0d bytes", kind, t.trigger.size());
+    $display("corrupt image: %s, trigger of %0d bytes",
+             deep ? "node deeper than 64" : $sformatf("kind %0d", kind), t.trigger.size());
   endfunction
 
   // Patterns of every length, so that some end on the first owned byte of
@@ -966,6 +977,7 @@ module tb_matcher
       "badids":     setup_corrupt(BadListIds);
       "badkind":    setup_corrupt(BadKind);
       "badrange":   setup_corrupt(BadRange);
+      "toodeep":    setup_corrupt(0, 8, 1);
       "pathloop":   setup_corrupt(BadPathLoop, 40);
       "pathcode":   setup_corrupt(BadPathCode, 40);
       "pathcount":  setup_corrupt(BadPathCount, 40);
