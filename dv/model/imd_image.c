@@ -890,12 +890,47 @@ static int missing_byte(const node_t *a, const node_t *b, uint32_t *seed)
   return -1;
 }
 
+// The depth-64 bitmap node of a 64-byte pattern gets a child on one byte, a
+// bitmap node of depth 65 on a line appended to the image. The goto into it
+// is exactly one deeper, so only the depth limit finds it.
+static int corrupt_deep_bitmap(imd_image_t *image, uint32_t seed, uint8_t *trigger, int *trigger_len)
+{
+  int32_t a = pick_node(image, IMD_MAX_DEPTH, &seed, keep_bitmap);
+  if (a < 0 || image->n_lines >= IMD_MAX_LINES)
+    return IMD_ERR_NO_SITE;
+
+  // appended line, counted in the header
+  uint32_t child = image->n_lines++;
+  image->lines = (uint8_t *)realloc(image->lines, (size_t)image->n_lines * IMD_LINE_BYTES);
+  image->node_of_line = (int32_t *)realloc(image->node_of_line, image->n_lines * sizeof(int32_t));
+  image->node_of_line[child] = -1;
+  uint8_t *line = &image->lines[(size_t)child * IMD_LINE_BYTES];
+  memset(line, 0, IMD_LINE_BYTES);
+  put_field(line, F_KIND, IMD_KIND_BITMAP);
+  put_field(line, F_DEPTH, IMD_MAX_DEPTH + 1);
+  put_field(line, N_FAIL, IMD_ROOT_LINE);
+  put_field(image->lines, H_NLINES, image->n_lines);
+
+  // goto from the leaf, whose bitmap was empty
+  unsigned byte = next_random(&seed) & 255u;
+  uint8_t *node = line_of_node(image, a);
+  put_field(node, N_CHILD, child);
+  put_field(node, N_BITMAP + byte, 1, 1);
+
+  int len = node_bytes(image, a, trigger);
+  trigger[len++] = (uint8_t)byte;
+  *trigger_len = len;
+  return IMD_OK;
+}
+
 int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
                       uint8_t *trigger, int *trigger_len)
 {
   if (!image->lines)
     return IMD_ERR_ARG;
   seed = seed * 2654435761u + 1u;
+  if (kind == IMD_BAD_DEEP_BITMAP)
+    return corrupt_deep_bitmap(image, seed, trigger, trigger_len);
 
   int32_t a = -1;
   int32_t b = -1;

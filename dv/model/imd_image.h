@@ -107,6 +107,11 @@ int imd_image_state(const imd_image_t *image, imd_state_t start, const uint8_t *
 int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
                       uint8_t *trigger, int *trigger_len);
 
+// A depth-64 bitmap node with a child of depth 65 on a line appended to the
+// image. It is numbered apart from the kinds above, so that kinds added
+// there do not take its number.
+enum { IMD_BAD_DEEP_BITMAP = 32 };
+
 // REFERENCE WALK
 // imd_walk over the image lines, a region of limit lines from line 0.
 // Matches beyond max_matches are counted but not written.

@@ -78,6 +78,9 @@ int imd_ref_set_random(int set, int count, int min_len, int max_len, int alphabe
 
 int imd_ref_set_count(int set, int what) { return (int)imd_image_count(sets[set].image, what); }
 
+// Lines of a set's image, which a corruption may lengthen
+int imd_ref_set_lines(int set) { return (int)imd_image_lines(sets[set].image); }
+
 int imd_ref_set_build(int set) {
   int r = imd_image_build(sets[set].image);
   if (r != IMD_OK) {
