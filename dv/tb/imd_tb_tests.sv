@@ -1763,6 +1763,7 @@ package imd_tb_tests_pkg;
 `include "imd_tb_tests_tail.sv"
 `include "dv/top/imd_tb_tests_reset_offers.sv"
 `include "dv/top/imd_tb_tests_reset_hold.sv"
+`include "dv/top/imd_tb_tests_bad_deep.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1829,6 +1830,7 @@ package imd_tb_tests_pkg;
       "bad_slot_deeper": begin test_bad_slot t = new(env, BadSlotDeeper); test = t; end
       "bad_slot_range": begin test_bad_slot t = new(env, BadSlotRange); test = t; end
       "bad_slot_kind": begin test_bad_slot t = new(env, BadSlotKind); test = t; end
+      "bad_deep_bitmap": begin test_bad_deep_bitmap t = new(env); test = t; end
       "two_images": begin test_two_images t = new(env); test = t; end
       "byte_reads": begin test_byte_reads t = new(env); test = t; end
       "overlap_image": begin test_overlap_image t = new(env); test = t; end

@@ -158,6 +158,10 @@ $(eval $(call toptest,top_reset_gen_wrap,top_build_small,66,+TEST=reset_gen_wrap
 # would give back
 $(eval $(call toptest,top_reset_gen_wrap_0,top_build_small,68,+TEST=reset_gen_wrap +HELD_GEN=0))
 $(eval $(call toptest,top_reset_tail_hold,top_build_small,67,+TEST=reset_tail_hold))
+# A goto exactly one deeper into a bitmap node of depth 65
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_bad_deep.sv
+$(eval $(call toptest,top_bad_deep_bitmap,top_build_small,69,+TEST=bad_deep_bitmap))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
