@@ -101,7 +101,6 @@ in `doc/ci.rst`, and the measurement of each performance figure is in
 | --- | --- |
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14, and with twelve the block measures 14.36 (design review R1 and F12) |
 | `matcher_throughput` at 7.25 reads per cycle | about 31 one-byte patterns match one byte in eight, more reports than the report path takes at one per cycle, which is sized to the AXI write bandwidth |
-| `top_tenant_reset_straddle_flow` fails | a segment straddling a tenant reset on a flow that an earlier segment opened is refused with `StNotOpen`, because the flow store meets its header after the reset has closed the flow, where the interface counts it as of before the reset |
 | unit port budgets | `imd_segbuf`, `imd_sched` and `imd_dma` miss their budgets in their own runs by up to 33.7 ps, because the budget rule leaves no margin on a path straight through a unit, while the linked block meets |
 | layouts | the units missing from the Layout table have no layout that passes `syn/pnr/check.sh`, and `imd_top` is far past what the flow can route here as a whole |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane |
@@ -116,6 +115,9 @@ in `doc/ci.rst`, and the measurement of each performance figure is in
 | seeds with and without coverage | Verilator draws the random initial state and the benches' `$urandom` from one generator, so a build with coverage runs other stimulus from the same seed |
 | performance backlogs | the performance tests count the blocks and piece records that the design returns 8 cycles late, a margin of the testbench and not a bound of the specification |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
+| segments across a tenant reset in the model | the model places a segment's header by the idle-path rule of the interface and accepts either outcome when other segments were in flight, and it does not model the flow store's hold of a reset after 255 resets within one sweep pass |
+| lane at four contexts | the layout wrapper `imd_lane_small` indexes four-entry arrays with the four-bit context number, which Verilator reports as 62 width warnings that `make lint` does not see, because it lints only the shipped builds |
+| CI on two cores | `.ci/run` under `taskset -c 0,1` passed in 121.8 minutes (7,306 s) while the other six cores ran at a load average of 20 to 45, which nearly doubled the CPU time of `make test` against a quiet run, so the 100-minute bar for a 2-core machine was not shown on this tree |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in their set and are reported, but do not fail it.
