@@ -81,4 +81,44 @@ dict for {key group} $groups {
     [dict get $group stage] [dict get $group count] $key [dict get $group start]]
 }
 
+# PATHS THROUGH THE UNIT
+# The worst path from each input port straight to each output port, with
+# the number of output bits it reaches. A negative slack here cannot be
+# closed by the budgets alone, because half of the block's slack goes to
+# each end.
+proc port_name {pin} {
+  return [regsub {\[[0-9]+\]$} [get_full_name $pin] {}]
+}
+
+set input_ports [dict create]
+foreach pin [all_inputs -no_clocks] {
+  dict lappend input_ports [port_name $pin] $pin
+}
+set through [dict create]
+dict for {input pins} $input_ports {
+  set paths [find_timing_paths -path_delay max -from $pins -to [all_outputs] -group_path_count 100000 \
+    -endpoint_path_count 1]
+  foreach path $paths {
+    set key [list [port_name [get_property $path endpoint]] $input]
+    set slack [get_property $path slack]
+    if {[dict exists $through $key]} {
+      lassign [dict get $through $key] known bits
+      dict set through $key [list [expr {min($slack, $known)}] [expr {$bits + 1}]]
+    } else {
+      dict set through $key [list $slack 1]
+    }
+  }
+}
+
+puts "port paths [dict size $through]"
+puts "slack_ps bits output input"
+set rows {}
+dict for {key figures} $through {
+  lappend rows [concat $figures $key]
+}
+foreach row [lsort -real -index 0 $rows] {
+  lassign $row slack bits output input
+  puts [format "%.1f %d %s %s" $slack $bits $output $input]
+}
+
 puts "end of report"

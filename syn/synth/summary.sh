@@ -37,4 +37,7 @@ grep "^macro " "$timing" || echo "macros                none"
 echo "worst setup slack     $wns ps"
 echo "total negative slack  $tns ps"
 echo "failing endpoints     $nfail in $ngroup registers, macros or output ports"
-sed -n '/^slack_ps depth/,/^end of report/p' "$timing" | sed '$d'
+grep -q "^port paths [0-9]*$" "$timing" || fail "no port path count in $timing"
+sed -n '/^slack_ps depth/,/^port paths/p' "$timing" | sed '$d'
+echo "-- paths from an input port to an output port, $(sed -n 's/^port paths //p' "$timing") pairs"
+sed -n '/^slack_ps bits output input/,/^end of report/p' "$timing" | sed '$d'
