@@ -90,14 +90,28 @@ proc port_name {pin} {
   return [regsub {\[[0-9]+\]$} [get_full_name $pin] {}]
 }
 
+# The fan-in of each output bit, a walk of the graph without timing, names
+# the input ports that reach it, and only those pairs are searched.
+set inputs [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict set inputs [get_full_name $port] $port
+}
 set input_ports [dict create]
-foreach pin [all_inputs -no_clocks] {
-  dict lappend input_ports [port_name $pin] $pin
+set reached [dict create]
+foreach output [all_outputs] {
+  foreach pin [get_fanin -to $output -flat -startpoints_only] {
+    set name [get_full_name $pin]
+    if {[dict exists $inputs $name]} {
+      set input [port_name $pin]
+      dict set input_ports $input $name [dict get $inputs $name]
+      dict set reached $input [get_full_name $output] $output
+    }
+  }
 }
 set through [dict create]
 dict for {input pins} $input_ports {
-  set paths [find_timing_paths -path_delay max -from $pins -to [all_outputs] -group_path_count 100000 \
-    -endpoint_path_count 1]
+  set paths [find_timing_paths -path_delay max -from [dict values $pins] \
+    -to [dict values [dict get $reached $input]] -group_path_count 100000 -endpoint_path_count 1]
   foreach path $paths {
     set key [list [port_name [get_property $path endpoint]] $input]
     set slack [get_property $path slack]
