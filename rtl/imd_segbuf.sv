@@ -109,17 +109,25 @@ module imd_segbuf
 
   // REFERENCE COUNT ARBITRATION
   // One count update per cycle, round robin over the lanes' releases and the
-  // ingress count setting.
+  // ingress count setting. Each lane's release waits in a slot, and the
+  // ingress port takes its turn whether it asks or not, so the choice and
+  // every ready output depend on registers alone. A chosen slot takes the
+  // lane's next release in the same cycle. A turn of the ingress port
+  // without a count is lost, which leaves each waiting release the same bound
+  // of NumLanes other turns.
   logic [RefPorts-1:0] ref_req;
   logic [RefPorts-1:0] ref_gnt;
   logic [ RefIdxW-1:0] ref_idx;
   logic                ref_any;
+  logic                ref_op;
+  logic [NumLanes-1:0] rel_slot_valid_q;
+  block_t              rel_slot_q       [NumLanes];
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      ref_req[l] = active_q && rel_valid_i[l];
+      ref_req[l] = rel_slot_valid_q[l];
     end
-    ref_req[NumLanes] = active_q && ref_valid_i;
+    ref_req[NumLanes] = active_q;
   end
 
   imd_rr_arb #(
@@ -136,10 +144,31 @@ module imd_segbuf
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      rel_ready_o[l] = active_q && ref_gnt[l];
+      rel_ready_o[l] = active_q && (!rel_slot_valid_q[l] || ref_gnt[l]);
     end
   end
-  assign ref_ready_o = active_q && ref_gnt[NumLanes];
+  assign ref_ready_o = ref_gnt[NumLanes];
+  assign ref_op      = ref_any && (!ref_gnt[NumLanes] || ref_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_slot_valid_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (rel_ready_o[l]) begin
+          rel_slot_valid_q[l] <= rel_valid_i[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (rel_valid_i[l] && rel_ready_o[l]) begin
+        rel_slot_q[l] <= rel_block_i[l];
+      end
+    end
+  end
 
   // REFERENCE COUNT UPDATE
   // Stage one reads the count and owner, stage two writes the new count. The
@@ -164,7 +193,7 @@ module imd_segbuf
     if (!ref_gnt[NumLanes]) begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
         if (ref_gnt[l]) begin
-          sel_block = block_idx_t'(rel_block_i[l]);
+          sel_block = block_idx_t'(rel_slot_q[l]);
         end
       end
     end
@@ -184,7 +213,7 @@ module imd_segbuf
       last_block_q   <= '0;
       last_count_q   <= '0;
     end else begin
-      ref_op_valid_q <= ref_any;
+      ref_op_valid_q <= ref_op;
       ref_op_block_q <= sel_block;
       ref_op_set_q   <= (32'(ref_idx) == NumLanes) && !ref_release_i;
       ref_op_count_q <= ref_count_i;
@@ -217,6 +246,63 @@ module imd_segbuf
   assign free_push       = upd_valid_q && (count_new == '0);
   assign free_push_block = upd_block_q;
 
+  // REQUEST SKIDS
+  // The write and fetch ready outputs come straight from registers, so that
+  // no path runs from a lane or ingress through the bank arbitration back
+  // out. A request that does not win its bank in the cycle it is taken waits
+  // in its port's skid and competes from there, which leaves the requests
+  // the banks see as they were without the skids.
+  logic                     wr_ready_q;
+  logic                     wr_skid_valid_q;
+  chunk_t                   wr_skid_chunk_q;
+  logic                     wr_valid;
+  chunk_t                   wr_chunk;
+  logic                     wr_won;
+  logic      [NumLanes-1:0] fetch_ready_q;
+  logic      [NumLanes-1:0] fetch_skid_valid_q;
+  fetch_req_t               fetch_skid_q      [NumLanes];
+  logic      [NumLanes-1:0] fetch_valid;
+  fetch_req_t               fetch_req         [NumLanes];
+  logic      [NumLanes-1:0] fetch_won;
+
+  assign wr_ready_o = wr_ready_q;
+  assign wr_valid   = wr_skid_valid_q || (wr_valid_i && wr_ready_q);
+  assign wr_chunk   = wr_skid_valid_q ? wr_skid_chunk_q : wr_chunk_i;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      fetch_ready_o[l] = fetch_ready_q[l];
+      fetch_valid[l]   = fetch_skid_valid_q[l] || (fetch_valid_i[l] && fetch_ready_q[l]);
+      fetch_req[l]     = fetch_skid_valid_q[l] ? fetch_skid_q[l] : fetch_req_i[l];
+    end
+  end
+
+  // Both ready registers are low in reset and in the first cycle after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ready_q         <= 1'b0;
+      wr_skid_valid_q    <= 1'b0;
+      fetch_ready_q      <= '0;
+      fetch_skid_valid_q <= '0;
+    end else begin
+      wr_ready_q         <= !(wr_valid && !wr_won);
+      wr_skid_valid_q    <= wr_valid && !wr_won;
+      fetch_ready_q      <= ~(fetch_valid & ~fetch_won);
+      fetch_skid_valid_q <= fetch_valid & ~fetch_won;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i && wr_ready_q) begin
+      wr_skid_chunk_q <= wr_chunk_i;
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (fetch_valid_i[l] && fetch_ready_q[l]) begin
+        fetch_skid_q[l] <= fetch_req_i[l];
+      end
+    end
+  end
+
   // BANK ARBITRATION
   // A write and a fetch that meet at a bank alternate, so a write waits at most
   // one cycle and a fetch at most 2*NumLanes-1 cycles behind the other lanes.
@@ -231,10 +317,9 @@ module imd_segbuf
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_arb
     always_comb begin
-      wr_bank_hit[b] = active_q && wr_valid_i && (32'(wr_chunk_i[BankSelW-1:0]) == b);
+      wr_bank_hit[b] = wr_valid && (32'(wr_chunk[BankSelW-1:0]) == b);
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        fetch_hit[b][l] = active_q && fetch_valid_i[l]
-                       && (32'(fetch_req_i[l].chunk[BankSelW-1:0]) == b);
+        fetch_hit[b][l] = fetch_valid[l] && (32'(fetch_req[l].chunk[BankSelW-1:0]) == b);
       end
     end
 
@@ -266,13 +351,13 @@ module imd_segbuf
     end
   end
 
-  assign wr_ready_o = |(wr_bank_hit & write_win);
+  assign wr_won = |(wr_bank_hit & write_win);
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      fetch_ready_o[l] = 1'b0;
+      fetch_won[l] = 1'b0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        fetch_ready_o[l] |= fetch_gnt[b][l] && fetch_win[b];
+        fetch_won[l] |= fetch_gnt[b][l] && fetch_win[b];
       end
     end
   end
@@ -308,12 +393,12 @@ module imd_segbuf
         mem_req_q[b]  <= write_win[b] || fetch_win[b];
         mem_we_q[b]   <= write_win[b];
         mem_lane_q[b] <= fetch_idx[b];
-        mem_ctx_q[b]  <= fetch_req_i[fetch_idx[b]].ctx;
-        mem_sel_q[b]  <= fetch_req_i[fetch_idx[b]].sel;
+        mem_ctx_q[b]  <= fetch_req[fetch_idx[b]].ctx;
+        mem_sel_q[b]  <= fetch_req[fetch_idx[b]].sel;
         if (write_win[b]) begin
-          mem_row_q[b] <= row_t'(wr_chunk_i[ChunkW-1:BankSelW]);
+          mem_row_q[b] <= row_t'(wr_chunk[ChunkW-1:BankSelW]);
         end else begin
-          mem_row_q[b] <= row_t'(fetch_req_i[fetch_idx[b]].chunk[ChunkW-1:BankSelW]);
+          mem_row_q[b] <= row_t'(fetch_req[fetch_idx[b]].chunk[ChunkW-1:BankSelW]);
         end
       end
       rd_valid_q <= mem_req_q & ~mem_we_q;
@@ -323,7 +408,10 @@ module imd_segbuf
     end
   end
 
-  // Write data needs no reset, it is used only with mem_we_q.
+  // Write data needs no reset, it is used only with mem_we_q. It loads when
+  // the write is taken, which may be a cycle before the write wins its bank.
+  // No other write is taken until the skid has emptied, so the data stays
+  // until the bank has written it.
   always_ff @(posedge clk_i) begin
     if (wr_valid_i && wr_ready_o) begin
       mem_wdata_q <= wr_data_i;
@@ -451,6 +539,10 @@ module imd_segbuf
   ));
   write_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> wr_ready_o);
+  // A held write has lost one meeting, so the turn is its own.
+  held_write_wins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_skid_valid_q || wr_won)
+  else $error("imd_segbuf: held write to chunk %0d lost its bank again", wr_skid_chunk_q);
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_assert
     for (genvar c = b + 1; c < NumBanks; c++) begin : g_pair
       one_answer_per_lane :
@@ -459,14 +551,22 @@ module imd_segbuf
     end
   end
 
-  // Held requests, checked against registered copies because $stable inside a
-  // generate loop is mis-sampled by Verilator
+  // Held requests at the ports and in the skids and slots, checked against
+  // registered copies because $stable inside a generate loop is mis-sampled
+  // by Verilator. A held fetch or release keeps its fields until it is
+  // chosen, and its port takes nothing else meanwhile.
   logic       [NumLanes-1:0] fetch_held_q;
   logic       [NumLanes-1:0] rel_held_q;
+  logic       [NumLanes-1:0] skid_kept_q;
+  logic       [NumLanes-1:0] slot_kept_q;
   fetch_req_t                fetch_prev_q       [NumLanes];
   block_t                    rel_prev_q         [NumLanes];
+  fetch_req_t                skid_prev_q        [NumLanes];
+  block_t                    slot_prev_q        [NumLanes];
   logic       [NumLanes-1:0] fetch_dropped;
   logic       [NumLanes-1:0] rel_dropped;
+  logic       [NumLanes-1:0] skid_changed;
+  logic       [NumLanes-1:0] slot_changed;
   logic       [NumLanes-1:0] fetch_out_of_range;
   logic       [NumLanes-1:0] rel_out_of_range;
 
@@ -474,10 +574,14 @@ module imd_segbuf
     if (!rst_ni) begin
       fetch_held_q <= '0;
       rel_held_q   <= '0;
+      skid_kept_q  <= '0;
+      slot_kept_q  <= '0;
     end else begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
         fetch_held_q[l] <= fetch_valid_i[l] && !fetch_ready_o[l];
         rel_held_q[l]   <= rel_valid_i[l] && !rel_ready_o[l];
+        skid_kept_q[l]  <= fetch_skid_valid_q[l] && !fetch_won[l];
+        slot_kept_q[l]  <= rel_slot_valid_q[l] && !ref_gnt[l];
       end
     end
   end
@@ -486,6 +590,8 @@ module imd_segbuf
     for (int unsigned l = 0; l < NumLanes; l++) begin
       fetch_prev_q[l] <= fetch_req_i[l];
       rel_prev_q[l]   <= rel_block_i[l];
+      skid_prev_q[l]  <= fetch_skid_q[l];
+      slot_prev_q[l]  <= rel_slot_q[l];
     end
   end
 
@@ -494,11 +600,22 @@ module imd_segbuf
       fetch_dropped[l] = fetch_held_q[l]
                       && (!fetch_valid_i[l] || (fetch_req_i[l] != fetch_prev_q[l]));
       rel_dropped[l] = rel_held_q[l] && (!rel_valid_i[l] || (rel_block_i[l] != rel_prev_q[l]));
+      skid_changed[l] = skid_kept_q[l]
+                     && (!fetch_skid_valid_q[l] || fetch_ready_o[l] || (fetch_skid_q[l] != skid_prev_q[l]));
+      slot_changed[l] = slot_kept_q[l]
+                     && (!rel_slot_valid_q[l] || (rel_ready_o[l] != ref_gnt[l])
+                         || (rel_slot_q[l] != slot_prev_q[l]));
       fetch_out_of_range[l] = fetch_valid_i[l] && (32'(fetch_req_i[l].chunk) >= 2 * NumBlocks);
       rel_out_of_range[l] = rel_valid_i[l] && (32'(rel_block_i[l]) >= NumBlocks);
     end
   end
 
+  fetch_skid_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_changed == '0)
+  else $error("imd_segbuf: held fetch lost or changed before it won its bank");
+  release_slot_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_changed == '0)
+  else $error("imd_segbuf: held release lost or changed before it was chosen");
   fetch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_dropped == '0);
   rel_stable :
