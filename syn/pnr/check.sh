@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Layout check of one unit: build folder, unit. Fails on a missing report or
-# line, an unrouted or open net, a router DRC violation, a slew, capacitance
-# or fanout violation, or a negative slack at either corner.
+# line, an unrouted or open net, a router DRC violation, a port delay not
+# taken from the clock tree, a slew, capacitance or fanout violation, or a
+# negative slack at either corner.
 set -euo pipefail
 build=$1
 unit=$2
@@ -43,6 +44,21 @@ echo "router DRC errors     $drc"
 [ "$open" -eq 0 ] || miss "$open open nets, listed in $logs/corners.log"
 [ "$drc" -eq 0 ] || miss "$drc router DRC violations"
 
+# CLOCK AT THE PORTS
+# Every port delay must be taken from the clock pin of one flop of the tree.
+read -r delays unreferenced references < <(sed -n 's/^port delays \([0-9]*\) unreferenced \([0-9]*\) references \([0-9]*\)$/\1 \2 \3/p' "$corners") || true
+[ -n "${references:-}" ] || fail "no port delay count in $corners"
+reference=$(sed -n 's/^reference \(.*\)$/\1/p' "$corners")
+for corner in slow fast; do
+  tree=$(sed -n "s/^tree $corner flops \([0-9]*\) min \([0-9.]*\) median \([0-9.]*\) max \([0-9.]*\)$/\1 flops, \2 to \4 ps, median \3 ps/p" "$corners")
+  [ -n "$tree" ] || fail "no $corner clock tree line in $corners"
+  printf '%-21s %s\n' "$corner clock tree" "$tree"
+done
+printf '%-21s %s\n' "port reference" "${reference:-none}"
+[ "$delays" -gt 0 ] || miss "no port delays in the final SDC"
+[ "$unreferenced" -eq 0 ] || miss "$unreferenced port delays not taken from the clock tree"
+[ "$references" -eq 1 ] || miss "$references reference pins for the port delays, not one"
+
 # ELECTRICAL LIMITS
 for corner in WC BC all; do
   where=$([ "$corner" = all ] && echo "over both corners" || echo "at $corner")
@@ -59,10 +75,9 @@ for check in slew capacitance fanout; do
   [ -n "$limit" ] || fail "no $check limit in $corners"
   printf '%-21s %s\n' "max $check limit" "$limit"
 done
-# Neither the ASAP7 libraries nor the SDC set a fanout limit, so the fanout
-# count cannot rise above zero and is printed without failing. A slew or
-# capacitance count without a limit fails.
-for check in slew capacitance; do
+# A count against no limit would never rise above zero, so a missing limit
+# fails. The fanout limit comes from the SDC, the others from the libraries.
+for check in slew capacitance fanout; do
   ! grep -q "^limit $check none$" "$corners" || miss "no max $check limit, $check not checked"
 done
 

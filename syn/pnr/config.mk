@@ -32,15 +32,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.60
+# A unit without a die of its own is sized by utilization (set at the end).
+export PLACE_DENSITY ?= 0.60
 
 # CLOCK AT THE PORTS
-# Insertion delay in ps expected at a unit's flops, the source latency of
-# the virtual clock that times its ports. 400 ps is the tree that the
-# reduced scheduler built on a 40% floorplan (421 ps), the largest unit
-# laid out that had no macro walls across its flops.
-export IMD_CLOCK_LATENCY ?= 400
+# The ports are timed against the clock pin of the flop with the median
+# insertion delay once the tree is built (constraint.sdc), and the clock-tree
+# stage's timing repair runs after that move.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(IMD_ROOT)/syn/pnr/cts_ports.tcl
 
 # PER-UNIT SETTINGS
 # The scheduler's first layout met setup by only 1.8 ps after global routing,
@@ -57,15 +57,40 @@ ifeq ($(IMD_TOP),imd_dma)
 export DONT_BUFFER_PORTS = 1
 endif
 
-# The rule memory's first layout failed hold repair after the clock tree, at
-# -517 ps. Its 16 RAM macros and 3,497 port bits spread the flops over a
-# 350 um die, so the clock tree reached up to 880 ps of insertion delay
-# against the 100 ps minimum input delay. A denser floorplan and the clock
-# pin at the middle of an edge shorten the tree. Its ports are timed for a
-# tree of 800 ps, the middle of the 724 to 882 ps that it reached.
+# MACRO FLOORPLANS
+# Units with RAM macros place them with syn/pnr/macros.tcl in columns of
+# two whose pin edges face a channel, and put the clock pin at the middle of
+# the bottom edge (syn/pnr/clock_pin.tcl), the point of an edge nearest the
+# centre of the tree. The automatic macro placer spread the rule memory's
+# macros over the die and took over 20 minutes for it.
+
+# The rule memory holds 16 fakeram7_256x256 (33.25 by 84 um), four to a
+# bank. Each bank takes one channel of 30 um, which carries its 2,100 data
+# and address nets to the crossbar, and the two halves of a bank stand
+# above and below a strip of 40 um that holds the crossbar. The core leaves
+# 8 um beside the 398 by 208 um array for the port logic, and the die a
+# further 5 um for pin access, because the macros block M1 to M4.
 ifeq ($(IMD_TOP),imd_rulemem_small)
-export CORE_UTILIZATION = 65
-export IO_CONSTRAINTS   = $(IMD_ROOT)/syn/pnr/imd_rulemem_small.io.tcl
-export IMD_CLOCK_LATENCY = 800
+export DIE_AREA          = 0 0 430 240
+export CORE_AREA         = 5 5 425 235
+export IMD_MACRO_COLUMNS = 8
+export IMD_MACRO_CHANNEL = 30
+export IMD_MACRO_STRIP   = 40
 endif
 
+# The completion unit holds six fakeregfile_128x64 (8.36 by 33.6 um) in one
+# row of three pairs with 10 um channels, in the middle of a core sized by
+# utilization, so that its logic lies around the row on every side.
+ifeq ($(IMD_TOP),imd_cpl_small)
+export IMD_MACRO_COLUMNS = 6
+export IMD_MACRO_CHANNEL = 10
+endif
+
+ifdef IMD_MACRO_COLUMNS
+export MACRO_PLACEMENT_TCL = $(IMD_ROOT)/syn/pnr/macros.tcl
+export IO_CONSTRAINTS      = $(IMD_ROOT)/syn/pnr/clock_pin.tcl
+endif
+
+ifndef DIE_AREA
+export CORE_UTILIZATION ?= 40
+endif

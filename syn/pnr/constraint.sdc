@@ -4,17 +4,15 @@ set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # CLOCK AT THE PORTS
-# A unit's neighbours launch and capture on a clock tree balanced with its
-# own, so every port is timed against a virtual clock whose source latency
-# is the insertion delay expected at the unit's flops (IMD_CLOCK_LATENCY in
-# config.mk). The source latency stays after clock-tree synthesis, while the
-# ideal latency given to the unit's own clock is replaced by its propagated
-# tree. A flop-to-output path and an input's hold are then charged only for
-# the difference between the unit's tree and that figure.
-set io_latency $::env(IMD_CLOCK_LATENCY)
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source $io_latency [get_clocks clk_io]
-set_clock_latency $io_latency [get_clocks clk]
+# The block's clock tree balances the insertion delays of its units, so a
+# neighbour's flops see the clock when this unit's own flops do, at either
+# corner. Every port is timed against the ideal clock until the tree is
+# built, and after clock-tree synthesis syn/pnr/cts_ports.tcl moves every
+# port delay onto the clock pin of the flop with the median insertion delay
+# (-reference_pin). A port is then charged for the skew of the unit's tree
+# about that flop and not for the tree itself. A fixed source latency would
+# not serve, because the tree at the fast corner is about half as long as
+# at the slow one, and one figure cannot match both.
 
 # PORT DELAYS
 # Every port starts at a fifth of the period outside the unit, and the
@@ -29,16 +27,16 @@ set port_max [expr {0.2 * $clk_period}]
 set port_hold 20
 
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $port_max -clock clk_io $inputs
-set_input_delay -min $port_hold -clock clk_io $inputs
-set_output_delay -max $port_max -clock clk_io [all_outputs]
-set_output_delay -min [expr {-$port_hold}] -clock clk_io [all_outputs]
+set_input_delay -max $port_max -clock clk $inputs
+set_input_delay -min $port_hold -clock clk $inputs
+set_output_delay -max $port_max -clock clk [all_outputs]
+set_output_delay -min [expr {-$port_hold}] -clock clk [all_outputs]
 
 set unit [regsub {_small$} $::env(DESIGN_NAME) {}]
 set budget_file $::env(IMD_ROOT)/syn/synth/budget/$unit.tcl
 if {[file exists $budget_file]} {
   source $::env(IMD_ROOT)/syn/synth/budget.tcl
-  imd_port_budget $budget_file $clk_period clk_io
+  imd_port_budget $budget_file $clk_period clk
 }
 
 # FANOUT

@@ -27,6 +27,52 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CLOCK TREE
+# Insertion delays are the latest arrival over the corners (the slow one) and
+# the earliest (the fast one). Every port delay of the final SDC must name
+# the reference pin that cts_ports.tcl chose.
+proc median { values } {
+  set values [lsort -real $values]
+  return [lindex $values [expr { [llength $values] / 2 }]]
+}
+
+set slow {}
+set fast {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend slow [get_property $pin arrival_max_rise]
+  lappend fast [get_property $pin arrival_min_rise]
+}
+if { [llength $slow] == 0 } {
+  error "no flop clock pins"
+}
+foreach {corner values} [list slow $slow fast $fast] {
+  set values [lsort -real $values]
+  puts $report [format "tree %s flops %d min %.1f median %.1f max %.1f" $corner \
+    [llength $values] [lindex $values 0] [median $values] [lindex $values end]]
+}
+
+set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+set delays 0
+set unreferenced 0
+set references {}
+while { [gets $sdc line] >= 0 } {
+  if { [regexp {^set_(input|output)_delay } $line] } {
+    incr delays
+    if { [regexp {\-reference_pin \[get_pins \{([^\}]*)\}\]} $line -> pin] } {
+      dict set references $pin 1
+    } else {
+      incr unreferenced
+    }
+  }
+}
+close $sdc
+puts $report "port delays $delays unreferenced $unreferenced references [dict size $references]"
+foreach pin [dict keys $references] {
+  set pin [get_pins $pin]
+  puts $report [format "reference %s slow %.1f fast %.1f" [get_full_name $pin] \
+    [get_property $pin arrival_max_rise] [get_property $pin arrival_min_rise]]
+}
+
 # ELECTRICAL LIMITS
 # Each corner's violators are counted from its own report. The counts over
 # both corners come from OpenSTA's totals, which also catch a report whose

@@ -17,7 +17,8 @@ PNR_FLOW   = nice $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/p
              IMD_ROOT=$(CURDIR) IMD_TOP=$(1) WORK_HOME=$(PNR_BUILD) FLOW_HOME=$(FLOW_HOME) \
              NUM_CORES=$(PNR_CORES)
 PNR_FINAL  = $(PNR_BUILD)/results/asap7/$(1)/base/6_final.odb
-PNR_INPUTS = $(RTL_FULL) $(PNR_RTL) $(wildcard syn/pnr/$(1).sv syn/pnr/$(1).io.tcl) syn/pnr/config.mk syn/pnr/constraint.sdc \
+PNR_INPUTS = $(RTL_FULL) $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc syn/pnr/cts_ports.tcl \
+             syn/pnr/macros.tcl syn/pnr/clock_pin.tcl \
              syn/synth/budget.tcl $(wildcard syn/synth/budget/$(patsubst %_small,%,$(1)).tcl)
 PNR_STAMP  = $(PNR_BUILD)/$(1).inputs
 
