@@ -61,15 +61,15 @@ endif
 # Units with RAM macros place them with syn/pnr/macros.tcl in columns of
 # two whose pin edges face a channel, and put the clock pin at the middle of
 # the bottom edge (syn/pnr/clock_pin.tcl), the point of an edge nearest the
-# centre of the tree. The automatic macro placer spread the rule memory's
-# macros over the die and took over 20 minutes for it.
+# centre of the tree. The automatic macro placer took over 20 minutes on the
+# rule memory, and its run on the completion unit was stopped for memory.
 
 # The rule memory holds 16 fakeram7_256x256 (33.25 by 84 um), four to a
-# bank. Each bank takes one channel of 30 um, which carries its 2,100 data
-# and address nets to the crossbar, and the two halves of a bank stand
-# above and below a strip of 40 um that holds the crossbar. The core leaves
-# 8 um beside the 398 by 208 um array for the port logic, and the die a
-# further 5 um for pin access, because the macros block M1 to M4.
+# bank. Each bank takes one channel of 30 um for the about 2,100 signal
+# pins of its macros, and the two halves of a bank stand above and below a
+# strip of 40 um that holds the crossbar. The core leaves 8 um beside the
+# 398 by 208 um array for the port logic, and the die a further 5 um for
+# pin access, because the macros block M1 to M4.
 ifeq ($(IMD_TOP),imd_rulemem_small)
 export DIE_AREA          = 0 0 430 240
 export CORE_AREA         = 5 5 425 235
@@ -84,6 +84,40 @@ endif
 ifeq ($(IMD_TOP),imd_cpl_small)
 export IMD_MACRO_COLUMNS = 6
 export IMD_MACRO_CHANNEL = 10
+endif
+
+# The flow store at the reduced configuration holds three fakeram7_2048x39
+# (20.33 by 166.6 um), which stand in one row as one pair and a single
+# column, because a second row would make the array over 330 um tall.
+ifeq ($(IMD_TOP),imd_flowctx_small)
+export IMD_MACRO_COLUMNS = 4
+export IMD_MACRO_CHANNEL = 15
+endif
+
+# The segment buffer holds its eight banks in fakeram7_64x256 (33.25 by
+# 46.8 um), in two rows of two pairs with 20 um channels and a strip of
+# 30 um for the lane fetch ports between the rows.
+ifeq ($(IMD_TOP),imd_segbuf_small)
+export IMD_MACRO_COLUMNS = 4
+export IMD_MACRO_CHANNEL = 20
+export IMD_MACRO_STRIP   = 30
+endif
+
+# The scheduler holds twelve fakeregfile_128x64 in two rows of three pairs,
+# with a strip of 20 um for the dispatch logic between the rows, because one
+# row of twelve is wider than its core at 40% utilization.
+ifeq ($(IMD_TOP),imd_sched_small)
+export IMD_MACRO_COLUMNS = 6
+export IMD_MACRO_CHANNEL = 10
+export IMD_MACRO_STRIP   = 20
+endif
+
+# The register block holds the counters in 40 fakeregfile_32x46 (6.08 by
+# 16.8 um), in four rows of five pairs with 8 um channels.
+ifeq ($(IMD_TOP),imd_regs_small)
+export IMD_MACRO_COLUMNS = 10
+export IMD_MACRO_CHANNEL = 8
+export IMD_MACRO_STRIP   = 10
 endif
 
 ifdef IMD_MACRO_COLUMNS
