@@ -62,3 +62,6 @@ if { [catch { detailed_placement } message] } {
   error "Detailed placement failed in CTS: $message"
 }
 check_placement -verbose
+
+# The stage wrote its own report before the move, so it is written again.
+report_metrics 4 "cts final"
