@@ -32,29 +32,29 @@ Units
    * - Module
      - Work
    * - ``imd_ingress``
-     - stream slave, admission of records, blocks and pieces, write combining, cutting into pieces
+     - stream slave, admission of records, blocks and pieces (``imd_ingress_admit``, one per kind), write combining, cutting into pieces (``imd_ingress_cut``)
    * - ``imd_segbuf``
-     - eight single-port banks interleaved by 32-byte chunk, free-block list, reference counts, lane fetch and release ports
+     - eight single-port banks interleaved by 32-byte chunk, free-block list (``imd_segbuf_freelist``), reference counts, lane fetch and release ports
    * - ``imd_flowctx``
      - flow contexts in single-port RAM, one read-modify-write pipeline, the per-flow chain, ownership, offsets, pinning, epochs and migration (header op in ``imd_flowctx_hdr``, generations and flow counts in ``imd_flowctx_gen``, pin events in ``imd_flowctx_pins``, piece stamping and bridge pieces in ``imd_flowctx_stamp``)
    * - ``imd_sched``
-     - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch
+     - per-tenant piece queues, parked dependent pieces, context minimum and maximum, deficit-weighted round robin in node reads, least-loaded dispatch (tenant and lane trees in ``imd_sched_pick``)
    * - ``imd_lane``
      - twelve contexts, byte windows, the node-read loop, cached root and path lines, image checks, ownership, piece end
    * - ``imd_outwalk``
      - per-context match-list unrolling and report slots inside each lane
-   * - ``imd_rulemem``, ``imd_xbar``, ``imd_bank``
-     - 16 banks of two halves, the request and response crossbars, region check, load writes
+   * - ``imd_rulemem``, ``imd_xbar``, ``imd_xbar_rsp``, ``imd_bank``
+     - 16 banks of two halves, the request crossbar with the region check, the response crossbar, load writes
    * - ``imd_report``
-     - report collection, per-tenant queues in one RAM, hold signals, ring credits, bursts
+     - report collection (``imd_report_take``), per-tenant queues in one RAM, hold signals, ring credits, bursts, ring responses and queued drops (``imd_report_drop``)
    * - ``imd_dma``
      - AXI4 master for ring bursts and image reads
    * - ``imd_image``
-     - image slots, load, activate, attach, drain, slot counts, tenant stop and reset
+     - image slots, load (``imd_image_load``), activate, attach, drain, slot counts, tenant stop and reset
    * - ``imd_cpl``
      - segment records in per-tenant arrival order, completion stream (head choice in ``imd_cpl_pick``, drop table in ``imd_cpl_drop``)
    * - ``imd_regs``
-     - APB register block, commands, interrupt, counters
+     - APB register block, commands, interrupt, counters (``imd_counters`` with ``imd_counter_bank``)
 
 Every unit takes the one configuration struct ``imd_cfg_t``. Messages between
 units are packed structs of ``imd_pkg`` on valid/ready handshakes, with
@@ -156,17 +156,16 @@ context, so a failure to the root costs no second read and a step at the
 root costs no read.
 
 The lane chooses its candidates one cycle ahead of REQ and registers them,
-and the crossbar starts from that register. With the choice and the first
-iteration in one cycle, the path from the context state through the choice
-to the crossbar's accept and lane-done registers missed 2.222 ns by
-228.2 ps in the linked block (``make synth``). Each cycle the lane picks up
-to four contexts, oldest first and at most one per bank half, from those
-that are ready and the one in NEXT. A pass whose result is a read offers
-that read from NEXT, which keeps the loop at eight stages. The rule memory
-still sees an offer, its grant two cycles later and its data five cycles
-later at its ports.
+and the crossbar starts from that register. The choice and the first
+iteration do not fit in one 2.222 ns cycle together, because the path runs
+from the context state through the choice to the crossbar's accept and
+lane-done registers. Each cycle the lane picks up to four contexts, oldest
+first and at most one per bank half, from those that are ready and the one
+in NEXT. A pass whose result is a read offers that read from NEXT, which
+keeps the loop at eight stages. The rule memory sees an offer, its grant
+two cycles later and its data five cycles later at its ports.
 
-Some reads wait one cycle more than before.
+The request register makes some reads wait one cycle longer.
 
 - A denied context is offered again in the REQ three cycles after its last
   one, because its grant reaches the lane at the end of ARB and the next
@@ -177,10 +176,9 @@ Some reads wait one cycle more than before.
   walker or from a dispatch, is offered one cycle after it becomes ready.
 
 The rule-memory bench models the lane with this loop (a granted context
-offered again eight cycles later, a denied one three cycles later) and gives
-14.74 node reads per cycle on uniform random lines with 192 contexts
-(``make test-rulemem_full``), against 15.30 with denials offered again after
-two cycles.
+offered again eight cycles later, a denied one three cycles later). On
+uniform random lines with 192 contexts it gives 14.74 and 14.73 node reads
+per cycle in its two phases (``make test-rulemem_full``).
 
 A context on a path-compressed node keeps the path line in a per-lane cache
 of one line per context, written in RANK1 of the pass that read it and read
@@ -225,30 +223,21 @@ It is charged as one node read and does not count towards the 256 list
 lines. A child base plus a rank is formed in 14 bits, and a carry into the
 14th bit is a pointer out of region, so it stops the tenant without a read.
 
-The reads per cycle of the 16-lane matcher bench (``make
-test-matcher_throughput_min2``) follow how many contexts its feed keeps
-busy, and the loss seen there was the bench's. We profiled the window with
-read-only probes of every lane. On random text with 2,000 patterns of 2 to
-64 bytes nearly every byte is one read of a depth-1 bitmap node (97% of the
-reads), path lines take 3% to 4%, and no list line is read, on the previous
-format and on this one alike. The bank halves are evenly loaded (0.35 to
-0.49 reads per cycle each), the output walker holds 0.02 contexts on
-average, and a fed lane issues 0.91 to 0.96 reads per cycle in every run.
+The 16-lane matcher bench gives 14.64 node reads per cycle on random text
+with 2,000 patterns of 2 to 64 bytes (``make
+test-matcher_throughput_min2``). Its reads per cycle follow how many
+contexts its feed keeps busy. The bench samples ``disp_ready`` before the
+clock edge, so a lane that has just taken its last free context still looks
+ready, and a piece offered to it would wait for a whole piece of about
+7,000 cycles while other lanes run empty. The bench therefore skips a lane
+whose pieces fill its twelve contexts by its own count.
 
-The bench samples ``disp_ready`` before the clock edge, so right after a
-lane took its last free context it still looked ready, and the bench could
-offer the next piece to that full lane. The piece then waited until the
-lane freed a context, up to a whole piece of about 7,000 cycles, while the
-other lanes ran empty. How often that happened depended on when the
-generations of equal pieces ended, so it moved with the seed and the image.
-On the tagged-slot image the same binary gave 11.59 reads per cycle with
-seed 34 (50 contexts free on average, down to 12 of 192 held) and 15.12 and
-15.11 with seeds 35 and 36 (4.8 and 2.2 free). On the previous format seed
-35 gave 14.30 against 14.98. The bench now skips a lane whose pieces fill
-its twelve contexts by its own count, and the tagged-slot image then gives
-15.27 reads per cycle with seed 34, with 0.06 contexts free on average.
-With the lane's request register and the priority lane the same run gives
-14.64 reads per cycle.
+Read-only probes of every lane show where the reads go on that text, with
+all 192 contexts held through the window. Nearly every byte is one read of a
+depth-1 node (97% of the reads), path lines take 3.8%, and no list line is
+read. The bank halves are evenly loaded (0.43 to 0.48 reads per cycle each),
+the output walker holds 0.04 contexts on average, and each lane issues 0.91
+to 0.92 reads per cycle.
 
 The lane is split by function into these modules.
 
@@ -297,24 +286,24 @@ slot, because the lane can form them from the cached root bitmap.
   byte has no child at the root fails to the root. Without that rule a
   sparse set, where about a third of the bytes have no depth-1 node, mixes
   both kinds on every chain and splits its chains at the slot limit. A
-  300-pattern image then took 1,238 lines against 817 in the previous
-  format, and eight such images no longer fitted the rule memory of the
-  own-image isolation and latency tests. With the rule it takes 492 lines.
+  300-pattern image takes 492 lines with the rule and 1,238 without it, and
+  eight images of 1,238 lines would not fit the rule memory of the
+  own-image isolation and latency tests.
 - An output that is exactly the output of the depth-1 node of the last
   byte, which one-byte patterns give to many states.
 
 In the image of ``make test-image_budget`` (63,272 states) only 1,912
 failures need a slot, while 5,883 states have an implicit output and would
-otherwise take a slot each. We counted both candidate layouts in the image
-builder on that set.
+otherwise take a slot each. The image builder also counts the other
+layouts below on that set, and the test prints them.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
      - Lines
-   * - bitmap nodes and path nodes without leaves, four pointers (previous format)
-     - 5,397
+   * - tagged slots, implicit failures, no leaves and no implicit outputs
+     - 5,814
    * - tagged slots, leaves, implicit failures, no implicit outputs
      - 4,414
    * - tagged slots, leaves, implicit failures and outputs (chosen)
@@ -454,11 +443,38 @@ Front end
   most one cycle and a fetch at most 2 x NumLanes - 1 cycles. The write wins
   the first meeting on a bank after reset, and an access alone on its bank
   leaves the turn as it is. Fetch data
-  returns three cycles after the request is taken.
+  returns three cycles after the fetch wins its bank.
+- The buffer's write port and each lane's fetch port take a request whenever
+  the port's skid register is empty, and their ready outputs come straight
+  from flops. A request competes for its bank in the cycle it is taken, and
+  one that loses waits in the skid and competes from there while the port's
+  ready is low. The banks therefore see the same requests in the same cycles
+  as when a port waited for its grant, and the waits above count from the
+  cycle a request is taken. Before the skids, ``fetch_req_i`` reached
+  ``fetch_ready_o`` through the bank arbitration and missed its port budget
+  by 33.7 ps, on a path that runs from one lane through the buffer into
+  another lane or into ingress.
+- A held write always wins in the next cycle, because it has just lost a
+  meeting. Its data is registered for the bank when the write is taken, and
+  no other write is taken until it has won, so the skid keeps only the chunk
+  number. A chunk taken by the write port reaches its bank at most one cycle
+  later, long before a lane can fetch it, because the segment's pieces pass
+  the flow store's four-cycle frame and the scheduler's dispatch first.
 - Block releases from the lanes and the count port of ingress share one
   count update per cycle, round robin, so a release waits at most NumLanes
   cycles. Ingress sets the reference counts of new blocks on that port and
   releases the block-0 reference of a segment that does not migrate.
+- Each lane's release is taken into a slot of its own, and the round robin
+  chooses among the slots and the count port. The count port takes its turn
+  whether ingress offers a count or not, so the choice and the ready outputs
+  of both kinds of port depend on registers alone. A chosen slot takes the
+  lane's next release in the same cycle. The bound above counts from the
+  cycle after a release is taken, and a lane's releases get at most NumLanes
+  of every NumLanes + 1 cycles, because an unused turn of the count port is
+  lost. The count port's ready is still its turn, so a count is set in the
+  cycle ingress sees it taken. Before the slots, ``rel_valid_i`` reached
+  ``ref_ready_o``, and through the header valid of ingress the flow store,
+  across two units in one cycle.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the
@@ -566,13 +582,18 @@ Front end
 - A few paths still run from an input of ingress to one of its outputs, and
   none of them returns to the unit it came from within the cycle:
 
-  - The hold (``bridge_ask_next``) reaches TREADY through one gate.
+  - The hold (``bridge_ask_next``) reaches TREADY through one gate. Taking
+    it from a flop of ingress would need the flow store to know one cycle
+    earlier that a header asks for a bridge record.
   - The count port's ready reaches ``hdr_valid`` in the cycle the last block
-    count is taken, because the header leaves with that count.
+    count is taken, because the header leaves with that count. A header sent
+    a cycle later would make a one-block segment take four cycles, which
+    leaves 64-byte segments no margin for a count update lost to a lane
+    release.
   - The beat checks reach ``alloc_take`` from the tenant configuration, the
-    stop bits and the free list's ``alloc_valid``. This is the worst path of
-    ingress alone under the flat port budget of the unit runs (``make
-    synth``, +82.0 ps).
+    stop bits and the free list's ``alloc_valid``. A block taken ahead into
+    a register of ingress would be charged to no tenant while it waits, so
+    the take stays in the cycle of the beat.
 - Ingress takes one extra reference on block 0 of every segment of 64 bytes
   or more when it cuts the segment. A reference taken by the flow store would
   be too late, because scan piece 0 may end and release block 0 before it
@@ -619,6 +640,19 @@ written to the store on arrival and parked by record index. Its state
 hand-off reads the parked entry in one cycle and links it to the tail in the
 next, which has priority over a new piece.
 
+The hand-off port has a skid, and ``sgo_ready_o`` comes straight from a flop.
+The port takes a hand-off whenever the skid is empty. A hand-off is taken on
+in the cycle it arrives when its piece is parked and no hand-off was taken on
+in the cycle before. Otherwise it waits in the skid, and the port's ready is
+low until it is taken on. Hand-offs are therefore taken on in the same cycles
+as before, at most one every second cycle. Before the skid, ``sgo_ready_o``
+was the result of the parked lookup of ``sgo_i.rec`` and missed its port
+budget by 15.5 ps. A hand-off can now be taken ahead of its piece, and it then
+holds the port until the piece is parked. The flow store's own queue of
+hand-offs waited the same way before, so no new wait is added. The piece
+port's ready looks only at the free entries and the hand-off stage, never at
+``sp_valid_i``. Neither port takes a transfer in the first cycle after reset.
+
 A dispatch takes three cycles and a new one starts at most every second
 cycle. The tenant is chosen in the cycle ahead of the first one, from the
 eligibility of that cycle, and the choice is registered together with the
@@ -659,13 +693,18 @@ earliest read of its entry. The eligibility of each tenant compares its held con
 with its limits and the registered reservation, and reads the sign of its
 deficit.
 
-Deficits are 24-bit registers per tenant. A charge is arbitrated round robin
-over the lanes, counted and released in the cycle it is taken, and subtracted
-from the deficit one cycle later. A round is detected from the eligibility
-inputs and applied in the next cycle to all tenants at once, each with its
-own adder and clip. The reservation is summed in eight interleaved partial
-sums and one final sum, so it is two cycles old when it is used, and lending
-keeps two contexts in hand for that delay.
+Deficits are 24-bit registers per tenant. Each lane's charge is taken into a
+slot of its own, and the slots are arbitrated round robin. A charge is counted
+and its context released in the cycle its slot is chosen, and subtracted from
+the deficit one cycle later. The lane frees its context when the charge is
+taken into the slot, so the scheduler's count of free contexts lags the lanes'
+and never runs ahead of them. ``charge_ready_o`` is high while the lane's slot
+is empty or chosen, so it depends on registers alone, and a lane alone still
+gives one charge per cycle. A round is detected from the eligibility inputs
+and applied in the next cycle to all tenants at once, each with its own adder
+and clip. The reservation is summed in eight interleaved partial sums and one
+final sum, so it is two cycles old when it is used, and lending keeps two
+contexts in hand for that delay.
 
 The deficits only decide which queued piece goes next, so a tenant's read
 share follows its weight only while the tenant has pieces waiting. A
@@ -813,8 +852,8 @@ the choice among lanes and back into a lane.
   report path neither queues it nor charges it, and its lane, which sees no
   take, treats it as a refused offer and drops and counts it with the rest
   of its stale output. The take is voided rather than refused in the lane
-  choice, because the pulse on the path through the choice missed 2.222 ns
-  by 44.0 ps in the linked block. The second cycle is covered by the
+  choice, because a path from the pulse through the choice does not meet
+  2.222 ns in the linked block. The second cycle is covered by the
   post-reset hold, which starts in the cycle after the pulse in every case
   and refuses the tenant's entries while it lasts. An entry taken in the
   cycle before the pulse is still in the take register during the pulse. The
@@ -895,10 +934,25 @@ the choice among lanes and back into a lane.
   earlier.
 - The DMA keeps at most eight ring bursts and four image reads outstanding,
   and ignores any response for which it has nothing outstanding.
+- Each channel through the DMA (AW, W, AR and R) has an output register and
+  a skid slot behind it. The DMA's ready on that channel is the slot's empty
+  flag, so no ready of the DMA and no signal of its bus depends on an input
+  in the same cycle. The slot fills only when the output register is held,
+  so W still carries one beat per cycle and AW one burst per cycle while the
+  bus takes them.
+- A ring burst's length enters the W length queue when its AW reaches the
+  output register, not when the report path hands it over. A burst may wait
+  in the AW slot while the W beats of the burst before it leave, and its own
+  beats are taken only once its AW is on the bus.
 - The completion unit keeps each tenant's records as a linked list in arrival
   order, so only the head of each tenant is examined. Record creation, piece
   ends, state hand-offs, head loads and emissions share one read of the
   record table per cycle, and creation goes first.
+- Piece ends and state hand-offs wait in slots of two entries before they
+  compete for the table read, so their ready outputs are registered counts
+  and do not follow the arbitration. Each slot adds one cycle to its
+  message, and a record's creation still comes first, because it is taken
+  at once and its pieces end much later.
 - The next head to load and the next head to emit are each chosen round
   robin over the tenants one cycle ahead and held in a register until the
   table read takes them, so that search stays off the table address. A held
@@ -911,7 +965,10 @@ the choice among lanes and back into a lane.
   outcome in a flop until beat 1 is taken, so the record stays stable while
   TREADY is low. On a mismatch the record leaves with ``FlagReset``, head 0
   and ``FlagRingErr`` clear. The compare is a 64-way select of eight bits
-  between the FIFO and the port, within the port's budget.
+  between the FIFO and the port, within the port's budget. It is the one path
+  from an input of the completion unit to an output, and it starts at the
+  generation flops of ingress. It stays in the cycle of presentation,
+  because the interface decides ``FlagReset`` by that cycle.
 - A record of before a reset needs nothing else in the completion unit. Its
   reports that the lanes meet after the reset arrive as drops in its piece
   ends and the queued ones through the drop table. A snapshot taken before
@@ -934,11 +991,11 @@ Budgets
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - worst slack +359.1 ps at the slow corner, data pins only, before placement, on the RTL before the lane's request register (not run again)
+     - not run on this RTL
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 14.73 per cycle
+     - 14.74 and 14.73 per cycle in its two phases
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle

@@ -193,7 +193,9 @@ are 64 bits.
 
 Bursts never cross a 4 KiB boundary. WSTRB is all ones. AxCACHE and AxPROT are
 zero. The W beats of a burst follow the order of the AW requests and never
-precede their own AW. Responses are taken in order per ID, and
+precede their own AW. Every valid, ready and payload signal of the master is
+driven from a register, so no bus input reaches a bus output in the same
+cycle. Responses are taken in order per ID, and
 the slave may interleave B and R freely because each channel uses one ID. A
 response with RESP other than OKAY is an error (see Errors).
 
@@ -213,7 +215,8 @@ phase. PSTRB selects the bytes a write changes. PSLVERR is raised, and a
 write has no effect, for an address that is not word aligned or lies outside
 the register map, a per-tenant register of a tenant at or above
 ``NumTenants``, a write to a read-only register, a write of a ring size below
-4, and a write to ``RegCmd`` while a command is busy. Reads of write-only
+4, and a write to ``RegCmd`` while a command is busy. PSLVERR is driven from
+registers and is high only in the access phase. Reads of write-only
 registers return zero.
 
 Segments and refusals
@@ -463,9 +466,9 @@ lane's charge that releases it.
 Context limits
 ~~~~~~~~~~~~~~
 
-The contexts of all lanes form one pool of ``NumLanes`` x 12. The reservation
-is the sum over tenants of the contexts each is short of its minimum, with a
-minimum above the pool counted as the pool. A tenant with a negative deficit
+The contexts of all lanes form one pool of ``NumLanes`` x ``NumCtx``. The
+reservation is the sum over tenants of the contexts each is short of its
+minimum, with a minimum above the pool counted as the pool. A tenant with a negative deficit
 reserves nothing, because it could not take the contexts held for it, so its
 minimum is met only after its debt is repaid and contexts come free.
 
@@ -2007,7 +2010,7 @@ Ordering
    * - lanes on one bank half
      - round robin across lanes with a priority lane that changes every 8 cycles, one read per half per cycle, a lane's oldest waiting read granted within 8 x NumLanes + 3 cycles of its first offer
    * - ingress writes and lane fetches on one buffer bank
-     - they take turns, a write waits at most 1 cycle and a fetch at most 2 x NumLanes - 1 cycles
+     - they take turns, a write waits at most 1 cycle and a fetch at most 2 x NumLanes - 1 cycles from the cycle the buffer takes it
    * - record indices
      - an index is reused only after its record has left and its final state was consumed
    * - buffer blocks
