@@ -152,7 +152,8 @@ Results
 -------
 
 Every row below was laid out from the RTL of the commit given, with the
-layout scripts of this tree, and passes ``syn/pnr/check.sh``. Cells are
+layout scripts and constraints described here, and passes
+``syn/pnr/check.sh``. Cells are
 counted after routing, with the clock tree, buffers and hold cells, and
 without fillers and tap cells.
 
@@ -198,9 +199,10 @@ Units without a layout
 The other units have no layout that passes the check on the constraints
 above:
 
-- ``imd_sched`` and ``imd_segbuf`` were not laid out on this RTL, because
-  their paths from a ready input to a ready output miss their port budgets
-  in ``make synth``.
+- ``imd_sched`` and ``imd_segbuf`` have not been laid out with their
+  registered ready inputs, and neither has ``imd_dma`` with its registered
+  ready outputs (commit 6a2cef1). The ``imd_dma`` row above is of its RTL
+  before that change.
 - ``imd_lane`` at its reduced configuration of four contexts
   (``syn/pnr/imd_lane_small.sv``) synthesizes to 72,394 cells, past the
   about 60,000 cells that take 18 GB, so it was not started.
