@@ -120,7 +120,7 @@ automatic macro placer took over 20 minutes on the rule memory.
      - 40% utilization
 
 The rule memory has a die of its own. Its array is 398 by 208 um, the core
-leaves 8 um around it for the port logic, and the die a further 5 um for pin
+leaves 11 um around it for the port logic, and the die a further 5 um for pin
 access, because the macros block M1 to M4.
 
 Checks

@@ -67,7 +67,7 @@ endif
 # The rule memory holds 16 fakeram7_256x256 (33.25 by 84 um), four to a
 # bank. Each bank takes one channel of 30 um for the about 2,100 signal
 # pins of its macros, and the two halves of a bank stand above and below a
-# strip of 40 um that holds the crossbar. The core leaves 8 um beside the
+# strip of 40 um that holds the crossbar. The core leaves 11 um beside the
 # 398 by 208 um array for the port logic, and the die a further 5 um for
 # pin access, because the macros block M1 to M4.
 ifeq ($(IMD_TOP),imd_rulemem_small)
