@@ -171,27 +171,27 @@ without fillers and tap cells.
      - Make target
    * - ``imd_dma``
      - full
-     - 6197064
-     - 3,026
-     - +8.2 / +34.5 ps
-     - +17.1 / +19.7 ps
+     - 1bb350a
+     - 5,198
+     - +215.0 / +291.5 ps
+     - +5.2 / +10.1 ps
      - 0
-     - 131.8 / 62.7 ps
+     - 155.7 / 72.3 ps
      - ``make pnr PNR_UNITS=imd_dma``
 
 Every signal net of ``imd_dma`` is routed and joins all its pins, and no
 slew, capacitance or fanout limit is violated at either corner. Its ports
-are left without placement buffers (``DONT_BUFFER_PORTS``), because its paths
-from a handshake input straight to an output have 60 to 70 ps between their
-two budgets. The run took 2 hours 10 minutes on two threads at the lowest
-priority beside other jobs, with a peak of 1.9 GB.
+are left without placement buffers (``DONT_BUFFER_PORTS``). The run took 13
+minutes on four threads, with a peak of 2.9 GB.
 
 The rule memory at the reduced configuration (22,397 cells with its 16
 macros after synthesis) reached a clock tree of 528 to 669 ps at WC, with its
 ports on a flop at 569 ps. The clock-tree stage found no setup violation and
 fixed 612 hold endpoints with 1,123 buffers, the worst of them on paths from
-the RAM outputs into the response registers of the crossbar. Its routing on
-the RTL of commit dcb76ab was still running, so it has no row.
+the RAM outputs into the response registers of the crossbar. These figures
+come from a run on RTL of the rule memory and layout scripts that equal this
+tree's. Its global routing reported overflow from the bank read data over
+the lower macro row, and the run was not completed, so it has no row.
 
 Units without a layout
 ----------------------
@@ -200,9 +200,7 @@ The other units have no layout that passes the check on the constraints
 above:
 
 - ``imd_sched`` and ``imd_segbuf`` have not been laid out with their
-  registered ready inputs, and neither has ``imd_dma`` with its registered
-  ready outputs (commit 6a2cef1). The ``imd_dma`` row above is of its RTL
-  before that change.
+  registered ready inputs.
 - ``imd_lane`` at its reduced configuration of four contexts
   (``syn/pnr/imd_lane_small.sv``) synthesizes to 72,394 cells, past the
   about 60,000 cells that take 18 GB, so it was not started.
