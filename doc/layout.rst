@@ -189,8 +189,8 @@ macros after synthesis) reached a clock tree of 528 to 669 ps at WC, with its
 ports on a flop at 569 ps. The clock-tree stage found no setup violation and
 fixed 612 hold endpoints with 1,123 buffers, the worst of them on paths from
 the RAM outputs into the response registers of the crossbar. These figures
-come from a run on RTL of the rule memory and layout scripts that equal this
-tree's. Its global routing reported overflow from the bank read data over
+come from a run on commit dcb76ab, whose RTL of the rule memory equals this
+tree's, with the layout scripts of their development. Its global routing reported overflow from the bank read data over
 the lower macro row, and the run was not completed, so it has no row.
 
 Units without a layout
