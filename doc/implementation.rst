@@ -3,11 +3,11 @@ Synthesis and gate-level simulation
 
 We synthesize the block for ASAP7 with the stock OpenROAD flow
 (OpenROAD-flow-scripts in ``$FLOW_HOME``) and time it with OpenSTA at the slow
-corner before placement, at the 2.222 ns clock. The whole ``imd_top`` had not
-reached technology mapping after 27 minutes at 9 GB, so every unit is
-synthesized alone and the unit netlists are then linked under a netlist of
-``imd_top`` and timed as one design. The linked run decides the block's
-timing, and ``make synth`` fails on a negative slack there.
+corner before placement, at the 2.222 ns clock. The whole ``imd_top`` is too
+large for one flat yosys run on our machine, so every unit is synthesized
+alone and the unit netlists are then linked under a netlist of ``imd_top``
+and timed as one design. The linked run decides the block's timing, and
+``make synth`` fails on a negative slack there.
 
 Unit synthesis
 --------------
@@ -22,7 +22,7 @@ settings of ``syn/synth/config.mk``:
   8,192 bits (``SYNTH_MEMORY_MAX_BITS``), because they are register files of
   16 entries that every lane reads at once.
 - ``imd_rulemem`` is mapped with ABC's area script, because the speed script
-  had not mapped its crossbar after 45 minutes. Its timing is pessimistic,
+  does not map its crossbar in a usable time. Its timing is pessimistic,
   never optimistic.
 - Only data pins are timed, because the reset is not buffered before
   placement. The block's own ports take a fifth of the period (444 ps)
@@ -34,8 +34,10 @@ A unit netlist depends only on the unit's own sources and ``imd_pkg``
 they stay byte for byte the same. The port delays do not reach the netlist,
 so a new budget retimes a unit without synthesizing it again.
 ``syn/synth/summary.sh`` prints each unit's cells, area, macros, worst and
-total negative slack and failing paths, and fails on a missing report or
-line.
+total negative slack and failing paths. It also lists the worst path from
+every input port to every output port that the input reaches without a
+register, with the number of output bits reached. It fails on a missing
+report or line.
 
 Linked block
 ------------
@@ -48,10 +50,13 @@ with the port list of the unit's netlist, and a difference stops the run.
 
 The link times every path of the block. To report the paths between units
 apart, the block's input ports are then set false, so that every timed path
-through a unit input pin starts in a unit. ``syn/synth/top_summary.sh``
-summarizes ``build/synth/imd_top/timing.rpt``: the failing paths, and the
-paths between units grouped by endpoint and by the chain of units they
-cross (``SYNTH_PATHS`` groups of each, 40 by default).
+through a unit input pin starts in a unit. The search returns at most
+100,000 endpoints, the worst first, so the worst path between units is
+exact and the lists below it cover those endpoints only.
+``syn/synth/top_summary.sh`` summarizes ``build/synth/imd_top/timing.rpt``:
+the failing paths, and the paths between units grouped by endpoint and by
+the chain of units they cross (``SYNTH_PATHS`` groups of each, 40 by
+default).
 
 ``make synth-core`` is a smaller check of the scan loop. It maps the rule
 memory with both crossbars and lane 0 (``syn/core/imd_core_syn.sv``) with
@@ -87,41 +92,37 @@ adds are not in the budgets.
 The rule leaves no margin for a path that runs through a unit from an input
 port to an output port and is the worst path through both. Half of its slack
 goes to each port, so in the unit's own run it meets at best with zero
-slack. Three effects then make it fail by a few tens of ps while the linked
-block meets:
+slack. Three effects can then make it fail by a few tens of ps while the
+linked block meets:
 
 - the outward rounding to 10 ps, up to 20 ps against the path
 - one figure per port bit for the rising and the falling edge
 - the worst transition at the input, applied to every load
 
-Every failing path against the budgets in the unit runs is of this kind,
-mostly the ready of a handshake that crosses several units in one cycle
-(``sgo_i`` to ``sgo_ready_o`` in the scheduler, ``fetch_req_i`` to
-``fetch_ready_o`` in the segment buffer, and the block's AXI ready and
-response inputs to ``m_axi_req_o`` and the write ready outputs in the DMA).
-No path that starts or ends at a register inside a unit fails. Per-edge
-budgets without outward rounding, or registered ready outputs, would give
-those paths their share. Neither is built.
+The scheduler, the segment buffer, the completion unit and the DMA take
+their transfers into skids and slots at the inputs, so their ready outputs
+follow no input of the same cycle. Paths of this kind remain only in
+``imd_ingress`` and ``imd_cpl``, and they are listed with the results below.
 
 A unit port wired to a port of the block is budgeted from the link as well,
 which is stricter than the fifth of the period that the block's SDC gives
-the block's ports. A
-reduced wrapper (``syn/pnr/imd_<unit>_small.sv``) takes the budget of its
-full-size unit bit by bit and skips the bits past its widths, so in a struct
-port whose fields move with the configuration (``slot_info_o``, for example)
-a budget can land on another field.
+the block's ports. A reduced wrapper (``syn/pnr/imd_<unit>_small.sv``)
+takes the budget of its full-size unit bit by bit and skips the bits past
+its widths, so in a struct port whose fields move with the configuration
+(``slot_info_o``, for example) a budget can land on another field.
 
-The committed budget files were written from the link of commit 911c87e, as
-their first line says. The unit runs of ``make synth`` and the layout SDC
-read a unit's file where one exists.
+The unit runs of ``make synth`` and the layout SDC read a unit's file where
+one exists. The first line of each file names the commit whose link wrote
+it. The committed files were not rewritten from the link below, so the unit
+results are against the budgets as committed.
 
 Synthesis results
 -----------------
 
-The linked block was timed on commit e32bb55. Its synthesized RTL equals
-this tree's, which differs only in simulation assertions of ``imd_report``
-that synthesis does not read. The unit timing runs and the link took 13
-minutes together and 13.4 GB of memory at most.
+The figures below come from ``make -j6 synth`` on a clean build folder of
+this tree, which synthesized every unit, timed each against the committed
+budgets and then timed the linked block. The run took 23 minutes of
+wall-clock time on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -129,17 +130,19 @@ minutes together and 13.4 GB of memory at most.
    * - Figure
      - Result
    * - leaf cells of the linked block
-     - 2,961,632
+     - 2,981,128, of which 596 are macros
    * - worst setup slack, whole block
-     - +162.1 ps, no failing endpoint
+     - +192.6 ps, no failing endpoint
    * - worst path between units
-     - tenant reset output of the image unit to the credit registers of the report path, +162.1 ps
+     - tenant reset output of the image unit to the credit registers of the report path, +192.6 ps
    * - next paths between units
-     - piece RAM of the scheduler to the pool registers of the ingress piece admission (+181.1 ps), context phase of a lane to the scheduler's lane choice (+188.2 ps)
+     - piece RAM of the scheduler to the pool registers of the ingress piece admission (+217.4 ps), context phase of a lane to the scheduler's lane choice (+241.0 ps)
 
-The unit rows come from the unit runs of ``make synth`` on commit e3e55f8
-against the committed budgets. Their synthesized RTL also equals this
-tree's.
+The worst path runs through 32 gates between its two registers. Its
+slowest stage (395 ps) is the inverter after the tenant reset register in
+``imd_image``, which drives 74 loads without a buffer.
+
+Every unit run meets its committed budgets, with no failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -149,60 +152,108 @@ tree's.
      - Area (um2, with macros)
      - Worst slack against the budgets
    * - ``imd_sched``
-     - 104,183
-     - 32,671
-     - -15.5 ps (1 endpoint)
-   * - ``imd_cpl``
-     - 36,363
-     - 16,123
-     - +54.1 ps
-   * - ``imd_ingress``
-     - 78,152
-     - 12,945
-     - +4.2 ps
+     - 106,163
+     - 32,926
+     - +18.7 ps
    * - ``imd_report``
      - 155,381
      - 28,180
      - +35.6 ps
-   * - ``imd_flowctx``
-     - 46,452
-     - 88,544
-     - +294.4 ps
-   * - ``imd_lane`` (one of 16)
-     - 109,549
-     - 15,766
-     - +87.9 ps
+   * - ``imd_cpl``
+     - 38,331
+     - 16,364
+     - +51.2 ps
    * - ``imd_regs`` with the counters
-     - 281,425
-     - 42,479
-     - +109.9 ps
-   * - ``imd_segbuf``
-     - 86,702
-     - 36,453
-     - -33.7 ps (17 endpoints)
-   * - ``imd_dma``
-     - 2,636
-     - 376
-     - -14.1 ps (3 endpoints)
-   * - ``imd_rulemem``
-     - 302,255
-     - 214,737
-     - +405.6 ps
+     - 281,163
+     - 42,532
+     - +223.1 ps
    * - ``imd_image``
      - 115,296
      - 14,849
      - +69.1 ps
+   * - ``imd_flowctx``
+     - 46,452
+     - 88,544
+     - +294.4 ps
+   * - ``imd_segbuf``
+     - 89,297
+     - 36,727
+     - +106.5 ps
+   * - ``imd_ingress``
+     - 78,152
+     - 12,945
+     - +4.2 ps
+   * - ``imd_dma``
+     - 4,443
+     - 670
+     - +226.7 ps
+   * - ``imd_lane`` (one of 16)
+     - 110,262
+     - 15,835
+     - +176.5 ps
+   * - ``imd_rulemem``
+     - 302,255
+     - 214,737
+     - +405.6 ps
 
-``make synth-core`` last gave a worst setup slack of +359.1 ps, on an RTL
-no later than commit 5bcb15f, before the lanes' requests reached the
-crossbar from a register. It has not been run on this tree.
+The unit runs find seven pairs of ports joined by a path without a
+register, all in ``imd_ingress`` and ``imd_cpl``. The worst of them sets the
+worst slack of ``imd_ingress`` and is the smallest margin of any unit run.
+The other nine units have no such path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Input
+     - Output bits
+     - Slack
+   * - ``imd_ingress``
+     - ``hdr_valid_o``
+     - ``ref_ready_i``
+     - 1
+     - +4.2 ps
+   * - ``imd_cpl``
+     - ``m_cpl_req_o``
+     - ``tenant_rgen_i``
+     - 16
+     - +51.2 ps
+   * - ``imd_ingress``
+     - ``alloc_take_o``
+     - ``tenant_cfg_i``
+     - 1
+     - +166.2 ps
+   * - ``imd_ingress``
+     - ``s_seg_rsp_o``
+     - ``bridge_ask_next_i``
+     - 1
+     - +215.4 ps
+   * - ``imd_ingress``
+     - ``alloc_take_o``
+     - ``tenant_stop_i``
+     - 1
+     - +429.5 ps
+   * - ``imd_ingress``
+     - ``alloc_take_o``
+     - ``global_cfg_i``
+     - 1
+     - +498.8 ps
+   * - ``imd_ingress``
+     - ``alloc_take_o``
+     - ``alloc_valid_i``
+     - 1
+     - +762.0 ps
+
+``make synth-core`` has not been run on this tree, so no result of it is
+given.
 
 Gate-level simulation
 ---------------------
 
 ``make gls`` checks the synthesized netlist of the reduced configuration
-(``ImdCfgSmall``). The flattened reduced ``imd_top`` ran out of memory, so
-the netlist is built unit by unit as in ``make synth``:
+(``ImdCfgSmall``). The flattened reduced ``imd_top`` does not fit in the
+machine's memory, so the netlist is built unit by unit as in ``make synth``:
 
 - Each unit of the reduced ``imd_top`` is mapped to ASAP7 cells alone
   (``syn/gls/unit.tcl``). Undefined constants are tied low, as in the
@@ -216,9 +267,9 @@ the netlist is built unit by unit as in ``make synth``:
 Two checks run on the netlist:
 
 - ``gls_single`` runs the top-level test ``top_single`` in Verilator, with
-  every cell replaced by its Liberty function, because the netlist of cell
-  instances took 10.8 GB and had not built after 26 minutes. The rule-memory
-  region check is bound to the netlist's ports.
+  every cell replaced by its Liberty function, because Verilator cannot build
+  the netlist of cell instances in a usable time. The rule-memory region
+  check is bound to the netlist's ports.
 - ``gls_reset`` starts the netlist from X in Icarus on the platform's cell
   models. Every input is X for two cycles, then offers a transfer through
   the eight cycles of reset. Every control output must be known and no port
@@ -228,31 +279,10 @@ Two checks run on the netlist:
 Both builds run without coverage on ``GLS_JOBS`` cores (2), and start only
 once ``GLS_MEMORY_MB`` (8,000) of memory is free. Each run is limited to
 ``GLS_RUN_LIMIT`` (3,600) CPU seconds and four times as many wall-clock
-seconds. A copy of the netlist with the register block's PREADY tied high
-failed the reset check at each of the eight reset cycles, so the check sees
-a port that accepts in reset.
+seconds.
 
-The results below come from commit e3e55f8, whose synthesized RTL and
-testbench for these checks equal this tree's. The run took 29 minutes 42
-seconds on the shared machine and 8.8 GB of memory at most.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Result
-   * - netlist of the reduced ``imd_top``
-     - 486,299 cells, 14 unit instances, RAM wrappers kept
-   * - ``gls_reset``
-     - pass, 1,691 checks, 0 errors
-   * - ``gls_single``
-     - pass, 13 records, 413 ring entries, 1,595 rule-memory grants checked
-
-The segment beat offered at release is taken at the 1,026th rising edge,
-when the initialization sweeps end, as the interface specifies. The B and R
-beats are taken at the second rising edge after release, because
-``imd_dma`` holds its ready outputs low until the first edge, and the first
-APB access is served in its access phase.
+``make gls`` has not been run on this tree, so this document gives no
+gate-level result.
 
 The gate-level checks cover the block reset only. Tenant resets are not
 run on the netlist, the scheduler's context monitor is not bound to it, and
