@@ -224,7 +224,7 @@ findings F1 to F12 follow.
      - A 64-byte pattern ends on a state of depth 64, while the requirements say no state is deeper than 63. A 6-bit depth in the saved state would break the next segment of the flow.
      - false stop
      - States run from depth 0 to 64 and ``depth`` is 7 bits in the state and the flow context. The 63-byte overlap still covers every owned match.
-     - ``top_deep``, ``top_deep_image``, ``top_path``
+     - ``top_deep``, ``top_deep_image``, ``top_path``. A depth-64 bitmap node given a child of depth 65 is malformed, which ``matcher_toodeep`` checks on the lanes against the model's walk and ``top_bad_deep_bitmap`` at the top level (records with ``StImageErr``).
    * - F9
      - A load reads the region's length from the host, past the end of an image in a buffer of exactly ``n_lines`` lines.
      - valid image refused
@@ -311,7 +311,7 @@ nine-stage loop.
      - A 1,500-byte segment has its first beat before the reset and its last after it. If its pieces took the generation when they are cut, its reports would reach the new ring while its record is flagged.
      - report of before a reset written after it
      - Ingress takes the generation with the sequence number at the first beat, and every piece, the bridge piece and the record carry it. The interface gives the reset edge in port cycles.
-     - ``top_tenant_reset`` (a segment straddling the reset)
+     - ``top_tenant_reset`` (a segment straddling the reset), ``top_tenant_reset_straddle_flow`` (1,500-byte segments whose last beat comes long after the reset, 64-byte segments whose last beat is taken in each cycle around the flow store's boundary, every record against the model, and the reports of the next segments from ring position 0)
    * - X10
      - The reset sets the head to 0 and says nothing of the tail. With head and tail at 1,000 before the reset, the credit is either too large, overwriting unread entries, or none, stalling the tenant.
      - data loss or hang
