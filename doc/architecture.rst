@@ -178,7 +178,8 @@ The request register makes some reads wait one cycle longer.
 The rule-memory bench models the lane with this loop (a granted context
 offered again eight cycles later, a denied one three cycles later). On
 uniform random lines with 192 contexts it gives 14.74 and 14.73 node reads
-per cycle in its two phases (``make test-rulemem_full``).
+per cycle in its two phases (``make test-rulemem_full``, on a tree whose
+rule-memory RTL equals this one).
 
 A context on a path-compressed node keeps the path line in a per-lane cache
 of one line per context, written in RANK1 of the pass that read it and read
@@ -212,6 +213,12 @@ whole-line checks of the slots (undefined tag, a run past the last slot, a
 slot past the chain, two slots of one kind for a state, a list or run on a
 state without output) are three small compares per slot and run on every
 read of the line, whatever state the context is on.
+
+RANK2 also stops a context on a bitmap node deeper than 64, as on any other
+malformed line. A goto from a node of depth 64 passes the check of exactly
+one deeper, and a path node is held to the same limit by its ``depth + n``
+check, so no context ever stands on a state deeper than 64. The final state
+of a piece relies on that limit, because pieces overlap by 63 bytes.
 
 A leaf is compared like any chain state, except that no byte matches it. An
 output of a path state goes to the output walker as a bitmap node's does,
@@ -445,15 +452,12 @@ Front end
   leaves the turn as it is. Fetch data
   returns three cycles after the fetch wins its bank.
 - The buffer's write port and each lane's fetch port take a request whenever
-  the port's skid register is empty, and their ready outputs come straight
-  from flops. A request competes for its bank in the cycle it is taken, and
-  one that loses waits in the skid and competes from there while the port's
-  ready is low. The banks therefore see the same requests in the same cycles
-  as when a port waited for its grant, and the waits above count from the
-  cycle a request is taken. Before the skids, ``fetch_req_i`` reached
-  ``fetch_ready_o`` through the bank arbitration and missed its port budget
-  by 33.7 ps, on a path that runs from one lane through the buffer into
-  another lane or into ingress.
+  the port's skid is empty, and their ready outputs come straight from flops,
+  so no path runs from one lane through the bank arbitration into another
+  lane or into ingress. A request competes for its bank in the cycle it is
+  taken, and one that loses waits in the skid and competes from there while
+  the port's ready is low. The skid therefore adds no cycle to a request, and
+  the waits above count from the cycle a request is taken.
 - A held write always wins in the next cycle, because it has just lost a
   meeting. Its data is registered for the bank when the write is taken, and
   no other write is taken until it has won, so the skid keeps only the chunk
@@ -467,14 +471,15 @@ Front end
 - Each lane's release is taken into a slot of its own, and the round robin
   chooses among the slots and the count port. The count port takes its turn
   whether ingress offers a count or not, so the choice and the ready outputs
-  of both kinds of port depend on registers alone. A chosen slot takes the
-  lane's next release in the same cycle. The bound above counts from the
-  cycle after a release is taken, and a lane's releases get at most NumLanes
-  of every NumLanes + 1 cycles, because an unused turn of the count port is
-  lost. The count port's ready is still its turn, so a count is set in the
-  cycle ingress sees it taken. Before the slots, ``rel_valid_i`` reached
-  ``ref_ready_o``, and through the header valid of ingress the flow store,
-  across two units in one cycle.
+  of both kinds of port depend on registers alone, and no path runs from a
+  lane's release through the header valid of ingress into the flow store. A
+  chosen slot takes the lane's next release in the same cycle. The bound
+  above counts from the cycle after a release is taken, and the lanes'
+  releases together get at most NumLanes of every NumLanes + 1 cycles,
+  because an unused turn of the count port is lost. The count port's ready
+  is its turn, so a count enters the update in the cycle ingress sees it
+  taken. No port of the buffer takes a transfer in the first cycle after
+  reset.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the
@@ -640,18 +645,18 @@ written to the store on arrival and parked by record index. Its state
 hand-off reads the parked entry in one cycle and links it to the tail in the
 next, which has priority over a new piece.
 
-The hand-off port has a skid, and ``sgo_ready_o`` comes straight from a flop.
-The port takes a hand-off whenever the skid is empty. A hand-off is taken on
-in the cycle it arrives when its piece is parked and no hand-off was taken on
-in the cycle before. Otherwise it waits in the skid, and the port's ready is
-low until it is taken on. Hand-offs are therefore taken on in the same cycles
-as before, at most one every second cycle. Before the skid, ``sgo_ready_o``
-was the result of the parked lookup of ``sgo_i.rec`` and missed its port
-budget by 15.5 ps. A hand-off can now be taken ahead of its piece, and it then
-holds the port until the piece is parked. The flow store's own queue of
-hand-offs waited the same way before, so no new wait is added. The piece
-port's ready looks only at the free entries and the hand-off stage, never at
-``sp_valid_i``. Neither port takes a transfer in the first cycle after reset.
+The hand-off port has a skid, and ``sgo_ready_o`` comes straight from a flop,
+so no path runs from the flow store through the parked lookup and back. The
+port takes a hand-off whenever the skid is empty. A hand-off is taken on in
+the cycle it arrives when its piece is parked and no hand-off was taken on in
+the cycle before. Otherwise it waits in the skid and is taken on from there,
+and the port's ready is low while it waits. The skid adds no cycle to a
+hand-off, and at most one is taken on every second cycle. A hand-off can
+enter the skid ahead of its piece, and it then holds the port until the piece
+is parked, while the later ones wait in the flow store's queue of hand-offs.
+The piece port's ready looks only at the free entries and the hand-off stage,
+never at ``sp_valid_i``. No port of the scheduler takes a transfer in the
+first cycle after reset.
 
 A dispatch takes three cycles and a new one starts at most every second
 cycle. The tenant is chosen in the cycle ahead of the first one, from the
@@ -699,8 +704,9 @@ and its context released in the cycle its slot is chosen, and subtracted from
 the deficit one cycle later. The lane frees its context when the charge is
 taken into the slot, so the scheduler's count of free contexts lags the lanes'
 and never runs ahead of them. ``charge_ready_o`` is high while the lane's slot
-is empty or chosen, so it depends on registers alone, and a lane alone still
-gives one charge per cycle. A round is detected from the eligibility inputs
+is empty or chosen, so it depends on registers alone, and a lane alone gives
+one charge per cycle. A charge is counted at most NumLanes cycles after it is
+taken into its slot. A round is detected from the eligibility inputs
 and applied in the next cycle to all tenants at once, each with its own adder
 and clip. The reservation is summed in eight interleaved partial sums and one
 final sum, so it is two cycles old when it is used, and lending keeps two
@@ -711,48 +717,29 @@ share follows its weight only while the tenant has pieces waiting. A
 context, once dispatched, keeps reading until its piece ends, whatever the
 deficit of its tenant.
 
-With every tenant on its own 300-pattern image the reads adversary took
-about 135% of an equal split of the reads made on an earlier RTL, before the
-scheduler's per-lane dispatch registers, and every other tenant kept at
-least 93.6% (94.3% on this RTL). We traced the scheduler in that run with ``make
-test-top_isolation_reads_own VRUN_FLAGS='+verilator+rand+reset+2
-+SCHED_TRACE=2000 +TRACE=2000'``. ``+SCHED_TRACE`` prints, every 2,000
-cycles and per tenant, the cycles it was backlogged (a piece queued, its
-contexts below its maximum) and ready (also in credit, with a context free
-in the pool and a ready lane), the dispatches to other tenants while it was
-ready, its dispatches in debt, and its reads charged while its deficit was
-negative or while another tenant was backlogged. Over the measured window
-of 20,000 cycles it showed the following.
+With every tenant on its own 300-pattern image, a reads adversary
+(``make test-top_isolation_reads_own``) can take more than an equal split of
+the reads. Its text makes more reads per byte than the others', many of
+whose bytes are root steps without a read, so at about equal contexts it
+makes more reads per context. Its pieces hold a context for thousands of
+cycles, and the reads of a context it took while it had credit are charged
+while its deficit is negative. The round
+does not let a tenant in debt take a context that a backlogged tenant with
+credit would have had at dispatch, except through a charge counted between
+the choice and the dispatch. The excess therefore comes from contexts the
+adversary holds from earlier rounds, which read at the rate of its text
+while the others wait for a free context. The scheduler cannot take a
+context back, and a limit on it would have to act at the crossbar, or at
+dispatch by a tenant's reads per context, which we have not built. This
+test has not been run on this RTL.
 
-- The context pool is the limit. From 8,000 cycles into the window on, 178
-  to 190 of the 192 contexts are busy (128 to 166 before), and every tenant
-  holds about its equal share (22 to 23 for the seven others, 20.4 for the
-  adversary). Each of the others was backlogged in 3,900 to 5,600 cycles and
-  ready in 3,200 to 4,100 of them. The trace does not record the lending
-  check, but with at most about two contexts free, which the lending margin
-  keeps, no tenant above its minimum can take one.
-- No tenant in debt was dispatched while another tenant was ready. The only
-  dispatches in debt (2, both of one tenant) come from a charge taken between
-  the choice and the dispatch. Another tenant's dispatch passed each ready
-  tenant over 77 to 116 times, about once per dispatch of its own, which is
-  the round robin.
-- The deficit holds the adversary back. It made 40 dispatches against 102
-  to 115 of each other tenant, and was ready in only 820 of its 8,057
-  backlogged cycles.
-- The adversary's contexts read more. Its text makes about two reads per
-  byte, the others' about 0.62, because a third of their bytes are root
-  steps without a read. At about equal contexts the adversary therefore made
-  1.6 times the reads per context. Its pieces hold a context for about
-  10,000 cycles, and 84% of its 37,334 reads were charged while its deficit
-  was negative, by contexts it took while it had credit.
-
-So the round does not let a tenant in debt take a context or a read that a
-backlogged tenant with credit would have had at dispatch. The excess comes
-from contexts the adversary holds from earlier rounds, which read at the
-rate of its text while the others wait for a free context. The scheduler
-cannot take a context back, and a limit on it would have to act at the
-crossbar, or at dispatch by a tenant's reads per context, which we have not
-built.
+``+SCHED_TRACE=N`` prints, every N cycles and per tenant, the cycles it was
+backlogged (a piece queued, its contexts below its maximum) and ready (also
+in credit, with a context free in the pool and a ready lane), the
+dispatches to other tenants while it was ready, its dispatches in debt, and
+its reads charged while its deficit was negative or while another tenant
+was backlogged, for example ``make test-top_isolation_reads_own
+VRUN_FLAGS='+verilator+rand+reset+2 +SCHED_TRACE=2000 +TRACE=2000'``.
 
 Back end
 --------
@@ -936,23 +923,25 @@ the choice among lanes and back into a lane.
   and ignores any response for which it has nothing outstanding.
 - Each channel through the DMA (AW, W, AR and R) has an output register and
   a skid slot behind it. The DMA's ready on that channel is the slot's empty
-  flag, so no ready of the DMA and no signal of its bus depends on an input
-  in the same cycle. The slot fills only when the output register is held,
-  so W still carries one beat per cycle and AW one burst per cycle while the
-  bus takes them.
+  flag, and on AW and AR it also needs room among the outstanding bursts and
+  on W a burst length in the W length queue, both kept in flops. No ready of
+  the DMA and no signal of its bus therefore depends on an input in the same
+  cycle, and no port of the DMA takes a transfer in the first cycle after
+  reset. The slot fills only when the output register is held, so W carries
+  one beat per cycle and AW one burst per cycle while the bus takes them.
 - A ring burst's length enters the W length queue when its AW reaches the
   output register, not when the report path hands it over. A burst may wait
   in the AW slot while the W beats of the burst before it leave, and its own
   beats are taken only once its AW is on the bus.
 - The completion unit keeps each tenant's records as a linked list in arrival
   order, so only the head of each tenant is examined. Record creation, piece
-  ends, state hand-offs, head loads and emissions share one read of the
-  record table per cycle, and creation goes first.
-- Piece ends and state hand-offs wait in slots of two entries before they
+  ends, final-state notices (``sdone``), head loads and emissions share one
+  read of the record table per cycle, and creation goes first.
+- Piece ends and final-state notices wait in slots of two entries before they
   compete for the table read, so their ready outputs are registered counts
   and do not follow the arbitration. Each slot adds one cycle to its
-  message, and a record's creation still comes first, because it is taken
-  at once and its pieces end much later.
+  message. A record's creation is taken at once, without a slot, and its
+  pieces end much later, so the creation comes first.
 - The next head to load and the next head to emit are each chosen round
   robin over the tenants one cycle ahead and held in a register until the
   table read takes them, so that search stays off the table address. A held
@@ -995,7 +984,7 @@ Budgets
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 14.74 and 14.73 per cycle in its two phases
+     - 14.74 and 14.73 per cycle in its two phases, on a tree whose rule-memory RTL equals this one
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
@@ -1003,7 +992,7 @@ Budgets
      - ``make test-matcher_throughput_min2``
    * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
      - at least 14 per cycle
-     - 14.36 per cycle (one image attached by 16 tenants)
+     - not run on this RTL
      - ``make test-top_throughput``
    * - ingress
      - 16 bytes per cycle for segments of 64 bytes and more
@@ -1019,9 +1008,9 @@ Budgets
      - ``make test-image_budget``
    * - segment latency
      - 8,000 cycles from the last beat at the 99th percentile, 70% load
-     - 5,029 cycles, 6,100 beside the reads adversary
+     - not run on this RTL
      - ``make test-top_latency``, ``make test-top_latency_adversary``
    * - isolation
      - every other tenant at least 90% of its weighted read share
-     - at least 97.7% beside the reads adversary
+     - not run on this RTL
      - ``make test-top_isolation_reads``

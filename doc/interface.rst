@@ -194,7 +194,7 @@ are 64 bits.
 Bursts never cross a 4 KiB boundary. WSTRB is all ones. AxCACHE and AxPROT are
 zero. The W beats of a burst follow the order of the AW requests and never
 precede their own AW. Every valid, ready and payload signal of the master is
-driven from a register, so no bus input reaches a bus output in the same
+driven from registers alone, so no bus input reaches a bus output in the same
 cycle. Responses are taken in order per ID, and
 the slave may interleave B and R freely because each channel uses one ID. A
 response with RESP other than OKAY is an error (see Errors).
@@ -460,7 +460,7 @@ piece (scan piece 0 of a chain member or a bridge piece) is parked until the
 flow store hands it its start state and then joins the back of its tenant's
 queue, so later pieces of the same tenant may pass it. The scheduler sends
 the head piece of one tenant to a lane context at most every second cycle.
-A tenant holds a context from that dispatch until the scheduler takes the
+A tenant holds a context from that dispatch until the scheduler counts the
 lane's charge that releases it.
 
 Context limits
@@ -495,14 +495,16 @@ and is kept across a tenant reset.
 - A context sends a charge after every 32 node reads and at the end of its
   piece, so the deficit and the read counter of a tenant trail its reads by
   at most 32 per context it holds.
-- Every charge that a lane sends subtracts its reads from the tenant's
-  deficit one cycle after the scheduler takes it. The scheduler takes one
-  charge per cycle.
+- The scheduler takes each lane's charges into a slot of that lane and
+  counts one charge per cycle, chosen round robin among the slots, so a
+  charge is counted at most NumLanes cycles after it is taken. A charge
+  subtracts its reads from the tenant's deficit one cycle after it is
+  counted.
 - A tenant whose deficit is negative gets no new context. The contexts it
   already holds keep running and keep charging, so a tenant can overdraw by
   the reads of its pieces in flight, and the debt is repaid before it is
   served again. The tenant is chosen one cycle before its dispatch, so a
-  charge taken in that cycle does not stop the dispatch.
+  charge counted in that cycle does not stop the dispatch.
 - A tenant competes in the round while it is not stopped, has a queued piece
   and is below its maximum or below its minimum, and a context is free on a
   ready lane. A tenant held back only by the reservation still competes.
@@ -962,7 +964,8 @@ finds any of these.
   - two tag-1 slots, two tag-2 slots or two runs of IDs naming one state
   - a tag-2 slot or a run of IDs naming a state whose out bit is clear
 
-- A node deeper than 64, or a path node whose ``depth + n`` is above 64.
+- A bitmap or path node deeper than 64, or a path node whose ``depth + n``
+  is above 64.
 - A piece whose start state has ``pos`` above ``n``, or equal to ``n`` with
   ``leaf`` clear, on a path node, or a ``pos`` other than 0 on a bitmap node.
 
