@@ -980,11 +980,11 @@ Budgets
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - not run on this RTL
+     - +270.6 ps worst setup slack
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 14.74 and 14.73 per cycle in its two phases, on a tree whose rule-memory RTL equals this one
+     - 14.74 and 14.73 per cycle in its two phases
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
@@ -992,7 +992,7 @@ Budgets
      - ``make test-matcher_throughput_min2``
    * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
      - at least 14 per cycle
-     - not run on this RTL
+     - 14.40 per cycle
      - ``make test-top_throughput``
    * - ingress
      - 16 bytes per cycle for segments of 64 bytes and more
@@ -1008,9 +1008,9 @@ Budgets
      - ``make test-image_budget``
    * - segment latency
      - 8,000 cycles from the last beat at the 99th percentile, 70% load
-     - not run on this RTL
+     - 5,024 cycles, 6,027 beside the reads adversary
      - ``make test-top_latency``, ``make test-top_latency_adversary``
    * - isolation
      - every other tenant at least 90% of its weighted read share
-     - not run on this RTL
+     - 98.4%
      - ``make test-top_isolation_reads``

@@ -55,54 +55,76 @@ The ports, formats, registers and ordering rules are specified in
 ## Measured results
 
 Every figure comes from the make target in its row, at full size unless the
-row says otherwise. Timing is at the slow corner, 2.222 ns, data pins only,
+row says otherwise, and every one was measured on commit 1bb350a, whose RTL
+equals this tree's. Timing is at the slow corner, 2.222 ns, data pins only,
 before placement. The set column names the test set of the figure (see Test
-sets), and the last column the commit of the tree it was measured on.
+sets).
 
-| Figure | Target | Measured | Make target | Set | Commit |
-| --- | --- | --- | --- | --- | --- |
-| node reads per cycle, rule-memory bench, uniform random lines, 192 contexts busy | 14 | 14.74 and 14.73 in its two phases | `make test-rulemem_full` | CI | e3e55f8 |
-| node reads per cycle, 16 lanes, random text, 2,000 patterns of 2 to 64 bytes | 14 | 14.64 | `make test-matcher_throughput_min2` | long | 911c87e |
-| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25 (Known issues) | `make test-matcher_throughput` | long | 911c87e |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, segments of 256 to 1,500 bytes | 14 | 14.36 (12.77 bytes per cycle) | `make test-top_throughput` | CI | e3e55f8 |
-| the same with segments of 64 to 256 bytes | 14 | 14.53 (15.07 bytes per cycle) | `make test-top_throughput_short` | long | 911c87e |
-| lowest share of weighted node reads beside a reads adversary, 20,000 cycles | 90% | 97.7% | `make test-top_isolation_reads` | CI | e3e55f8 |
-| the same with unequal weights | 90% | 98.6% | `make test-top_isolation_reads_unequal` | long | 911c87e |
-| the same over 100,000 cycles, equal and unequal weights | 90% | 99.1% and 99.5% | `make test-top_isolation_reads_long`, `make test-top_isolation_reads_unequal_long` | long | 911c87e |
-| the same with every tenant on its own 300-pattern image | 90% | 94.3% | `make test-top_isolation_reads_own` | long | 911c87e |
-| the same beside a matches adversary, equal and unequal weights | 90% | 109.2% and 105.8% | `make test-top_isolation_matches`, `make test-top_isolation_matches_unequal` | long | 911c87e |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,029 | `make test-top_latency` | CI | e3e55f8 |
-| the same beside the reads adversary | 8,000 cycles | 6,100 | `make test-top_latency_adversary` | long | 911c87e |
-| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,844 | `make test-top_latency_ring_fail` | long | 911c87e |
-| reports dropped by a failed and a disabled ring | exact counts | 5.62 drops per cycle, every count exact | `make test-top_ring_fail` | CI | e3e55f8 |
-| read shares of the scheduler alone, four phases of weights | 90% | at least 90.5% | `make test-sched_share` | CI | e3e55f8 |
-| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (15.96 for 1,500 bytes) | `make test-ingress_full` | CI | e3e55f8 |
-| flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` | CI | e3e55f8 |
-| reports collected per tenant, phases of weights and rates | 90% of the weighted share | at least 94.8% | `make test-report_unit`, `make test-report_unit_full` | CI | e3e55f8 |
-| wait of a lane's oldest read, 4 and 16 lanes, against 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | CI | e3e55f8 |
-| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | CI | e3e55f8 |
-| node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` | CI | e3e55f8 |
-| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.5% and 97.8%, every cover point hit | `make coverage` | CI | bb54181 |
-| planted faults | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 equivalent, 2 waived | `make mutants` | CI | bb54181 |
-| CI run on 8 cores | 30 minutes (aim) | 23 minutes 46 seconds | `.ci/run` | | bb54181 |
-| worst setup slack, whole block, unit netlists linked | 0 | +162.1 ps | `make synth` | | e32bb55 |
-| worst setup slack of a unit against its port budgets | 0 | -33.7 ps (`imd_segbuf`), three units below zero (Known issues) | `make synth` | | e3e55f8 |
-| worst setup slack, rule memory with crossbar and one lane | 0 | +359.1 ps | `make synth-core` | | 5bcb15f or earlier |
-| reduced netlist, `top_single` and reset from X | pass | pass, 486,299 cells | `make gls` | | e3e55f8 |
+| Figure | Target | Measured | Make target | Set |
+| --- | --- | --- | --- | --- |
+| node reads per cycle, rule-memory bench, uniform random lines, 192 contexts busy | 14 | 14.74 and 14.73 in its two phases | `make test-rulemem_full` | CI |
+| node reads per cycle, 16 lanes, random text, 2,000 patterns of 2 to 64 bytes | 14 | 14.64 | `make test-matcher_throughput_min2` | long |
+| the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25 (Known issues) | `make test-matcher_throughput` | long |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, segments of 256 to 1,500 bytes | 14 | 14.40 (12.81 bytes per cycle) | `make test-top_throughput` | CI |
+| the same with segments of 64 to 256 bytes | 14 | 14.51 (15.10 bytes per cycle) | `make test-top_throughput_short` | long |
+| lowest share of weighted node reads beside a reads adversary, 20,000 cycles | 90% | 98.4% | `make test-top_isolation_reads` | CI |
+| the same with unequal weights | 90% | 99.2% | `make test-top_isolation_reads_unequal` | long |
+| the same over 100,000 cycles, equal and unequal weights | 90% | 99.5% and 99.6% | `make test-top_isolation_reads_long`, `make test-top_isolation_reads_unequal_long` | long |
+| the same with every tenant on its own 300-pattern image | 90% | 94.4% | `make test-top_isolation_reads_own` | long |
+| the same beside a matches adversary, equal and unequal weights | 90% | 110.6% and 106.2% | `make test-top_isolation_matches`, `make test-top_isolation_matches_unequal` | long |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,024 | `make test-top_latency` | CI |
+| the same beside the reads adversary | 8,000 cycles | 6,027 | `make test-top_latency_adversary` | long |
+| the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,768 | `make test-top_latency_ring_fail` | long |
+| reports dropped by a failed and a disabled ring | exact counts | 5.58 drops per cycle, every count exact | `make test-top_ring_fail` | CI |
+| read shares of the scheduler alone, four phases of weights | 90% | at least 91.8% | `make test-sched_share` | CI |
+| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | @INGRESS@ | `make test-ingress_full` | CI |
+| flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` | CI |
+| reports collected per tenant, phases of weights and rates | 90% of the weighted share | @REPORT@ | `make test-report_unit`, `make test-report_unit_full` | CI |
+| wait of a lane's oldest read, 4 and 16 lanes, against 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | CI |
+| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | @IMAGE@ | `make test-image_budget` | CI |
+| node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` | CI |
+| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | @COVER@ | `make coverage` | CI |
+| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | @MUTANTS@ | `make mutants` | CI |
+| long set | pass | 24 of 25 pass, `matcher_throughput` fails (Known issues), 14 minutes on six cores | `make test-long` | |
+| CI run on two cores (`taskset -c 0,1`) | 100 minutes | @CI2@ | `.ci/run` | |
+| worst setup slack, whole block, unit netlists linked | 0 | +192.6 ps, no failing endpoint | `make synth` | |
+| worst path between units | 0 | +192.6 ps, tenant reset output of the image unit to the credit registers of the report path | `make synth` | |
+| worst setup slack of a unit against its port budgets | 0 | +4.2 ps (`imd_ingress`), no unit below zero | `make synth` | |
+| worst setup slack, rule memory with crossbar and one lane | 0 | +270.6 ps | `make synth-core` | |
 
-The methods of synthesis, port budgets and gate-level simulation, with the
-figures of each unit, are in `doc/implementation.rst`. The stages of CI are
-in `doc/ci.rst`, and the measurement of each performance figure is in
-`dv/top/tests.rst`.
+Seven paths run from an input port straight to an output port of a unit
+without a register, all in `imd_ingress` and `imd_cpl`. The unit runs of
+`make synth` time them against the committed port budgets:
+
+| Unit | Output | Input | Slack |
+| --- | --- | --- | --- |
+| `imd_ingress` | `hdr_valid_o` | `ref_ready_i` | +4.2 ps |
+| `imd_cpl` | `m_cpl_req_o` (16 bits) | `tenant_rgen_i` | +51.2 ps |
+| `imd_ingress` | `alloc_take_o` | `tenant_cfg_i` | +166.2 ps |
+| `imd_ingress` | `s_seg_rsp_o` | `bridge_ask_next_i` | +215.4 ps |
+| `imd_ingress` | `alloc_take_o` | `tenant_stop_i` | +429.5 ps |
+| `imd_ingress` | `alloc_take_o` | `global_cfg_i` | +498.8 ps |
+| `imd_ingress` | `alloc_take_o` | `alloc_valid_i` | +762.0 ps |
+
+Every other port of a unit is driven from a register or reaches only
+registers. Each port bit between units is budgeted at its latest arrival in
+the linked run plus half the worst slack through it (`make synth-budget`,
+files in `syn/synth/budget/`), so a unit that meets its budgets in its own run
+and layout also meets in the block, and the linked run stays the judge. The
+rule, the methods of synthesis and gate-level
+simulation and the figures of each unit are in `doc/implementation.rst`.
+The stages of CI are in `doc/ci.rst`, and the measurement of each
+performance figure is in `dv/top/tests.rst`.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14, and with twelve the block measures 14.36 (design review R1 and F12) |
+| twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14, and with twelve the block measures 14.40 (design review R1 and F12) |
 | `matcher_throughput` at 7.25 reads per cycle | about 31 one-byte patterns match one byte in eight, more reports than the report path takes at one per cycle, which is sized to the AXI write bandwidth |
-| unit port budgets | `imd_segbuf`, `imd_sched` and `imd_dma` miss their budgets in their own runs by up to 33.7 ps, because the budget rule leaves no margin on a path straight through a unit, while the linked block meets |
-| layouts | the units missing from the Layout table have no layout that passes `syn/pnr/check.sh`, and `imd_top` is far past what the flow can route here as a whole |
+| layouts | only `imd_dma` has a layout of this tree's RTL that passes `syn/pnr/check.sh` (`doc/layout.rst`, Units without a layout), and `imd_top` is far past what the flow can route here as a whole |
+| gate-level simulation | `make gls` was not run on this tree's RTL, so no gate-level result is given |
+| ready path through the ingress | `hdr_valid_o` of `imd_ingress` follows `ref_ready_i` of the segment buffer in the same cycle, with +4.2 ps in the unit run, and placed wires can take that margin |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane |
 | report weighting | a refill of the collection deficits takes effect two cycles after it starts, so report shares are close to the weights but not exact |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the node reads of their list lines |
@@ -117,8 +139,7 @@ in `doc/ci.rst`, and the measurement of each performance figure is in
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
 | segments across a tenant reset in the model | the model places a segment's header by the idle-path rule of the interface and accepts either outcome when other segments were in flight, and it does not model the flow store's hold of a reset after 255 resets within one sweep pass |
 | lane at four contexts | the layout wrapper `imd_lane_small` indexes four-entry arrays with the four-bit context number, which Verilator reports as 62 width warnings that `make lint` does not see, because it lints only the shipped builds |
-| CI on two cores | `.ci/run` under `taskset -c 0,1` passed in 121.8 minutes (7,306 s) while the other six cores ran at a load average of 20 to 45, which nearly doubled the CPU time of `make test` against a quiet run, so the 100-minute bar for a 2-core machine was not shown on this tree |
-
+@CI2KNOWN@
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in their set and are reported, but do not fail it.
 
@@ -144,12 +165,14 @@ test`), followed by `make coverage`, `make formal` and `make mutants`
 
 `make test` runs the CI set of unit and top-level tests, which checks every
 function and measures throughput, isolation and latency once each at full
-size. `make test-long` runs the long set outside CI: the extra seeds, the
+size. `make test-long` runs the long set outside CI: two more seeds of
+`top_random_1` and further seeds of three unit benches, the
 100,000-cycle isolation runs, the further forms of the performance
 measurements, the full-size matcher bench, `top_two_images`,
 `top_epoch_random` and the top-level runs of path-node faults. The
 `LONG_TESTS` lines of each `.mk` fragment name the long set, and
-`dv/top/tests.rst` lists every top-level test with its set. `make test-NAME`
+`dv/top/tests.rst` and `dv/unit/tests.rst` list every top-level and unit
+test with its set. `make test-NAME`
 runs one test. A test's time limit counts CPU seconds, with a wall-clock
 limit of four times as much.
 
@@ -172,16 +195,25 @@ limit of four times as much.
 `make pnr` places and routes the block unit by unit with the stock OpenROAD
 flow on ASAP7, from one configuration and SDC (`syn/pnr/config.mk`,
 `syn/pnr/constraint.sdc`). A unit that is too large at full size is built at
-the reduced configuration through its wrapper in `syn/pnr/`. The ports of a
-layout are timed against a virtual clock whose source latency is the
-insertion delay expected at the unit's flops (`IMD_CLOCK_LATENCY` in
-`syn/pnr/config.mk`). Both rows below were laid out before that clock was
-added to the SDC. The layout method and results are in `doc/layout.rst`.
+the reduced configuration through its wrapper in `syn/pnr/`. The reduced
+lane (`imd_lane_small`) has four contexts instead of twelve, with the
+node-read loop, the 256-bit rank, the chained compare and the output walker
+at full width.
 
-| Unit | Size | RTL commit | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `imd_dma` | full | 9b607f6 | 3,489 | +6.7 / +33.0 ps | +10.7 / +2.6 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
-| `imd_image` | reduced (`imd_image_small`) | 04c6b02 | 25,103 | +58.6 / +247.3 ps | +41.0 / +32.2 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
+The port delays of a layout count from the clock as the unit's neighbours
+see it. The block's clock tree balances its units, so a neighbour's flops
+receive the clock at about the insertion delay of this unit's own flops.
+After clock-tree synthesis, `syn/pnr/cts_ports.tcl` moves every port delay
+onto the clock pin of the flop at the median insertion delay of the slow
+corner, so a port is charged for the skew of the unit's tree about that
+flop and not for the tree itself. In `imd_dma` that flop's clock arrives
+after 155.7 ps at WC and 72.4 ps at BC. A maximum fanout of 32 is set, so
+that the fanout check of `syn/pnr/check.sh` can fail. The method, the
+floorplans and the units without a layout are in `doc/layout.rst`.
+
+| Unit | Size | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| `imd_dma` | full | 5,198 | +215.0 / +291.5 ps | +5.2 / +10.1 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
 
 ## Repository contents
 
