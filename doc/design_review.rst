@@ -234,7 +234,7 @@ findings F1 to F12 follow.
      - High bits of a line slot, an out bit past the states of the line, a bitmap node with ``out`` clear and inline IDs, a list line with ``n_ids`` 0 or with ``cont`` above 0 and ``next_vld`` clear had no stated outcome.
      - model and design may differ
      - Reserved fields and unused positions are ignored. A bitmap node with ``out`` clear reports nothing. A list line may hold 0 to 8 IDs, and ``next_vld`` clear ends the output.
-     - Open: the outcomes are defined in the model's walk, but no test builds an image with high slot bits set, an out bit past the states of the line, inline IDs under ``out`` clear, or a list line with ``n_ids`` 0 or with ``cont`` above 0 and ``next_vld`` clear, so the lane is not compared with the model on them.
+     - ``top_image_odd_fields``, which gives each of five tenants an image with one of these encodings at every site of its kind: bits 28:22 set in every slot that holds a line, out bits and chain bytes past the states of every path line, inline IDs and a list pointer on every bitmap node with ``out`` clear, an empty list line at the end of every pattern's list, and ``cont`` above 0 on every lone list line with ``next_vld`` clear. Text that passes through them is checked against the model's walk and the naive matcher.
    * - F11
      - Eleven reading contexts fill every cycle with a granted offer, so a twelfth context walking a chain without reads finds no free RANK1 slot.
      - starvation, latency

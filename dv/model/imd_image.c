@@ -923,6 +923,303 @@ static int corrupt_deep_bitmap(imd_image_t *image, uint32_t seed, uint8_t *trigg
   return IMD_OK;
 }
 
+// ODD ENCODINGS
+// Line appended to the image, counted in the header
+static int32_t append_line(imd_image_t *image)
+{
+  if (image->n_lines >= IMD_MAX_LINES)
+    return -1;
+  uint32_t index = image->n_lines++;
+  image->lines = (uint8_t *)realloc(image->lines, (size_t)image->n_lines * IMD_LINE_BYTES);
+  image->node_of_line = (int32_t *)realloc(image->node_of_line, image->n_lines * sizeof(int32_t));
+  image->node_of_line[index] = -1;
+  memset(&image->lines[(size_t)index * IMD_LINE_BYTES], 0, IMD_LINE_BYTES);
+  put_field(image->lines, H_NLINES, image->n_lines);
+  return (int32_t)index;
+}
+
+// First list line that the output of a state reads, 0 when none
+static uint32_t output_list(const imd_image_t *image, int32_t node)
+{
+  const node_t *n = &image->nodes[node];
+  if (!is_out(n))
+    return 0;
+  if (n->path && n->n_kids > 0 && implicit_out(image, n))
+    return list_start_for_node(image, n->dict);
+  return list_start_for_node(image, node);
+}
+
+// List lines an output reads from line, and whether it passes a marked one
+// (2 when the marked line has next_vld set, 1 otherwise)
+static uint32_t follow_list(const imd_image_t *image, uint32_t line, const uint8_t *marked, int *seen)
+{
+  uint32_t count = 0;
+  *seen = 0;
+  while (line && count <= IMD_MAX_LIST) {
+    const uint8_t *data = &image->lines[(size_t)line * IMD_LINE_BYTES];
+    int more = (int)get_field(data, L_NEXTVLD);
+    count++;
+    if (marked && marked[line] && *seen < 1 + more)
+      *seen = 1 + more;
+    if (!more)
+      break;
+    line = (uint32_t)get_field(data, L_NEXT);
+  }
+  return count;
+}
+
+// A state whose output passes a marked line, one with next_vld set first
+static int32_t pick_output(const imd_image_t *image, const uint8_t *marked, uint32_t *seed)
+{
+  for (int want = 2; want >= 1; want--) {
+    uint32_t count = 0;
+    for (int pass = 0; pass < 2; pass++) {
+      uint32_t choice = pass ? next_random(seed) % count : 0;
+      for (uint32_t i = 1; i < image->n_nodes; i++) {
+        int seen;
+        follow_list(image, output_list(image, (int32_t)i), marked, &seen);
+        if (seen != want)
+          continue;
+        if (!pass)
+          count++;
+        else if (choice-- == 0)
+          return (int32_t)i;
+      }
+      if (!count)
+        break;
+    }
+  }
+  return -1;
+}
+
+static int slot_tag(const uint8_t *line, unsigned k)
+{
+  return (int)get_field(line, IMD_P_SLOT_LSB + IMD_SLOT_BITS * k + IMD_S_TAG);
+}
+
+// Slot of tag 1 or 2 that a path state names, -1 for none
+static int line_slot_of(const uint8_t *line, uint32_t pos)
+{
+  for (unsigned k = 0; k < IMD_PATH_SLOTS; k++) {
+    int tag = slot_tag(line, k);
+    if ((tag == IMD_TAG_FAIL || tag == IMD_TAG_LIST) &&
+        get_field(line, IMD_P_SLOT_LSB + IMD_SLOT_BITS * k + IMD_S_STATE) == pos)
+      return (int)k;
+    if (tag >= IMD_TAG_IDS1)
+      k += (unsigned)(tag - IMD_TAG_IDS1);
+  }
+  return -1;
+}
+
+// The trigger ends one byte past the state, on a byte its chain does not
+// continue with, so that a failure slot is taken too
+static int odd_slot_high(imd_image_t *image, uint32_t *seed, int32_t *site, int *extra)
+{
+  uint32_t sites = 0;
+  for (uint32_t i = 0; i < image->n_nodes; i++) {
+    const node_t *n = &image->nodes[i];
+    if (n->head != (int32_t)i || !n->path)
+      continue;
+    uint8_t *line = line_of_node(image, (int32_t)i);
+    for (unsigned k = 0; k < IMD_PATH_SLOTS; k++) {
+      int tag = slot_tag(line, k);
+      if (tag == IMD_TAG_FAIL || tag == IMD_TAG_LIST)
+        put_field(line, IMD_P_SLOT_LSB + IMD_SLOT_BITS * k + 22, 7, 1u | (next_random(seed) & 0x7Eu));
+      if (tag >= IMD_TAG_IDS1)
+        k += (unsigned)(tag - IMD_TAG_IDS1);
+    }
+  }
+
+  for (int pass = 0; pass < 2; pass++) {
+    uint32_t choice = pass ? next_random(seed) % sites : 0;
+    for (uint32_t i = 0; i < image->n_nodes; i++) {
+      const node_t *n = &image->nodes[i];
+      if (!n->path || line_slot_of(line_of_node(image, (int32_t)i), n->pos) < 0)
+        continue;
+      if (!pass)
+        sites++;
+      else if (choice-- == 0)
+        *site = (int32_t)i;
+    }
+    if (!sites)
+      return IMD_ERR_NO_SITE;
+  }
+  const node_t *s = &image->nodes[*site];
+  *extra = s->n_kids ? (int)((image->nodes[s->kids[0]].byte + 1 + next_random(seed) % 255) & 255)
+                     : (int)(next_random(seed) & 255u);
+  return IMD_OK;
+}
+
+// Out bits of every position past the line's states and chain bytes from
+// byte_n on are set. Behind a leaf, byte_n is the trigger's last byte, which
+// a compare at the leaf must not match.
+static int odd_past_states(imd_image_t *image, uint32_t *seed, int32_t *site, int *extra)
+{
+  uint32_t sites = 0;
+  for (uint32_t i = 0; i < image->n_nodes; i++)
+    sites += image->nodes[i].head == (int32_t)i && image->nodes[i].path;
+  if (!sites)
+    return IMD_ERR_NO_SITE;
+  uint32_t choice = next_random(seed) % sites;
+
+  for (uint32_t i = 0; i < image->n_nodes; i++) {
+    const node_t *h = &image->nodes[i];
+    if (h->head != (int32_t)i || !h->path)
+      continue;
+    uint8_t *line = line_of_node(image, (int32_t)i);
+    unsigned n = (unsigned)get_field(line, IMD_P_N);
+    unsigned leaf = (unsigned)get_field(line, IMD_P_LEAF);
+    for (unsigned k = n + leaf; k <= IMD_PATH_STATES; k++)
+      put_field(line, IMD_P_OUT_LSB + k, 1, 1);
+    for (unsigned k = n; k < IMD_PATH_STATES; k++)
+      put_field(line, IMD_P_BYTES_LSB + 8 * k, 8, next_random(seed) & 255u);
+    if (choice-- != 0)
+      continue;
+
+    // last state of the line, or the head of next
+    int32_t v = (int32_t)i;
+    while (image->nodes[v].n_kids && image->nodes[image->nodes[v].kids[0]].head == (int32_t)i)
+      v = image->nodes[v].kids[0];
+    if (image->nodes[v].n_kids) {
+      *site = image->nodes[v].kids[0];
+      continue;
+    }
+    *site = v;
+    *extra = n < IMD_PATH_STATES ? (int)get_field(line, IMD_P_BYTES_LSB + 8 * n, 8)
+                                 : (int)(next_random(seed) & 255u);
+  }
+  return IMD_OK;
+}
+
+// The list pointer leads to a list line of the image, so that a lane that
+// read it would report IDs
+static int odd_inline_no_out(imd_image_t *image, uint32_t *seed, int32_t *site, int *extra)
+{
+  uint32_t lists = 0, sites = 0;
+  for (uint32_t i = 0; i < image->n_patterns; i++)
+    lists += image->patterns[i].list_lines > 0;
+
+  for (uint32_t i = 0; i < image->n_nodes; i++) {
+    const node_t *n = &image->nodes[i];
+    if (n->head != (int32_t)i || n->path || is_out(n))
+      continue;
+    uint8_t *line = line_of_node(image, (int32_t)i);
+    unsigned count = 1 + next_random(seed) % IMD_INLINE_IDS;
+    put_field(line, N_NINLINE, count);
+    for (unsigned k = 0; k < count; k++)
+      put_field(line, F_IDS_LSB + 20 * k, 20, next_random(seed) & 0xFFFFFu);
+    uint32_t list = 1 + next_random(seed) % (image->n_lines - 1);
+    if (lists) {
+      uint32_t pick = next_random(seed) % lists;
+      for (uint32_t p = 0; p < image->n_patterns; p++)
+        if (image->patterns[p].list_lines > 0 && pick-- == 0)
+          list = image->patterns[p].list_first;
+    }
+    put_field(line, N_LIST, list);
+    put_field(line, N_LISTVLD, 1);
+    sites += i != 0;
+  }
+
+  if (!sites)
+    return IMD_ERR_NO_SITE;
+  uint32_t choice = next_random(seed) % sites;
+  for (uint32_t i = 1; i < image->n_nodes && *site < 0; i++) {
+    const node_t *n = &image->nodes[i];
+    if (n->head == (int32_t)i && !n->path && !is_out(n) && choice-- == 0)
+      *site = (int32_t)i;
+  }
+  *extra = (int)(next_random(seed) & 255u);
+  return IMD_OK;
+}
+
+// The appended line takes the last line's link, and the pattern's counts
+// rise by one. Its ID fields hold junk that n_ids 0 leaves unread.
+static int odd_list_empty(imd_image_t *image, uint32_t *seed, int32_t *site)
+{
+  uint8_t *marked = (uint8_t *)calloc(IMD_MAX_LINES, 1);
+  for (uint32_t i = 0; i < image->n_patterns; i++) {
+    const pattern_t *p = &image->patterns[i];
+    if (p->list_lines == 0 || p->list_lines >= 64)
+      continue;
+    int32_t empty = append_line(image);
+    if (empty < 0)
+      break;
+    marked[empty] = 1;
+    for (uint32_t k = 0; k < p->list_lines; k++) {
+      uint8_t *line = &image->lines[(size_t)(p->list_first + k) * IMD_LINE_BYTES];
+      put_field(line, L_CONT, get_field(line, L_CONT) + 1);
+    }
+    uint8_t *last = &image->lines[(size_t)(p->list_first + p->list_lines - 1) * IMD_LINE_BYTES];
+    uint8_t *line = &image->lines[(size_t)empty * IMD_LINE_BYTES];
+    put_field(line, F_KIND, IMD_KIND_LIST);
+    put_field(line, F_DEPTH, image->nodes[p->node].depth);
+    for (unsigned k = 0; k < IMD_IDS_PER_LINE; k++)
+      put_field(line, F_IDS_LSB + 20 * k, 20, next_random(seed) & 0xFFFFFu);
+    put_field(line, L_NEXT, get_field(last, L_NEXT));
+    put_field(line, L_NEXTVLD, get_field(last, L_NEXTVLD));
+    put_field(last, L_NEXT, (uint64_t)empty);
+    put_field(last, L_NEXTVLD, 1);
+  }
+
+  // every output still within its list-line bound
+  int result = IMD_OK;
+  for (uint32_t i = 1; i < image->n_nodes && result == IMD_OK; i++) {
+    int seen;
+    if (follow_list(image, output_list(image, (int32_t)i), NULL, &seen) > IMD_MAX_LIST)
+      result = IMD_ERR_LIST;
+  }
+  if (result == IMD_OK) {
+    *site = pick_output(image, marked, seed);
+    if (*site < 0)
+      result = IMD_ERR_NO_SITE;
+  }
+  free(marked);
+  return result;
+}
+
+// A lone list line is the first line of every output that reads it, so no
+// line before it expects its cont. Its next leads to itself.
+static int odd_list_cut(imd_image_t *image, uint32_t *seed, int32_t *site)
+{
+  uint8_t *marked = (uint8_t *)calloc(image->n_lines, 1);
+  for (uint32_t i = 0; i < image->n_patterns; i++) {
+    const pattern_t *p = &image->patterns[i];
+    uint8_t *line = &image->lines[(size_t)p->list_first * IMD_LINE_BYTES];
+    if (p->list_lines != 1 || get_field(line, L_NEXTVLD))
+      continue;
+    marked[p->list_first] = 1;
+    put_field(line, L_CONT, 1 + next_random(seed) % 63);
+    put_field(line, L_NEXT, p->list_first);
+  }
+  *site = pick_output(image, marked, seed);
+  free(marked);
+  return *site < 0 ? IMD_ERR_NO_SITE : IMD_OK;
+}
+
+static int odd_encoding(imd_image_t *image, int kind, uint32_t seed, uint8_t *trigger, int *trigger_len)
+{
+  int32_t site = -1;
+  int extra = -1;
+  int result;
+
+  switch (kind) {
+  case IMD_ODD_SLOT_HIGH:     result = odd_slot_high(image, &seed, &site, &extra); break;
+  case IMD_ODD_PAST_STATES:   result = odd_past_states(image, &seed, &site, &extra); break;
+  case IMD_ODD_INLINE_NO_OUT: result = odd_inline_no_out(image, &seed, &site, &extra); break;
+  case IMD_ODD_LIST_EMPTY:    result = odd_list_empty(image, &seed, &site); break;
+  case IMD_ODD_LIST_CUT:      result = odd_list_cut(image, &seed, &site); break;
+  default:                    return IMD_ERR_ARG;
+  }
+  if (result != IMD_OK)
+    return result;
+
+  int len = node_bytes(image, site, trigger);
+  if (extra >= 0)
+    trigger[len++] = (uint8_t)extra;
+  *trigger_len = len;
+  return IMD_OK;
+}
+
 int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
                       uint8_t *trigger, int *trigger_len)
 {
@@ -931,6 +1228,8 @@ int imd_image_corrupt(imd_image_t *image, int kind, uint32_t seed,
   seed = seed * 2654435761u + 1u;
   if (kind == IMD_BAD_DEEP_BITMAP)
     return corrupt_deep_bitmap(image, seed, trigger, trigger_len);
+  if (kind >= IMD_ODD_SLOT_HIGH && kind <= IMD_ODD_LIST_CUT)
+    return odd_encoding(image, kind, seed, trigger, trigger_len);
 
   int32_t a = -1;
   int32_t b = -1;

@@ -116,6 +116,18 @@ int imd_image_corrupt_deep(imd_image_t *image, uint32_t seed, uint8_t *trigger, 
 // there do not take its number.
 enum { IMD_BAD_DEEP_BITMAP = 32 };
 
+// Legal encodings that the builder never writes, given through
+// imd_image_corrupt to every site of the kind in a built image. The image
+// still reports exactly the matches of its patterns, and the trigger reaches
+// one site picked by the seed.
+enum imd_odd {
+  IMD_ODD_SLOT_HIGH = 40,  // bits 28:22 set in every slot that holds a line
+  IMD_ODD_PAST_STATES,     // out bits and chain bytes set past the states of every path line
+  IMD_ODD_INLINE_NO_OUT,   // inline IDs and a list pointer on every bitmap node with out clear
+  IMD_ODD_LIST_EMPTY,      // a list line of no IDs at the end of every pattern's own list lines
+  IMD_ODD_LIST_CUT         // cont above 0 on every lone list line with next_vld clear
+};
+
 // REFERENCE WALK
 // imd_walk over the image lines, a region of limit lines from line 0.
 // Matches beyond max_matches are counted but not written.

@@ -162,6 +162,10 @@ $(eval $(call toptest,top_reset_tail_hold,top_build_small,67,+TEST=reset_tail_ho
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_bad_deep.sv
 $(eval $(call toptest,top_bad_deep_bitmap,top_build_small,69,+TEST=bad_deep_bitmap))
+# Legal encodings that the image builder never writes, one kind per tenant
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_odd_fields.sv
+$(eval $(call toptest,top_image_odd_fields,top_build_small,70,+TEST=image_odd_fields))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
