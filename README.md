@@ -56,7 +56,8 @@ The ports, formats, registers and ordering rules are specified in
 
 Every figure comes from the make target in its row, at full size unless the
 row says otherwise, and every one was measured on commit 1bb350a, whose RTL
-equals this tree's. Timing is at the slow corner, 2.222 ns, data pins only,
+equals this tree's, except the coverage, planted-fault and 8-core CI
+figures, which come from the CI run of this tree. Timing is at the slow corner, 2.222 ns, data pins only,
 before placement. The set column names the test set of the figure (see Test
 sets).
 
@@ -77,16 +78,18 @@ sets).
 | the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,768 | `make test-top_latency_ring_fail` | long |
 | reports dropped by a failed and a disabled ring | exact counts | 5.58 drops per cycle, every count exact | `make test-top_ring_fail` | CI |
 | read shares of the scheduler alone, four phases of weights | 90% | at least 91.8% | `make test-sched_share` | CI |
-| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | @INGRESS@ | `make test-ingress_full` | CI |
+| ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (15.96 for 1,500 bytes) | `make test-ingress_full` | CI |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` | CI |
-| reports collected per tenant, phases of weights and rates | 90% of the weighted share | @REPORT@ | `make test-report_unit`, `make test-report_unit_full` | CI |
+| reports collected from one busy lane and from two | one per cycle from two lanes | 0.500 and 1.000 per cycle | `make test-report_unit_full` | CI |
+| reports collected per tenant, phases of weights and rates | 90% of the weighted share | at least 94.8% | `make test-report_unit`, `make test-report_unit_full` | CI |
 | wait of a lane's oldest read, 4 and 16 lanes, against 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | CI |
-| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | @IMAGE@ | `make test-image_budget` | CI |
+| image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | CI |
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` | CI |
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | @COVER@ | `make coverage` | CI |
 | planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | @MUTANTS@ | `make mutants` | CI |
 | long set | pass | 24 of 25 pass, `matcher_throughput` fails (Known issues), 14 minutes on six cores | `make test-long` | |
-| CI run on two cores (`taskset -c 0,1`) | 100 minutes | @CI2@ | `.ci/run` | |
+| CI run on eight cores | 30 minutes (aim) | @CI8@ | `.ci/run` | |
+| CI run on two cores (`taskset -c 0,1`) | 100 minutes | 69 minutes 7 seconds (4,147 s), on commit 1bb350a with one test fewer, beside a layout and `make test-long` on the other six cores | `.ci/run` | |
 | worst setup slack, whole block, unit netlists linked | 0 | +192.6 ps, no failing endpoint | `make synth` | |
 | worst path between units | 0 | +192.6 ps, tenant reset output of the image unit to the credit registers of the report path | `make synth` | |
 | worst setup slack of a unit against its port budgets | 0 | +4.2 ps (`imd_ingress`), no unit below zero | `make synth` | |
@@ -138,8 +141,9 @@ performance figure is in `dv/top/tests.rst`.
 | performance backlogs | the performance tests count the blocks and piece records that the design returns 8 cycles late, a margin of the testbench and not a bound of the specification |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
 | segments across a tenant reset in the model | the model places a segment's header by the idle-path rule of the interface and accepts either outcome when other segments were in flight, and it does not model the flow store's hold of a reset after 255 resets within one sweep pass |
+| write responses before WLAST | the DMA keeps the length of each write burst in a queue whose room it asserts rather than checks, so a slave that answered B before the last W beat, which AXI4 forbids, would lose the framing of W |
 | lane at four contexts | the layout wrapper `imd_lane_small` indexes four-entry arrays with the four-bit context number, which Verilator reports as 62 width warnings that `make lint` does not see, because it lints only the shipped builds |
-@CI2KNOWN@
+
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in their set and are reported, but do not fail it.
 
