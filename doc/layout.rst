@@ -193,6 +193,16 @@ come from a run on commit dcb76ab, whose RTL of the rule memory equals this
 tree's, with the layout scripts of their development. Its global routing reported overflow from the bank read data over
 the lower macro row, and the run was not completed, so it has no row.
 
+The report path at the reduced configuration (``imd_report_small``, 34,876
+cells and 4 macros after routing) was laid out once on this tree's RTL and
+fails the check. Every net is routed with no router DRC violation, and setup
+meets at both corners (+54.7 ps WC, +363.4 ps BC), as does hold at WC
+(+23.9 ps). Hold at BC misses by 16.2 ps (total -823.2 ps), and six nets
+exceed the 320 ps slew limit at both corners. Its tree reached 246 to 269 ps
+at WC and 137 to 169 ps at BC, with the port reference at 253.0 and
+138.8 ps. The run took 76 minutes on two threads beside other jobs, with a
+peak of 11.1 GB. The paths that miss hold were not examined.
+
 Units without a layout
 ----------------------
 
@@ -207,7 +217,7 @@ above:
 - ``imd_regs`` with the counters synthesizes to 62,179 cells and 40 macros
   even at the reduced configuration, and was not started.
 - ``imd_cpl_small`` (41,995 cells), ``imd_flowctx_small`` (29,120 cells),
-  ``imd_report_small`` (31,420 cells), ``imd_ingress_small`` (34,402 cells)
+  ``imd_ingress_small`` (34,402 cells)
   and ``imd_image_small`` have wrappers, and the first two their floorplans,
   but were not laid out on these constraints.
 

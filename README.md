@@ -125,7 +125,7 @@ performance figure is in `dv/top/tests.rst`.
 | --- | --- |
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14, and with twelve the block measures 14.40 (design review R1 and F12) |
 | `matcher_throughput` at 7.25 reads per cycle | about 31 one-byte patterns match one byte in eight, more reports than the report path takes at one per cycle, which is sized to the AXI write bandwidth |
-| layouts | only `imd_dma` has a layout of this tree's RTL that passes `syn/pnr/check.sh` (`doc/layout.rst`, Units without a layout), and `imd_top` is far past what the flow can route here as a whole |
+| layouts | only `imd_dma` has a layout of this tree's RTL that passes `syn/pnr/check.sh`, `imd_report_small` misses hold at BC by 16.2 ps with six slew violations on its first attempt (`doc/layout.rst`), and `imd_top` is far past what the flow can route here as a whole |
 | gate-level simulation | `make gls` was not run on this tree's RTL, so no gate-level result is given |
 | ready path through the ingress | `hdr_valid_o` of `imd_ingress` follows `ref_ready_i` of the segment buffer in the same cycle, with +4.2 ps in the unit run, and placed wires can take that margin |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane |
