@@ -82,33 +82,44 @@ that a loaded machine does not end a run that is still working.
 Result
 ------
 
-``.ci/run`` on commit bb54181, whose RTL and tests are this tree's, passed
-in 23 minutes 46 seconds. The stage times below come from a run of commit
-fed5a17 on the otherwise idle 8-core machine, which passed in 24 minutes
-4 seconds (8,556 CPU seconds) with the same planted-fault counts. The planted-fault stage runs beside
+We ran ``.ci/run`` on a clean clone with an empty ``HOME`` twice. On two
+cores (``taskset -c 0,1``) it ran on commit 1bb350a, which has this tree's
+RTL and one top-level test fewer (``top_image_odd_fields``), while a layout
+and ``make test-long`` ran on the other six cores. On eight cores it ran on
+this tree, with no other job after its first minute. The planted-fault stage runs beside
 ``make test``, and its time counts from the start of ``make test``.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Wall-clock time, commit fed5a17
-     - Result, commit bb54181
+     - Two cores
+     - Eight cores
+     - Result
    * - lint and elaboration
-     - 95 s
+     - 119 s
+     - 93 s
      - pass
    * - ``make test``
-     - 1,270 s
+     - 3,936 s (5,704 CPU s)
+     - 1,146 s (5,255 CPU s)
      - pass
    * - ``make coverage``
-     - 4 s
+     - 3 s
+     - 3 s
      - 98.5% of the lines and 97.8% of the branches, every cover point hit
    * - ``make formal``
-     - 72 s
+     - 84 s
+     - 55 s
      - pass
    * - ``make mutants``
-     - 1,127 s
+     - 3,889 s
+     - 947 s
      - 55 rows, 46 killed, 7 proved equivalent, 2 waived, 0 survivors
+   * - whole run
+     - 4,147 s (69 minutes 7 seconds)
+     - 1,299 s (21 minutes 39 seconds)
+     - pass
 
 Outside CI
 ----------

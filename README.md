@@ -85,10 +85,10 @@ sets).
 | wait of a lane's oldest read, 4 and 16 lanes, against 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | CI |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | CI |
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` | CI |
-| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | @COVER@ | `make coverage` | CI |
-| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | @MUTANTS@ | `make mutants` | CI |
+| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.5% and 97.8%, every cover point hit | `make coverage` | CI |
+| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 equivalent, 2 waived | `make mutants` | CI |
 | long set | pass | 24 of 25 pass, `matcher_throughput` fails (Known issues), 14 minutes on six cores | `make test-long` | |
-| CI run on eight cores | 30 minutes (aim) | @CI8@ | `.ci/run` | |
+| CI run on eight cores | 30 minutes (aim) | 21 minutes 39 seconds (1,299 s) | `.ci/run` | |
 | CI run on two cores (`taskset -c 0,1`) | 100 minutes | 69 minutes 7 seconds (4,147 s), on commit 1bb350a with one test fewer, beside a layout and `make test-long` on the other six cores | `.ci/run` | |
 | worst setup slack, whole block, unit netlists linked | 0 | +192.6 ps, no failing endpoint | `make synth` | |
 | worst path between units | 0 | +192.6 ps, tenant reset output of the image unit to the credit registers of the report path | `make synth` | |
