@@ -311,15 +311,15 @@ unpacked last beat is refused with ``StImageErr``.
      - ``StNoImage`` (9)
      - yes
    * - flow store
-     - open on a flow open for another tenant, or no open on a flow owned by another tenant
+     - a flow open for another tenant, with or without ``open``
      - ``StNotOwner`` (5)
      - yes
    * - flow store
-     - open when the tenant has ``flow_max`` open flows
+     - open on a flow that the tenant does not hold open, when it has ``flow_max`` or more open flows
      - ``StFlowQuota`` (7)
      - yes
    * - flow store
-     - no open on a flow that is not open
+     - no open on a flow that is not open, whichever tenant had it last
      - ``StNotOpen`` (6)
      - yes
 
@@ -361,8 +361,8 @@ tenant's active slot when it accepts a segment (other than an ``open``):
   next segment of 64 bytes or more tries again.
 - The flow's slot was retired by the drain command, or the sweep has unpinned
   the flow: the segment takes a gap. It starts from the root on the active
-  image, its record carries ``FlagGap``, and the flow is pinned to the active
-  slot.
+  image, its record carries ``FlagGap`` unless it has no pieces (see Chain and
+  gaps), and the flow is pinned to the active slot.
 
 Chain and gaps
 ~~~~~~~~~~~~~~
@@ -376,11 +376,13 @@ the start state of the next.
   from that state. The hand-off happens when the final state is known, so the
   next member's other pieces can run before it.
 - A zero-length member passes the state on unchanged after applying its flags.
-- A member refused after it was linked (any status other than ``StOk`` on an
-  open flow of the same tenant) makes a gap. The next member starts from the
-  root and its record carries ``FlagGap``. A final state from a member before
-  the gap that arrives after it is discarded, so no match is reported that
-  spans the refused bytes.
+- A member refused after it was linked (any status other than ``StOk``, or no
+  segment record, on an open flow of the same tenant) makes a gap. The next
+  member starts from the root and its record carries ``FlagGap``. A final
+  state from a member before the gap that arrives after it is discarded, so no
+  match is reported that spans the refused bytes.
+- A member without pieces never carries ``FlagGap``. A gap that it meets or
+  makes passes to the next member with pieces.
 - A record whose segment yields a final state is retired only after the flow
   store has consumed that state. A record index therefore never returns to
   use while a state addressed to it is still in flight.
@@ -399,7 +401,7 @@ offset of a match is the segment index of its last byte.
      - Bytes
      - Owns end offsets
      - Starts from
-   * - scan piece k (n bytes, k < max(1, ceil(n/512)))
+   * - scan piece k (n bytes, k < ceil(n/512))
      - [max(0, 512k-63), min(n, 512k+512))
      - [512k, min(n, 512k+512))
      - the flow's state for k = 0, the root otherwise
@@ -425,10 +427,9 @@ Only a migrating segment has a bridge piece. The flow store makes it when it
 finds that the segment migrates, takes one piece record for it and hands it
 the saved state, so it joins its tenant's queue as a dependent piece does. A
 segment that does not migrate has its scan and state pieces only, and takes
-no piece record, no dispatch and no context for a bridge piece. A segment
-of n bytes that passes the ingress checks therefore takes
-``max(1, ceil(n/512))`` piece records, one more when n > 1,024, and one more
-again when it migrates.
+no piece record, no dispatch and no context for a bridge piece. A segment of
+n bytes that passes the ingress checks therefore takes ``ceil(n/512)`` piece
+records, one more when n > 1,024, and one more again when it migrates.
 
 A match is reported only by the piece that owns its end offset. A 64-byte
 match that ends on the first owned byte of scan piece k starts on that
@@ -1557,7 +1558,7 @@ means the configured total divided by ``NumTenants``.
    * - 0x10
      - ``RegTCtxLimits``
      - RW
-     - half and twice the fair share
+     - half and twice the fair share, the half rounded down (1 and 6 at full size, 3 and 12 reduced)
      - [7:0] minimum contexts, [15:8] maximum contexts
    * - 0x14
      - ``RegTBlkLimits``
@@ -1617,9 +1618,17 @@ means the configured total divided by ``NumTenants``.
 
 Software keeps the floors of all tenants plus the shared pool within the
 configured total of each kind, and each cap at or above its floor. Register
-values are kept across a tenant reset. Changing a limit while traffic runs
-takes effect on the next admission. Writing the ring base or size while the
+values are kept across a tenant reset. Writing the ring base or size while the
 ring holds unwritten reports is not supported.
+
+A write takes effect at the end of its access phase, cycle A. Ingress checks
+a beat in the cycle after it takes it, so a segment whose first beat is taken
+in cycle A or later meets the new enable bits of ``RegCtrl`` and ``RegTCtrl``
+at its first-beat checks, and every admission for a beat taken in cycle A or
+later uses the new floors, caps and shared pools. The piece record of a bridge
+piece is admitted against the limits of the first cycle after the flow store
+takes the segment's header, and ``RegTFlowMax`` is compared as it stands in
+the second.
 
 Counters
 ~~~~~~~~
@@ -1816,6 +1825,10 @@ needed and then ``RegCmd``. One command runs at a time. When it ends,
      - ``CmdResetBusy``
      - tenant reset refused and nothing changed, a segment of the tenant numbered at least 129 resets earlier is still in flight (see Records across a tenant reset)
 
+When several checks fail, the result is the first that applies of
+``CmdBadOp``, ``CmdSlotBusy``, ``CmdNotReady``, ``CmdResetBusy``,
+``CmdBadRegion`` and ``CmdOverlap``.
+
 A successful load or attach gives the slot the tenant's next epoch number,
 counted from 0 after reset and skipping the number of the tenant's other slot
 while that slot is not free or failed. A slot counts the flows pinned to it,
@@ -1968,11 +1981,14 @@ respond at once, and TREADY stays low until the initialization sweeps of the
 flow store, the buffer, the scheduler and the completion unit have ended,
 which ``RegStatus`` bit 0 shows.
 
-A reset of the block while AXI transactions are outstanding abandons them.
-After release the master takes any B response or R beat for which it has no
-outstanding transaction and ignores it, so a host memory that completes old
-transactions late does no harm. Ring entries written before the reset and
-records not yet sent are lost, and software restarts every ring from head 0.
+``rst_ni`` is the ARESETn of ``m_axi``. The AXI slave is reset together with
+the block, so no response of a transaction issued before the reset reaches
+the block after it. The block relies on this. Each channel uses one fixed ID,
+so a late response would be taken for one of a new transaction, and a slave
+still waiting for the W beats of an accepted burst would take the first new
+beats for it. A reset abandons every outstanding transaction. Ring entries
+written before the reset and records not yet sent are lost, and software
+restarts every ring from head 0.
 
 A tenant reset (see Commands) restarts one tenant and leaves the others
 running. Its effect on the tenant's records is given in Records across a
