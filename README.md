@@ -61,6 +61,36 @@ figures, which come from the CI run of this tree. Timing is at the slow corner, 
 before placement. The set column names the test set of the figure (see Test
 sets).
 
+The throughput, isolation and latency rows of the whole block
+(`top_throughput*`, `top_isolation_*` and `top_latency*`) run with these
+settings, which `dv/top/tests.rst` gives in full:
+
+- The tenants without traffic stay disabled, with context minimum and maximum
+  0 and no floor or cap of blocks, records or pieces.
+- An active tenant's weight is its read quantum, 256, or 512 for the
+  odd-numbered measured tenants of the unequal runs. Its context minimum is
+  96 x weight / sum of weights and its maximum 384 x weight / sum of weights,
+  and its floor and cap of blocks, records and pieces are each
+  960 x weight / sum of weights, with the rest in the shared pools. It sends
+  on 32 flows per weight of 256 in turn, into a ring of 4,096 entries in
+  stall mode, and the testbench holds its next segment until that segment
+  fits in its floors.
+- The patterns are 1 to 64 random bytes, built with path nodes. The tenants
+  of the throughput runs and the measured tenants of the isolation runs share
+  one 2,000-pattern image, while the latency runs and
+  `top_isolation_reads_own` give every measured tenant its own copy of a
+  300-pattern image.
+- The text is random bytes without the values that are single-byte patterns.
+  The reads adversary sends `a` x 63 then `c` on its own patterns `a` x k `b`
+  (k from 1 to 63), and the matches adversary sends `a` on four patterns `a`.
+- The isolation runs use eight tenants, the adversary among them, with
+  segments of 256 to 512 bytes. The throughput and isolation runs measure
+  20,000 cycles, unless the row says otherwise, after 4,000 of warm-up. The
+  latency runs send 1,250 segments over seven tenants and measure the last
+  90%, and the adversary is an eighth tenant with a backlog.
+- Host memory is always ready, with B 1 to 4 cycles after the last W beat and
+  R 2 to 10 cycles after AR, and the completion stream is always ready.
+
 | Figure | Target | Measured | Make target | Set |
 | --- | --- | --- | --- | --- |
 | node reads per cycle, rule-memory bench, uniform random lines, 192 contexts busy | 14 | 14.74 and 14.73 in its two phases | `make test-rulemem_full` | CI |
