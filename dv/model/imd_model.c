@@ -20,6 +20,7 @@
 #define STATE_THRESHOLD 1024
 #define ROOT_LINE 1
 #define UNREC_MAX 4095
+#define REC_LEN_MAX 65535
 #define RGEN_MASK 0xff
 #define RGEN_HALF 0x80
 #define FRAME_CYCLES 4
@@ -529,6 +530,7 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   o->tenant = tenant;
   o->flow = flow;
   o->len = len;
+  o->rec_len = len > REC_LEN_MAX ? REC_LEN_MAX : len;
   o->exact = 1;
   o->reports = NULL;
   if (tenant >= m.num_tenants) return o;

@@ -73,6 +73,7 @@ typedef struct {
   int flow;
   int seq;
   int len;
+  int rec_len;      // record length field, saturating
   int status;
   int flags;        // open, close and gap
   int unrec;

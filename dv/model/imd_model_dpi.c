@@ -14,7 +14,6 @@ extern "C" {
 #define MAX_SETS 64
 #define STAGE_BYTES 16384
 #define HISTORY_BYTES 63
-#define MAX_NAIVE 65536
 
 // PATTERN SETS
 typedef struct {
@@ -31,9 +30,10 @@ static uint8_t stage[STAGE_BYTES];
 static uint8_t history[IMD_MAX_FLOWS][HISTORY_BYTES];
 static int history_len[IMD_MAX_FLOWS];
 static const imd_outcome_t *outcome;
-static uint32_t naive_rules[MAX_NAIVE];
-static uint32_t naive_ends[MAX_NAIVE];
+static uint32_t *naive_rules;
+static uint32_t *naive_ends;
 static int naive_count;
+static int naive_cap;
 static int naive_mismatch;
 
 // STAGING
@@ -149,14 +149,19 @@ static int naive_add(int set, int flow, int hist, const uint8_t *data, int len, 
   uint8_t *text = (uint8_t *)malloc((size_t)(hist + len));
   memcpy(text, history[flow] + history_len[flow] - hist, (size_t)hist);
   memcpy(text + hist, data, (size_t)len);
-  uint32_t room = (uint32_t)(MAX_NAIVE - naive_count);
+  uint32_t room = (uint32_t)(naive_cap - naive_count);
   uint32_t total = imd_naive_scan(sets[set].naive, text, hist + len, hist + own_lo, hist + own_hi,
                                   naive_rules + naive_count, naive_ends + naive_count, room);
-  free(text);
+
+  // table full, grow it and scan again
   if (total > room) {
-    printf("naive check: %u matches exceed the table\n", total);
-    return -1;
+    naive_cap = naive_count + (int)total;
+    naive_rules = (uint32_t *)realloc(naive_rules, sizeof(uint32_t) * (size_t)naive_cap);
+    naive_ends = (uint32_t *)realloc(naive_ends, sizeof(uint32_t) * (size_t)naive_cap);
+    imd_naive_scan(sets[set].naive, text, hist + len, hist + own_lo, hist + own_hi, naive_rules + naive_count,
+                   naive_ends + naive_count, total);
   }
+  free(text);
   for (uint32_t i = 0; i < total; i++)
     naive_ends[naive_count + i] = outcome->seg_off + (naive_ends[naive_count + i] - (uint32_t)hist);
   naive_count += (int)total;
@@ -297,6 +302,8 @@ void imd_ref_report_order(int index, int *piece, int *rank) {
 }
 
 int imd_ref_pieces(void) { return outcome->pieces; }
+
+int imd_ref_record_len(void) { return outcome->rec_len; }
 
 int imd_ref_rgen(void) { return outcome->rgen; }
 

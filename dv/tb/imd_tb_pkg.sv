@@ -47,6 +47,7 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_ref_piece_reads(int index);
   import "DPI-C" function void imd_ref_report_order(int index, output int piece, output int rank);
   import "DPI-C" function int imd_ref_pieces();
+  import "DPI-C" function int imd_ref_record_len();
   import "DPI-C" function int imd_ref_rgen();
   import "DPI-C" function int imd_model_reset_record(int tenant, int rgen, int total, int written,
                                                       output int dropped);
@@ -1837,6 +1838,7 @@ package imd_tb_pkg;
       if (imd_ref_segment(s.tenant, s.flow, s.open, s.close, r.len, keep_beat, nobuf_beat)) begin
         imd_ref_outcome(r.seq, r.status, r.flags, r.unrec, r.exact, r.slot, r.slot_vld, r.old_slot, r.old_vld,
                         r.seg_off, r.opens, r.n_reports, mismatch);
+        r.len = imd_ref_record_len();
         // The blocks ahead of a keep or length refusal come from the floor
         // only up to the floor. Past it they come from the pool that other
         // tenants share, so an earlier StNoBuffer is accepted as well.
