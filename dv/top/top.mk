@@ -166,6 +166,16 @@ $(eval $(call toptest,top_bad_deep_bitmap,top_build_small,69,+TEST=bad_deep_bitm
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_odd_fields.sv
 $(eval $(call toptest,top_image_odd_fields,top_build_small,70,+TEST=image_odd_fields))
+# The stream rate with TVALID high in every cycle, a refused member of
+# 18,955 bytes and one of 65,600 before matching members of the same flow,
+# and 73,728 reports of one segment dropped by a disabled ring
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_stream.sv dv/top/imd_tb_tests_long_member.sv dv/top/imd_tb_tests_count_exact.sv
+$(eval $(call toptest,top_stream_rate,top_build_small,71,+TEST=stream_rate))
+$(eval $(call toptest,top_stream_rate_full,top_build_full,71,+TEST=stream_rate))
+$(eval $(call toptest,top_long_member,top_build_small,72,+TEST=long_member))
+$(eval $(call toptest,top_count_exact,top_build_small,73,+TEST=count_exact))
+$(eval $(call toptest,top_count_exact_trunc,top_build_small,74,+TEST=count_exact +TRUNC))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
