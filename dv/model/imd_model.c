@@ -649,6 +649,20 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   return o;
 }
 
+const imd_outcome_t *imd_model_rescan_root(const uint8_t *data) {
+  imd_outcome_t *o = &m.out;
+  flow_t f = m.flow[o->flow];
+  f.state = root_state();
+  o->n_reports = 0;
+  o->reads = 0;
+  o->bridge_reads = 0;
+  memset(o->piece_reads, 0, sizeof(o->piece_reads));
+  o->flags |= IMD_FLAG_GAP;
+  if (!scan(&m.tenant[o->tenant], &f, data, o->len, 0)) o->exact = 0;
+  o->reports = m.reports;
+  return o;
+}
+
 // SEGMENTS ACROSS A TENANT RESET
 // The flow store takes a header only in frame cycles. On an idle path the
 // header reaches it HEADER_LAG cycles plus one per block after the last beat.

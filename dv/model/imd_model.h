@@ -168,6 +168,12 @@ int imd_model_late_segment(int tenant, int flow, int instance, int status, int *
 const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close,
                                        const uint8_t *data, int len, int keep_beat,
                                        int nobuf_beat);
+// The outcome of the last segment scanned again from the root, as the block
+// scans it when its flow's member before it was refused at a time the model
+// could not predict. The flow's state is left as it is, which is right for
+// segments of 64 bytes or more, whose final state does not depend on where
+// the walk started.
+const imd_outcome_t *imd_model_rescan_root(const uint8_t *data);
 void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot, int old_vld);
 
 

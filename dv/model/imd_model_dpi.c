@@ -14,7 +14,7 @@ extern "C" {
 #define MAX_SETS 64
 #define STAGE_BYTES 16384
 #define HISTORY_BYTES 63
-#define MAX_NAIVE 65536
+#define MAX_NAIVE 131072
 
 // PATTERN SETS
 typedef struct {
@@ -255,6 +255,13 @@ int imd_ref_segment(int tenant, int flow, int open, int close, int len, int keep
   if (len > 0 && outcome->exact) naive_check(flow, stage, len);
   history_push(flow, stage, len);
   return 1;
+}
+
+// The segment just given to imd_ref_segment, scanned from the root
+int imd_ref_rescan_root(int len) {
+  if (len != outcome->len) return -1;
+  outcome = imd_model_rescan_root(stage);
+  return outcome->exact ? outcome->n_reports : -1;
 }
 
 void imd_ref_outcome(int *seq, int *status, int *flags, int *unrec, int *exact, int *slot, int *slot_vld,

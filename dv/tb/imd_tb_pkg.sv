@@ -47,6 +47,7 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_ref_piece_reads(int index);
   import "DPI-C" function void imd_ref_report_order(int index, output int piece, output int rank);
   import "DPI-C" function int imd_ref_pieces();
+  import "DPI-C" function int imd_ref_rescan_root(int len);
   import "DPI-C" function int imd_ref_rgen();
   import "DPI-C" function int imd_model_reset_record(int tenant, int rgen, int total, int written,
                                                       output int dropped);
@@ -211,6 +212,11 @@ package imd_tb_pkg;
     bit late_known;
     longint slack;      // the model's slack of the last beat against the next reset
     longint done;
+    // The outcome from the root, for a refusal of the member before it that
+    // the model did not predict
+    int gap_reports = -1;
+    int gap_reads;
+    bit gap_keys[bit [87:0]];
   endclass
 
   // SEGMENT STREAM DRIVER
@@ -764,6 +770,7 @@ package imd_tb_pkg;
     longint cycle;
     longint run_from;        // cycle 0 of the design, the first after the block reset
     bit loose[64];           // admission refusals of the tenant are not predicted
+    bit flow_gap[bit [19:0]];  // flows of loose tenants whose next member takes a gap
     int loose_refused[64];   // StNoBuffer records and segments without a record seen
     longint drops[64];       // dropped reports counted in records
     longint model_reports[64];
@@ -812,6 +819,7 @@ package imd_tb_pkg;
         deferred[t].delete();
       end
       seq_old.delete();
+      flow_gap.delete();
       credit_from = '{default: 0};
       tail_pending = '{default: 0};
       reset_refused = '{default: 0};
@@ -861,6 +869,9 @@ package imd_tb_pkg;
       seq_written[sk] = 0;
       seq_last_pos[sk] = -1;
       pending++;
+      // A disabled ring takes no entry, and its records are checked on
+      // their counts alone, so the keys of lists of thousands are not kept.
+      if (ring[r.tenant].disabled) return;
       for (int i = 0; i < r.n_reports; i++) begin
         bit [87:0] k;
         int piece, rank;
@@ -1029,6 +1040,37 @@ package imd_tb_pkg;
       end
     endfunction
 
+    // A chain member that the model scanned and the design refused makes a
+    // gap, and its record carries no FlagGap of its own.
+    function void refused_member(imd_record r);
+      if (r.status != StOk || r.flags & (1 << FlagOpen | 1 << FlagClose)) return;
+      flow_gap[{6'(r.tenant), 14'(r.flow)}] = 1;
+      r.flags &= ~(1 << FlagGap);
+    endfunction
+
+    // The member after such a refusal, scanned from the root
+    function void gap_member(imd_record r, bit [29:0] sk, string id);
+      bit [87:0] kept[$];
+      if (r.flags & (1 << FlagGap)) return;
+      if (r.gap_reports < 0) begin
+        tb_error($sformatf("record %s: a gap came before it, and the model has no scan of it from the root", id));
+        return;
+      end
+      r.flags |= 1 << FlagGap;
+      r.n_reports = r.gap_reports;
+      r.reads = r.gap_reads;
+      foreach (seq_keys[sk][i]) begin
+        bit [87:0] k = seq_keys[sk][i];
+        if (r.gap_keys.exists(k)) kept.push_back(k);
+        else begin
+          if (key_pos.exists(k))
+            tb_error($sformatf("record %s: rule %0d at offset %0d written, though it spans the gap", id, k[51:32], k[31:0]));
+          forget(k);
+        end
+      end
+      seq_keys[sk] = kept;
+    endfunction
+
     // An expected segment that the design refused for lack of room
     function void discard(imd_record r);
       bit [29:0] sk = rec_key(r);
@@ -1039,6 +1081,7 @@ package imd_tb_pkg;
       out_blocks[r.tenant] -= r.blocks;
       out_pieces[r.tenant] -= r.pieces;
       loose_refused[r.tenant]++;
+      refused_member(r);
       imd_model_record_left(r.tenant, r.rgen);
       imd_model_retire(r.tenant, r.slot, r.slot_vld, r.old_slot, r.old_vld);
     endfunction
@@ -1081,12 +1124,16 @@ package imd_tb_pkg;
       if (loose[t]) begin
         r.unrec = int'(b0.unrec);
         if (int'(b0.status) == StNoBuffer && r.status == StOk) begin
+          refused_member(r);
           r.status = StNoBuffer;
           r.n_reports = 0;
           r.reads = 0;
           loose_refused[t]++;
           foreach (seq_keys[sk][i]) forget(seq_keys[sk][i]);
           seq_keys[sk].delete();
+        end else if (int'(b0.status) == StOk && flow_gap.exists({6'(t), 14'(r.flow)})) begin
+          flow_gap.delete({6'(t), 14'(r.flow)});
+          gap_member(r, sk, id);
         end
       end
       pending--;
@@ -1849,6 +1896,8 @@ package imd_tb_pkg;
         // only a migrating segment takes a record for its bridge piece
         r.pieces = r.status == StOk ? imd_ref_pieces() : r.pieces - (len >= 64);
         sb.expect_segment(r);
+        if (sb.loose[s.tenant] && r.status == StOk && r.exact && len >= 64 &&
+            !(r.flags & (1 << FlagOpen | 1 << FlagGap | 1 << FlagMigrate))) root_outcome(r);
         s.rec = r;
         if (r.status == StOk)
           imd_tb_cover_pkg::note_segment(s.tenant, s.flow, r.seq, s.open || r.flags[FlagGap], r.seg_off, s.data);
@@ -1859,6 +1908,18 @@ package imd_tb_pkg;
       if (s.tenant < Tenants) piece_sent[s.tenant] += r.pieces;
       seg.queue.put(s);
     endtask
+
+    // A loose tenant's member may follow a refusal that the model did not
+    // predict, so its outcome from the root is kept as well.
+    function void root_outcome(imd_record r);
+      int rule, offset;
+      r.gap_reports = imd_ref_rescan_root(r.len);
+      r.gap_reads = imd_ref_reads();
+      for (int i = 0; i < r.gap_reports; i++) begin
+        imd_ref_report(i, rule, offset);
+        r.gap_keys[sb.key(r.tenant, r.flow, r.opens, rule, offset)] = 1;
+      end
+    endfunction
 
     // The model's reads of the segment just sent, piece by piece
     function string piece_reads(int len, bit migrate);
