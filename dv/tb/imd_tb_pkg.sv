@@ -771,6 +771,7 @@ package imd_tb_pkg;
     longint run_from;        // cycle 0 of the design, the first after the block reset
     bit loose[64];           // admission refusals of the tenant are not predicted
     bit flow_gap[bit [19:0]];  // flows of loose tenants whose next member takes a gap
+    int root_checked[64];      // members checked against the model's scan from the root
     int loose_refused[64];   // StNoBuffer records and segments without a record seen
     longint drops[64];       // dropped reports counted in records
     longint model_reports[64];
@@ -820,6 +821,7 @@ package imd_tb_pkg;
       end
       seq_old.delete();
       flow_gap.delete();
+      root_checked = '{default: 0};
       credit_from = '{default: 0};
       tail_pending = '{default: 0};
       reset_refused = '{default: 0};
@@ -1056,6 +1058,7 @@ package imd_tb_pkg;
         tb_error($sformatf("record %s: a gap came before it, and the model has no scan of it from the root", id));
         return;
       end
+      root_checked[r.tenant]++;
       r.flags |= 1 << FlagGap;
       r.n_reports = r.gap_reports;
       r.reads = r.gap_reads;

@@ -1765,6 +1765,9 @@ package imd_tb_tests_pkg;
 `include "dv/top/imd_tb_tests_reset_hold.sv"
 `include "dv/top/imd_tb_tests_bad_deep.sv"
 `include "dv/top/imd_tb_tests_odd_fields.sv"
+`include "dv/top/imd_tb_tests_iso_long.sv"
+`include "dv/top/imd_tb_tests_report_share.sv"
+`include "dv/top/imd_tb_tests_throughput_random.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1833,6 +1836,9 @@ package imd_tb_tests_pkg;
       "bad_slot_kind": begin test_bad_slot t = new(env, BadSlotKind); test = t; end
       "bad_deep_bitmap": begin test_bad_deep_bitmap t = new(env); test = t; end
       "image_odd_fields": begin test_image_odd_fields t = new(env); test = t; end
+      "isolation_long": begin test_isolation_long t = new(env); test = t; end
+      "report_share": begin test_report_share t = new(env); test = t; end
+      "throughput_random": begin test_throughput_random t = new(env); test = t; end
       "two_images": begin test_two_images t = new(env); test = t; end
       "byte_reads": begin test_byte_reads t = new(env); test = t; end
       "overlap_image": begin test_overlap_image t = new(env); test = t; end

@@ -166,6 +166,16 @@ $(eval $(call toptest,top_bad_deep_bitmap,top_build_small,69,+TEST=bad_deep_bitm
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_odd_fields.sv
 $(eval $(call toptest,top_image_odd_fields,top_build_small,70,+TEST=image_odd_fields))
+# Isolation beside an adversary whose pieces read about 40 list lines per
+# byte and hold their contexts for tens of thousands of cycles
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_iso_long.sv dv/top/imd_tb_tests_report_share.sv dv/top/imd_tb_tests_throughput_random.sv
+$(eval $(call toptest,top_isolation_long_pieces,top_build_full,71,+TEST=isolation_long))
+$(eval $(call toptest,top_isolation_long_pieces_unequal,top_build_full,72,+TEST=isolation_long +UNEQUAL))
+# Report shares of three tenants whose contexts share every lane
+$(eval $(call toptest,top_report_share_lanes,top_build_small,73,+TEST=report_share))
+# Throughput on random text without the filter of top_throughput
+$(eval $(call toptest,top_throughput_random,top_build_full,74,+TEST=throughput_random))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
@@ -178,6 +188,7 @@ LONG_TESTS += top_throughput_short
 LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_matches_unequal \
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
+LONG_TESTS += top_isolation_long_pieces_unequal top_throughput_random
 # Three swaps with random traffic, a run of several minutes. Swaps with
 # flows stopped inside patterns, drains, migrating segments and epochs that
 # wrap run in make test (top_swap, top_swap_image, top_drain, top_two_live,
