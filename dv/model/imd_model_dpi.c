@@ -262,6 +262,13 @@ int imd_ref_segment(int tenant, int flow, int open, int close, int len, int keep
   return 1;
 }
 
+// The segment just given to imd_ref_segment, scanned from the root
+int imd_ref_rescan_root(int len) {
+  if (len != outcome->len) return -1;
+  outcome = imd_model_rescan_root(stage);
+  return outcome->exact ? outcome->n_reports : -1;
+}
+
 void imd_ref_outcome(int *seq, int *status, int *flags, int *unrec, int *exact, int *slot, int *slot_vld,
                      int *old_slot, int *old_vld, int *seg_off, int *instance, int *n_reports,
                      int *mismatch) {

@@ -1768,6 +1768,9 @@ package imd_tb_tests_pkg;
 `include "dv/top/imd_tb_tests_stream.sv"
 `include "dv/top/imd_tb_tests_long_member.sv"
 `include "dv/top/imd_tb_tests_count_exact.sv"
+`include "dv/top/imd_tb_tests_iso_long.sv"
+`include "dv/top/imd_tb_tests_report_share.sv"
+`include "dv/top/imd_tb_tests_throughput_random.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1839,6 +1842,9 @@ package imd_tb_tests_pkg;
       "stream_rate": begin test_stream_rate t = new(env); test = t; end
       "long_member": begin test_long_member t = new(env); test = t; end
       "count_exact": begin test_count_exact t = new(env); test = t; end
+      "isolation_long": begin test_isolation_long t = new(env); test = t; end
+      "report_share": begin test_report_share t = new(env); test = t; end
+      "throughput_random": begin test_throughput_random t = new(env); test = t; end
       "two_images": begin test_two_images t = new(env); test = t; end
       "byte_reads": begin test_byte_reads t = new(env); test = t; end
       "overlap_image": begin test_overlap_image t = new(env); test = t; end

@@ -176,6 +176,16 @@ $(eval $(call toptest,top_stream_rate_full,top_build_full,71,+TEST=stream_rate))
 $(eval $(call toptest,top_long_member,top_build_small,72,+TEST=long_member))
 $(eval $(call toptest,top_count_exact,top_build_small,73,+TEST=count_exact))
 $(eval $(call toptest,top_count_exact_trunc,top_build_small,74,+TEST=count_exact +TRUNC))
+# Isolation beside an adversary whose pieces read about 40 list lines per
+# byte and hold their contexts for tens of thousands of cycles
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_iso_long.sv dv/top/imd_tb_tests_report_share.sv dv/top/imd_tb_tests_throughput_random.sv
+$(eval $(call toptest,top_isolation_long_pieces,top_build_full,71,+TEST=isolation_long))
+$(eval $(call toptest,top_isolation_long_pieces_unequal,top_build_full,72,+TEST=isolation_long +UNEQUAL))
+# Report shares of three tenants whose contexts share every lane
+$(eval $(call toptest,top_report_share_lanes,top_build_small,73,+TEST=report_share))
+# Throughput on random text without the filter of top_throughput
+$(eval $(call toptest,top_throughput_random,top_build_full,74,+TEST=throughput_random))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
@@ -188,6 +198,7 @@ LONG_TESTS += top_throughput_short
 LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_matches_unequal \
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
+LONG_TESTS += top_isolation_long_pieces_unequal top_throughput_random
 # Three swaps with random traffic, a run of several minutes. Swaps with
 # flows stopped inside patterns, drains, migrating segments and epochs that
 # wrap run in make test (top_swap, top_swap_image, top_drain, top_two_live,
