@@ -1164,7 +1164,7 @@ Completion records
      - segments of the tenant refused without a record just before this one, saturating at 4,095
    * - 1
      - 15:0
-     - segment length in bytes
+     - segment length, the number of TKEEP bits set over all its beats modulo 2^32, and 65,535 when that is 65,535 or more
    * - 1
      - 31:16
      - reports written to the ring for the segment
