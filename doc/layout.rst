@@ -193,6 +193,12 @@ come from a run on commit dcb76ab, whose RTL of the rule memory equals this
 tree's, with the layout scripts of their development. Its global routing reported overflow from the bank read data over
 the lower macro row, and the run was not completed, so it has no row.
 
+A second run on commit fb874ad, whose RTL, scripts and constraints equal
+this tree's, stopped in global routing with 22 overflows left after the
+30 congestion iterations (6 on M4 and 14 on M6, the rest on M2), at 29.5% of
+the routing resource. Global routing took 84 minutes on four threads, with a
+peak of 2.0 GB.
+
 The report path at the reduced configuration (``imd_report_small``, 34,876
 cells and 4 macros after routing) was laid out once on this tree's RTL and
 fails the check. Every net is routed with no router DRC violation, and setup

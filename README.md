@@ -96,13 +96,15 @@ settings, which `dv/top/tests.rst` gives in full:
 | node reads per cycle, rule-memory bench, uniform random lines, 192 contexts busy | 14 | 14.74 and 14.73 in its two phases | `make test-rulemem_full` | CI |
 | node reads per cycle, 16 lanes, random text, 2,000 patterns of 2 to 64 bytes | 14 | 14.64 | `make test-matcher_throughput_min2` | long |
 | the same with 2,000 patterns of 1 to 64 bytes | 14 | 7.25 (Known issues) | `make test-matcher_throughput` | long |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, segments of 256 to 1,500 bytes | 14 | 14.40 (12.81 bytes per cycle) | `make test-top_throughput` | CI |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, segments of 256 to 1,500 bytes, random text without the byte values of the one-byte patterns | 14 | 14.40 (12.81 bytes per cycle) | `make test-top_throughput` | CI |
+| the same on unfiltered random text, 16 tenants at context minimum 6 and maximum 24, four flows each | 14 | 7.86 (0.985 reports per cycle, Known issues) | `make test-top_throughput_random` | long |
 | the same with segments of 64 to 256 bytes | 14 | 14.51 (15.10 bytes per cycle) | `make test-top_throughput_short` | long |
 | lowest share of weighted node reads beside a reads adversary, 20,000 cycles | 90% | 98.4% | `make test-top_isolation_reads` | CI |
 | the same with unequal weights | 90% | 99.2% | `make test-top_isolation_reads_unequal` | long |
 | the same over 100,000 cycles, equal and unequal weights | 90% | 99.5% and 99.6% | `make test-top_isolation_reads_long`, `make test-top_isolation_reads_unequal_long` | long |
 | the same with every tenant on its own 300-pattern image | 90% | 94.4% | `make test-top_isolation_reads_own` | long |
 | the same beside a matches adversary, equal and unequal weights | 90% | 110.6% and 106.2% | `make test-top_isolation_matches`, `make test-top_isolation_matches_unequal` | long |
+| the same beside an adversary whose pieces read about 10,000 lines each, equal and unequal weights | 90% | 57.1% and 59.8% (Known issues) | `make test-top_isolation_long_pieces`, `make test-top_isolation_long_pieces_unequal` | CI, long |
 | 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,024 | `make test-top_latency` | CI |
 | the same beside the reads adversary | 8,000 cycles | 6,027 | `make test-top_latency_adversary` | long |
 | the same beside a tenant whose ring has failed and whose text matches on every byte | 8,000 cycles | 5,768 | `make test-top_latency_ring_fail` | long |
@@ -110,14 +112,16 @@ settings, which `dv/top/tests.rst` gives in full:
 | read shares of the scheduler alone, four phases of weights | 90% | at least 91.8% | `make test-sched_share` | CI |
 | ingress rate, segments of 64 bytes and more | 16 bytes per cycle | 16.0 (15.96 for 1,500 bytes) | `make test-ingress_full` | CI |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` | CI |
+| stream rate, whole block, TVALID high, segments of 64 bytes and one-beat segments, reduced and full size | one segment per 4 cycles | 7.79 and 7.80 cycles per 64-byte segment, 7.44 and 7.47 per one-beat segment (Known issues) | `make test-top_stream_rate`, `make test-top_stream_rate_full` | CI |
 | reports collected from one busy lane and from two | one per cycle from two lanes | 0.500 and 1.000 per cycle | `make test-report_unit_full` | CI |
 | reports collected per tenant, phases of weights and rates | 90% of the weighted share | at least 94.8% | `make test-report_unit`, `make test-report_unit_full` | CI |
+| reports collected per tenant, whole block, three tenants of quanta 32, 16 and 8 on every lane | 90% of the weighted share | 76.0% (Known issues) | `make test-top_report_share_lanes` | CI |
 | wait of a lane's oldest read, 4 and 16 lanes, against 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` | CI |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` | CI |
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` | CI |
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.5% and 97.8%, every cover point hit | `make coverage` | CI |
 | planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 equivalent, 2 waived | `make mutants` | CI |
-| long set | pass | 24 of 25 pass, `matcher_throughput` fails (Known issues), 14 minutes on six cores | `make test-long` | |
+| long set | pass | on commit 1bb350a, 24 of its 25 tests pass and `matcher_throughput` fails (Known issues), 14 minutes on six cores. The set was not run whole on this tree, whose testbench adds `top_isolation_long_pieces_unequal` and `top_throughput_random` (both fail, Known issues) | `make test-long` | |
 | CI run on eight cores | 30 minutes (aim) | 21 minutes 39 seconds (1,299 s) | `.ci/run` | |
 | CI run on two cores (`taskset -c 0,1`) | 100 minutes | 69 minutes 7 seconds (4,147 s), on commit 1bb350a with one test fewer, beside a layout and `make test-long` on the other six cores | `.ci/run` | |
 | worst setup slack, whole block, unit netlists linked | 0 | +192.6 ps, no failing endpoint | `make synth` | |
@@ -155,6 +159,12 @@ performance figure is in `dv/top/tests.rst`.
 | --- | --- |
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14, and with twelve the block measures 14.40 (design review R1 and F12) |
 | `matcher_throughput` at 7.25 reads per cycle | about 31 one-byte patterns match one byte in eight, more reports than the report path takes at one per cycle, which is sized to the AXI write bandwidth |
+| throughput on random text, 7.86 reads per cycle | the whole block reaches the target of 14 only on text without the byte values of its one-byte patterns (`top_throughput`). On unfiltered random text (`top_throughput_random`) the 36 one-byte patterns of its 2,000-pattern image match about one byte in seven, the report path runs full at one report per cycle, the AXI write bandwidth of one 16-byte entry per cycle, and the contexts wait on it |
+| stream rate | `top_stream_rate` and `top_stream_rate_full` fail: ingress offers a segment's header only after the flow store has taken the last piece of the segment before, and the flow store takes a piece only once that segment's stamp is pushed in the frame after its header, so a segment of one piece takes two four-cycle frames |
+| segment length past 16,383 bytes | `top_long_member` fails: ingress counts a segment's length in 14 bits and saturates it at 16,383, so a refused segment of more gives a record length of 16,383 and moves its flow's offset by 16,383, and the reports of the flow's later segments come early by the difference |
+| report and drop counts past 65,535 | `top_count_exact` and `top_count_exact_trunc` fail: the counts of a piece end, of the completion unit's record word and of the record are 16 bits, so a segment of 73,728 dropped reports gives 8,192 in its record and in `RegCntDropped` |
+| report shares when tenants share lanes | `top_report_share_lanes` fails at 76.0%: each lane offers the report of a round robin over its contexts, blind to the tenants' collection deficits, so with every lane holding contexts of several tenants the collected shares follow the offers and not the quanta |
+| read isolation beside long pieces | `top_isolation_long_pieces` and its unequal form fail at 57.1% and 59.8%: the deficits decide only which piece is dispatched, and a dispatched context reads until its piece ends, so an adversary whose pieces take about 10,000 reads is bounded only by its context maximum |
 | layouts | only `imd_dma` has a layout of this tree's RTL that passes `syn/pnr/check.sh`, `imd_report_small` misses hold at BC by 16.2 ps with six slew violations on its first attempt (`doc/layout.rst`), and `imd_top` is far past what the flow can route here as a whole |
 | gate-level simulation | `make gls` was not run on this tree's RTL, so no gate-level result is given |
 | ready path through the ingress | `hdr_valid_o` of `imd_ingress` follows `ref_ready_i` of the segment buffer in the same cycle, with +4.2 ps in the unit run, and placed wires can take that margin |
