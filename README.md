@@ -165,7 +165,7 @@ performance figure is in `dv/top/tests.rst`.
 | report and drop counts past 65,535 | `top_count_exact` and `top_count_exact_trunc` fail: the counts of a piece end, of the completion unit's record word and of the record are 16 bits, so a segment of 73,728 dropped reports gives 8,192 in its record and in `RegCntDropped` |
 | report shares when tenants share lanes | `top_report_share_lanes` fails at 76.0%: each lane offers the report of a round robin over its contexts, blind to the tenants' collection deficits, so with every lane holding contexts of several tenants the collected shares follow the offers and not the quanta |
 | read isolation beside long pieces | `top_isolation_long_pieces` and its unequal form fail at 57.1% and 59.8%: the deficits decide only which piece is dispatched, and a dispatched context reads until its piece ends, so an adversary whose pieces take about 10,000 reads is bounded only by its context maximum |
-| layouts | only `imd_dma` has a layout of this tree's RTL that passes `syn/pnr/check.sh`, `imd_report_small` misses hold at BC by 16.2 ps with six slew violations on its first attempt (`doc/layout.rst`), and `imd_top` is far past what the flow can route here as a whole |
+| layouts | only `imd_dma` has a layout of this tree's RTL that passes `syn/pnr/check.sh`, `imd_report_small` misses hold at BC by 16.2 ps with six slew violations on its first attempt, `imd_rulemem_small` stops in global routing with 22 overflows (`doc/layout.rst`), and `imd_top` is far past what the flow can route here as a whole |
 | gate-level simulation | `make gls` was not run on this tree's RTL, so no gate-level result is given |
 | ready path through the ingress | `hdr_valid_o` of `imd_ingress` follows `ref_ready_i` of the segment buffer in the same cycle, with +4.2 ps in the unit run, and placed wires can take that margin |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane |
