@@ -22,6 +22,7 @@
       longint reads = 0;
       longint granted = 0;
       longint reports = 0;
+      int one_byte = 0;
       real cycles;
       void'($value$plusargs("WINDOW=%d", window));
       bench_up();
@@ -32,6 +33,7 @@
         env.sb.ring[t].log2 = 15;
       end
       setup_images();
+      foreach (single_byte[b]) one_byte += single_byte[b];
       single_byte = '{default: 0};
       env.held_by_release = 1;
 
@@ -58,9 +60,9 @@
         reports += rpt_end[t] - rpt_start[t];
       end
       cycles = real'(cyc_end - cyc_start);
-      $display("perf: %0d tenants on random text, segments of %0d to %0d bytes on %0d flows each, %0.2f node reads per cycle by the read counters (target 14), %0.2f granted, %0.3f reports per cycle, %0.2f bytes per cycle",
-               tenants_used, min_len, max_len, flows_per_tenant, real'(reads) / cycles, real'(granted) / cycles,
-               real'(reports) / cycles, real'(bytes_end - bytes_start) / cycles);
+      $display("perf: %0d tenants on random text, %0d byte values that are whole patterns, segments of %0d to %0d bytes on %0d flows each, %0.2f node reads per cycle by the read counters (target 14), %0.2f granted, %0.3f reports per cycle, %0.2f bytes per cycle",
+               tenants_used, one_byte, min_len, max_len, flows_per_tenant, real'(reads) / cycles,
+               real'(granted) / cycles, real'(reports) / cycles, real'(bytes_end - bytes_start) / cycles);
       if (real'(reads) / cycles < 14.0)
         tb_error($sformatf("throughput: %0.2f node reads per cycle on random text, target 14", real'(reads) / cycles));
     endtask
