@@ -166,10 +166,10 @@ $(eval $(call toptest,top_bad_deep_bitmap,top_build_small,69,+TEST=bad_deep_bitm
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_odd_fields.sv
 $(eval $(call toptest,top_image_odd_fields,top_build_small,70,+TEST=image_odd_fields))
-# Isolation beside an adversary whose pieces read about 40 list lines per
-# byte and hold their contexts for tens of thousands of cycles
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_iso_long.sv dv/top/imd_tb_tests_report_share.sv dv/top/imd_tb_tests_throughput_random.sv
+# Isolation beside an adversary whose pieces read about 40 list lines per
+# byte and hold their contexts for tens of thousands of cycles
 $(eval $(call toptest,top_isolation_long_pieces,top_build_full,71,+TEST=isolation_long))
 $(eval $(call toptest,top_isolation_long_pieces_unequal,top_build_full,72,+TEST=isolation_long +UNEQUAL))
 # Report shares of three tenants whose contexts share every lane
