@@ -176,10 +176,10 @@ $(eval $(call toptest,top_stream_rate_full,top_build_full,71,+TEST=stream_rate))
 $(eval $(call toptest,top_long_member,top_build_small,72,+TEST=long_member))
 $(eval $(call toptest,top_count_exact,top_build_small,73,+TEST=count_exact))
 $(eval $(call toptest,top_count_exact_trunc,top_build_small,74,+TEST=count_exact +TRUNC))
-# Isolation beside an adversary whose pieces read about 40 list lines per
-# byte and hold their contexts for tens of thousands of cycles
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_iso_long.sv dv/top/imd_tb_tests_report_share.sv dv/top/imd_tb_tests_throughput_random.sv
+# Isolation beside an adversary whose pieces read about 40 list lines per
+# byte and hold their contexts for tens of thousands of cycles
 $(eval $(call toptest,top_isolation_long_pieces,top_build_full,71,+TEST=isolation_long))
 $(eval $(call toptest,top_isolation_long_pieces_unequal,top_build_full,72,+TEST=isolation_long +UNEQUAL))
 # Report shares of three tenants whose contexts share every lane
