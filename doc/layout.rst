@@ -197,7 +197,10 @@ A second run on commit fb874ad, whose RTL, scripts and constraints equal
 this tree's, stopped in global routing with 22 overflows left after the
 30 congestion iterations (6 on M4 and 14 on M6, the rest on M2), at 29.5% of
 the routing resource. Global routing took 84 minutes on four threads, with a
-peak of 2.0 GB.
+peak of 2.0 GB. Resumed from the same clock tree with 10 congestion
+iterations and the overflow allowed (``-allow_congestion``), global routing
+ended with 547 overflows, too many for the detailed router, and the run was
+stopped. The fewest overflows so far are the 22 above.
 
 The report path at the reduced configuration (``imd_report_small``, 34,876
 cells and 4 macros after routing) was laid out once on this tree's RTL and
