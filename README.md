@@ -59,7 +59,7 @@ row says otherwise, and every one was measured on commit 1bb350a, whose RTL
 equals this tree's, except the coverage, planted-fault and 8-core CI
 figures, which come from the CI run of commit 3034061 (same RTL, before the
 tests of this tree's Known issues were added), and the rows of those new
-tests, which were measured on this tree's RTL and testbench. Timing is at the slow corner, 2.222 ns, data pins only,
+tests, which were measured on this tree's RTL with those tests. Timing is at the slow corner, 2.222 ns, data pins only,
 before placement. The set column names the test set of the figure (see Test
 sets).
 
