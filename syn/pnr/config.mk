@@ -49,14 +49,6 @@ ifeq ($(IMD_TOP),imd_sched_small)
 export SETUP_SLACK_MARGIN = 40
 endif
 
-# The DMA's ports are left without buffers. Its paths from a handshake input
-# straight to an output have 60 to 70 ps between the two budgets, and the
-# buffers that placement puts on both ports take about 50 ps of it. The
-# budgets were measured on netlists without port buffers.
-ifeq ($(IMD_TOP),imd_dma)
-export DONT_BUFFER_PORTS = 1
-endif
-
 # MACRO FLOORPLANS
 # Units with RAM macros place them with syn/pnr/macros.tcl in columns of
 # two whose pin edges face a channel, and put the clock pin at the middle of
