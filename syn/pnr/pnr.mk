@@ -17,10 +17,16 @@ PNR_FLOW   = nice $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/p
              IMD_ROOT=$(CURDIR) IMD_TOP=$(1) WORK_HOME=$(PNR_BUILD) FLOW_HOME=$(FLOW_HOME) \
              NUM_CORES=$(PNR_CORES)
 PNR_FINAL  = $(PNR_BUILD)/results/asap7/$(1)/base/6_final.odb
+PNR_BUDGET = syn/synth/budget/$(patsubst %_small,%,$(1)).tcl
 PNR_INPUTS = $(RTL_FULL) $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc syn/pnr/cts_ports.tcl \
              syn/pnr/macros.tcl syn/pnr/clock_pin.tcl \
-             syn/synth/budget.tcl $(wildcard syn/synth/budget/$(patsubst %_small,%,$(1)).tcl)
+             syn/synth/budget.tcl $(wildcard $(call PNR_BUDGET,$(1)))
 PNR_STAMP  = $(PNR_BUILD)/$(1).inputs
+
+# A unit is laid out only against a budget file measured on this tree's RTL,
+# whose checksum (syn/synth/rtl_sum.sh) the file names.
+PNR_BUDGET_CHECK = grep -qx "\# rtl $$$$(syn/synth/rtl_sum.sh)" $(call PNR_BUDGET,$(1)) \
+                   || { echo "pnr: $(1): $(call PNR_BUDGET,$(1)) is not from this tree's RTL, run make synth-budget" >&2; exit 1; }
 
 # Every unit is laid out and checked even after another one failed, and the
 # target fails at the end naming the units that did. The units run one after
@@ -37,6 +43,7 @@ pnr:
 define pnr_unit
 $(call PNR_FINAL,$(1)): $(call PNR_INPUTS,$(1))
 	@mkdir -p $(PNR_BUILD)
+	@$(call PNR_BUDGET_CHECK,$(1))
 ifeq ($(PNR_RESUME),1)
 	@sha256sum --quiet -c $(call PNR_STAMP,$(1)) \
 	  || { echo "pnr: $(1): inputs differ from the stopped run, run again without PNR_RESUME" >&2; exit 1; }

@@ -2,7 +2,8 @@
 # unit netlists are linked under the netlist of imd_top without flattening,
 # and only data pins are timed, because the reset is not buffered yet.
 # Environment: IMD_LIBS, IMD_TOP_NETLIST, IMD_UNIT_PORTS, IMD_UNIT_NETLISTS
-# (unit=file pairs), IMD_SDC, IMD_PATHS.
+# (unit=file pairs), IMD_SDC, IMD_PATHS, IMD_BUDGET_OUT (folder) and
+# IMD_COMMIT.
 set path_limit $::env(IMD_PATHS)
 
 # PORT CHECK
@@ -154,24 +155,77 @@ puts "failing groups [dict size $failing_groups]"
 print_groups $failing_groups $path_limit
 
 # PORT BUDGETS
-# Every unit port bit is budgeted from this run at its latest arrival plus
-# half the worst slack through it, a negative slack counting as zero. An
-# input bit is measured at its loads inside the unit and an output bit at
-# its driver. A unit of several instances takes the latest input figure and
-# the earliest output figure of its instances. Inputs are rounded up and
-# outputs down to 10 ps, so that a driver within its output budget never
-# reaches a load later than the load's input budget. Bits without a timed
-# arrival (clock, reset, constants and wires straight through) are left out
-# and keep the defaults of the unit SDC.
+# Every unit port bit but the clock and the reset is budgeted from this run
+# at its latest arrival plus half the worst slack through it, a negative or
+# missing slack counting as zero. An input bit is measured at its loads
+# inside the unit and an output bit at its driver. A unit of several
+# instances takes the latest input figure and the earliest output figure of
+# its instances. Inputs are rounded up and outputs down to 10 ps, so that a
+# driver within its output budget never reaches a load later than the load's
+# input budget.
+#
+# A bit with no timed pin inside the unit (an unused input, or an output
+# tied to a constant or wired straight through) is measured at the leaf pins
+# on the other side of its net, the drivers of an input and the loads of an
+# output. A bit with no timed pin on either side (a constant) carries no
+# path of the block and takes the delays that the SDC gives the block's own
+# ports (port_max). The reset is set false here, so it has no budget and
+# keeps those delays in every unit run and layout.
 #
 # A unit alone drives no load and sees ideal input edges, which would make it
 # faster than in the block. Each input bit therefore also carries the worst
 # transition at its loads, and each output bit the pin capacitance that it
 # drives outside the unit, both the largest of the unit's instances.
 set budget_step 10.0
+set budget_period [get_property [get_clocks clk] period]
+if {![info exists ::port_max]} {
+  puts "Error: $::env(IMD_SDC) sets no port_max"
+  exit 1
+}
 set scene [sta::cmd_scene]
 proc finite {value} {
   return [expr {[string is double -strict $value] && abs($value) < 1e6}]
+}
+
+# Latest arrival and worst slack over the leaf pins of one direction
+proc leaf_timing {pins direction} {
+  set arrival {}
+  set slack {}
+  foreach leaf $pins {
+    if {[get_property $leaf is_hierarchical] || [get_property $leaf direction] ne $direction} {
+      continue
+    }
+    foreach property {arrival_max_rise arrival_max_fall} {
+      set value [get_property $leaf $property]
+      if {[finite $value] && ($arrival eq {} || $value > $arrival)} {
+        set arrival $value
+      }
+    }
+    set value [get_property $leaf slack_max]
+    if {[finite $value] && ($slack eq {} || $value < $slack)} {
+      set slack $value
+    }
+  }
+  return [list $arrival $slack]
+}
+
+# Leaf pins of a net of imd_top and of the unit nets below its unit pins
+# other than the given one
+proc outer_leaves {pin} {
+  set leaves {}
+  foreach net [get_nets -quiet -of_objects $pin] {
+    foreach other [get_pins -quiet -of_objects $net] {
+      if {![get_property $other is_hierarchical]} {
+        lappend leaves $other
+      } elseif {[get_full_name $other] ne [get_full_name $pin]} {
+        set below [[$other term] net]
+        if {$below ne "NULL" && $below ne ""} {
+          lappend leaves {*}[get_pins -quiet -of_objects $below]
+        }
+      }
+    }
+  }
+  return $leaves
 }
 
 set budget [dict create]
@@ -181,36 +235,31 @@ foreach unit_cell $units {
   foreach pin [get_pins -of_objects $unit_cell] {
     set direction [get_property $pin direction]
     set name [string range [get_full_name $pin] [string length $prefix] end]
+    if {$name eq "clk_i" || $name eq "rst_ni"} {
+      continue
+    }
     set inner [[$pin term] net]
-    if {$name eq "clk_i" || $inner eq "NULL" || $inner eq ""} {
-      continue
+    set inner_pins {}
+    if {$inner ne "NULL" && $inner ne ""} {
+      set inner_pins [get_pins -quiet -of_objects $inner]
     }
-    set arrival {}
-    set slack {}
-    foreach leaf [get_pins -quiet -of_objects $inner] {
-      if {[get_property $leaf is_hierarchical] || [get_property $leaf direction] ne $direction} {
-        continue
-      }
-      foreach property {arrival_max_rise arrival_max_fall} {
-        set value [get_property $leaf $property]
-        if {[finite $value] && ($arrival eq {} || $value > $arrival)} {
-          set arrival $value
-        }
-      }
-      set value [get_property $leaf slack_max]
-      if {[finite $value] && ($slack eq {} || $value < $slack)} {
-        set slack $value
-      }
+    lassign [leaf_timing $inner_pins $direction] arrival slack
+    if {$arrival eq {}} {
+      set other [expr {$direction eq "input" ? "output" : "input"}]
+      lassign [leaf_timing [outer_leaves $pin] $other] arrival slack
     }
-    if {$arrival eq {} || $slack eq {}} {
-      continue
+    if {$arrival ne {}} {
+      set time [expr {$arrival + ($slack eq {} ? 0.0 : max(0.0, $slack) / 2.0)}]
+    } elseif {$direction eq "input"} {
+      set time $::port_max
+    } else {
+      set time [expr {$budget_period - $::port_max}]
     }
-    set time [expr {$arrival + max(0.0, $slack) / 2.0}]
 
     # Transition in, load out
     set extra 0.0
     if {$direction eq "input"} {
-      foreach leaf [get_pins -quiet -of_objects $inner] {
+      foreach leaf $inner_pins {
         if {![get_property $leaf is_hierarchical] && [get_property $leaf direction] eq "input"} {
           set value [get_property $leaf slew_max]
           if {[finite $value]} {
@@ -219,8 +268,11 @@ foreach unit_cell $units {
         }
       }
     } else {
-      set extra [$inner pin_capacitance $scene max]
-      foreach leaf [get_pins -quiet -of_objects $inner] {
+      set loaded [expr {$inner ne "NULL" && $inner ne "" ? $inner : [get_nets -quiet -of_objects $pin]}]
+      if {$loaded ne ""} {
+        set extra [$loaded pin_capacitance $scene max]
+      }
+      foreach leaf $inner_pins {
         if {![get_property $leaf is_hierarchical] && [get_property $leaf direction] eq "input"} {
           set extra [expr {$extra - [[$leaf liberty_port] capacitance $scene max]}]
         }
@@ -243,59 +295,73 @@ foreach unit_cell $units {
   }
 }
 
-if {[info exists ::env(IMD_BUDGET_OUT)]} {
-  file mkdir $::env(IMD_BUDGET_OUT)
-  set unit_names [lsort -unique [lmap key [dict keys $budget] {lindex $key 0}]]
-  foreach unit $unit_names {
-    set rows {}
-    dict for {key figures} $budget {
-      lassign $key key_unit direction name
-      lassign $figures time extra
-      if {$key_unit ne $unit} {
-        continue
-      }
-      if {![regexp {^(.*)\[([0-9]+)\]$} $name -> port bit]} {
-        set port $name
-        set bit -1
-      }
-      if {$direction eq "input"} {
-        set rounded [expr {int(ceil($time / $budget_step) * $budget_step)}]
-        set extra [expr {int(ceil($extra))}]
-      } else {
-        set rounded [expr {int(floor($time / $budget_step) * $budget_step)}]
-        set extra [format %.1f [expr {ceil($extra * 10.0) / 10.0}]]
-      }
-      lappend rows [list $direction $port $bit $rounded $extra]
+# Each file names the RTL it was measured on by its checksum, which the
+# layouts compare with the tree they lay out.
+set script_dir [file dirname [info script]]
+set rtl_sum [exec $script_dir/rtl_sum.sh]
+set budget_out $::env(IMD_BUDGET_OUT)
+file mkdir $budget_out
+file delete {*}[glob -nocomplain -directory $budget_out *.tcl]
+set unit_names [lsort -unique [lmap key [dict keys $budget] {lindex $key 0}]]
+foreach unit $unit_names {
+  set rows {}
+  dict for {key figures} $budget {
+    lassign $key key_unit direction name
+    lassign $figures time extra
+    if {$key_unit ne $unit} {
+      continue
     }
-    set rows [lsort -index 2 -integer $rows]
-    set rows [lsort -index 1 $rows]
-    set rows [lsort -index 0 $rows]
-    set out [open $::env(IMD_BUDGET_OUT)/$unit.tcl w]
-    puts $out "# Generated by make synth-budget from the linked run of make synth at commit $::env(IMD_COMMIT)"
-    puts $out "# Direction, port, lowest and highest bit (- for a scalar), budget in ps, and the"
-    puts $out "# transition in ps of an input or the load in fF outside the unit of an output."
-    set run {}
-    foreach row [concat $rows [list {}]] {
-      lassign $row direction port bit time extra
-      lassign $run run_direction run_port run_low run_high run_time run_extra
-      if {$run ne {} && $direction eq $run_direction && $port eq $run_port && $time == $run_time \
-          && $extra == $run_extra && $bit == $run_high + 1 && $bit >= 0} {
-        set run [list $direction $port $run_low $bit $time $extra]
-        continue
-      }
-      if {$run ne {}} {
-        if {$run_low < 0} {
-          puts $out "$run_direction $run_port - - $run_time $run_extra"
-        } else {
-          puts $out "$run_direction $run_port $run_low $run_high $run_time $run_extra"
-        }
-      }
-      set run [list $direction $port $bit $bit $time $extra]
+    if {![regexp {^(.*)\[([0-9]+)\]$} $name -> port bit]} {
+      set port $name
+      set bit -1
     }
-    close $out
+    if {$direction eq "input"} {
+      set rounded [expr {int(ceil($time / $budget_step) * $budget_step)}]
+      set extra [expr {int(ceil($extra))}]
+    } else {
+      set rounded [expr {int(floor($time / $budget_step) * $budget_step)}]
+      set extra [format %.1f [expr {ceil($extra * 10.0) / 10.0}]]
+    }
+    lappend rows [list $direction $port $bit $rounded $extra]
   }
-  puts "port budgets [dict size $budget] bits of [llength $unit_names] units"
+  set rows [lsort -index 2 -integer $rows]
+  set rows [lsort -index 1 $rows]
+  set rows [lsort -index 0 $rows]
+  set out [open $budget_out/$unit.tcl w]
+  puts $out "# Generated by make synth-budget from the linked run of make synth at commit $::env(IMD_COMMIT)"
+  puts $out "# rtl $rtl_sum"
+  puts $out "# Direction, port, lowest and highest bit (- for a scalar), budget in ps, and the"
+  puts $out "# transition in ps of an input or the load in fF outside the unit of an output."
+  set run {}
+  foreach row [concat $rows [list {}]] {
+    lassign $row direction port bit time extra
+    lassign $run run_direction run_port run_low run_high run_time run_extra
+    if {$run ne {} && $direction eq $run_direction && $port eq $run_port && $time == $run_time \
+        && $extra == $run_extra && $bit == $run_high + 1 && $bit >= 0} {
+      set run [list $direction $port $run_low $bit $time $extra]
+      continue
+    }
+    if {$run ne {}} {
+      if {$run_low < 0} {
+        puts $out "$run_direction $run_port - - $run_time $run_extra"
+      } else {
+        puts $out "$run_direction $run_port $run_low $run_high $run_time $run_extra"
+      }
+    }
+    set run [list $direction $port $bit $bit $time $extra]
+  }
+  close $out
 }
+puts "port budgets [dict size $budget] bits of [llength $unit_names] units"
+
+# Every unit port bit of imd_top's port lists must have a line in the files
+# just written.
+if {[catch {exec $script_dir/budget_check.sh $::env(IMD_UNIT_PORTS) $budget_out 2>@1} result]} {
+  puts $result
+  puts "Error: port budgets incomplete"
+  exit 1
+}
+puts $result
 
 # PATHS BETWEEN UNITS
 # Paths from the block's input ports are set false first, after the figures
