@@ -19,9 +19,14 @@ Constraints
 The clock is 2.222 ns at both corners. Every port has separate maximum and
 minimum delays:
 
-- The maximum delay of a port bit between units comes from the unit's budget
-  file in ``syn/synth/budget/``, and a bit without a budget gets a fifth of
-  the period. A reduced wrapper takes the budget of its unit.
+- The maximum delay of every port bit but the clock and the reset comes from
+  the unit's budget file in ``syn/synth/budget/``, and the reset gets a fifth
+  of the period. A reduced wrapper takes the budget of its unit.
+- The budget file must be measured on the RTL that is laid out. Each file
+  names the checksum of the RTL of its linked run (``syn/synth/rtl_sum.sh``),
+  and ``make pnr`` refuses a unit whose file names another. The budgets are
+  therefore written with ``make synth-budget`` after every change to
+  ``rtl/`` and before any layout.
 - The minimum input delay is 20 ps and the minimum output delay -20 ps, the
   clock-to-output of a neighbour's flop at the fast corner, so that the hold
   requirements of the two sides of a port add up.

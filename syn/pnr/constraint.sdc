@@ -17,12 +17,12 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # PORT DELAYS
 # Every port starts at a fifth of the period outside the unit, and the
 # unit's budget file of syn/synth/budget/ then sets the maximum delay of
-# every port bit between units (the reduced wrapper imd_<unit>_small takes
-# the budget of its unit). An input changes no earlier than a neighbour's
-# clock-to-output at the fast corner after the clock reaches its flop, and
-# an output must hold as long, so that the minimum delays of the two sides
-# of a port add up. The reset is timed like any other input, because it is
-# buffered from placement on.
+# every port bit but the clock and the reset (the reduced wrapper
+# imd_<unit>_small takes the budget of its unit). An input changes no
+# earlier than a neighbour's clock-to-output at the fast corner after the
+# clock reaches its flop, and an output must hold as long, so that the
+# minimum delays of the two sides of a port add up. The reset is timed like
+# any other input, because it is buffered from placement on.
 set port_max [expr {0.2 * $clk_period}]
 set port_hold 20
 
@@ -34,10 +34,11 @@ set_output_delay -min [expr {-$port_hold}] -clock clk [all_outputs]
 
 set unit [regsub {_small$} $::env(DESIGN_NAME) {}]
 set budget_file $::env(IMD_ROOT)/syn/synth/budget/$unit.tcl
-if {[file exists $budget_file]} {
-  source $::env(IMD_ROOT)/syn/synth/budget.tcl
-  imd_port_budget $budget_file $clk_period clk
+if {![file exists $budget_file]} {
+  error "no port budget file $budget_file"
 }
+source $::env(IMD_ROOT)/syn/synth/budget.tcl
+imd_port_budget $budget_file $clk_period clk
 
 # FANOUT
 # Placement buffering keeps a signal net within 32 loads, past which an

@@ -133,7 +133,7 @@ settings, which `dv/top/tests.rst` gives in full:
 
 Seven paths run from an input port straight to an output port of a unit
 without a register, all in `imd_ingress` and `imd_cpl`. The unit runs of
-`make synth` time them against the committed port budgets:
+`make synth` time them against the port budgets in `syn/synth/budget/`:
 
 | Unit | Output | Input | Slack |
 | --- | --- | --- | --- |
@@ -146,10 +146,13 @@ without a register, all in `imd_ingress` and `imd_cpl`. The unit runs of
 | `imd_ingress` | `alloc_take_o` | `alloc_valid_i` | +762.0 ps |
 
 Every other port of a unit is driven from a register or reaches only
-registers. Each port bit between units is budgeted at its latest arrival in
-the linked run plus half the worst slack through it (`make synth-budget`,
-files in `syn/synth/budget/`), so a unit that meets its budgets in its own run
-and layout also meets in the block, and the linked run stays the judge. The
+registers. Each unit port bit but the clock and the reset is budgeted at its
+latest arrival in the linked run plus half the worst slack through it
+(`make synth-budget`, files in `syn/synth/budget/`), and the run fails if
+any bit is left without a budget. Each file names the checksum of the RTL it
+was measured on, and `make pnr` refuses a unit whose budgets come from other
+RTL. A unit that meets the budgets of its own tree in its own run and layout
+then also meets in the block, and the linked run stays the judge. The
 rule, the methods of synthesis and gate-level
 simulation and the figures of each unit are in `doc/implementation.rst`.
 The stages of CI are in `doc/ci.rst`, and the measurement of each
