@@ -167,10 +167,10 @@ print_groups $failing_groups $path_limit
 # A bit with no timed pin inside the unit (an unused input, or an output
 # tied to a constant or wired straight through) is measured at the leaf pins
 # on the other side of its net, the drivers of an input and the loads of an
-# output. A bit with no timed pin on either side (a constant) carries no
-# path of the block and takes the delays that the SDC gives the block's own
-# ports (port_max). The reset is set false here, so it has no budget and
-# keeps those delays in every unit run and layout.
+# output. A bit with no timed pin on either side (a constant, or a block
+# port wired straight through) takes the delays that the SDC gives the
+# block's own ports (port_max). The reset is set false here, so it has no
+# budget and keeps the delays of each unit SDC.
 #
 # A unit alone drives no load and sees ideal input edges, which would make it
 # faster than in the block. Each input bit therefore also carries the worst
