@@ -59,6 +59,7 @@ synth-budget: $(SYNTH_TOP)/timing.rpt
 	@mkdir -p syn/synth/budget
 	rm -f syn/synth/budget/*.tcl
 	cp $(SYNTH_TOP)/budget/*.tcl syn/synth/budget/
+	syn/synth/budget_check.sh $(SYNTH_TOP)/unit_ports.v syn/synth/budget
 
 # A unit netlist depends on the content of its own sources and imd_pkg
 # (syn/synth/sources.sh), on the flow settings and on the clock. The stamp
