@@ -202,7 +202,7 @@ response with RESP other than OKAY is an error (see Errors).
 Completion stream
 ~~~~~~~~~~~~~~~~~
 
-Each record is two 64-bit beats, beat 0 first, with TLAST on beat 1. TVALID
+Each record is three 64-bit beats, beat 0 first, with TLAST on beat 2. TVALID
 stays high until TREADY. There is no TKEEP.
 
 APB
@@ -1163,21 +1163,24 @@ Completion records
      - 63:52
      - segments of the tenant refused without a record just before this one, saturating at 4,095
    * - 1
-     - 15:0
-     - segment length, the number of TKEEP bits set over all its beats modulo 2^32, and 65,535 when that is 65,535 or more
-   * - 1
-     - 31:16
+     - 31:0
      - reports written to the ring for the segment
    * - 1
-     - 47:32
+     - 63:32
      - reports dropped (truncate mode, ring error, disabled ring or tenant reset)
-   * - 1
-     - 63:48
+   * - 2
+     - 15:0
+     - segment length, the number of TKEEP bits set over all its beats modulo 2^32, and 65,535 when that is 65,535 or more
+   * - 2
+     - 31:16
      - ring head after the segment's reports
 
 Reserved bits are zero. Every report of a segment is counted once, either as
 written (its burst received OKAY and no earlier burst of the tenant failed,
-with the exception for a tenant reset given in Errors) or as dropped. The head of a record with pieces is the tenant's count of
+with the exception for a tenant reset given in Errors) or as dropped. The
+written and dropped counts are exact. One byte reports at most the IDs of two nodes and 256 list
+lines (see Walk), so a segment of ``MaxSegBytes`` (9,216) bytes makes fewer
+than 2^25 reports and neither 32-bit count can wrap. The head of a record with pieces is the tenant's count of
 queued reports, modulo 2^16, after the piece end that completed the segment.
 The head of a record without pieces is the tenant's count of written and
 dropped reports when the record is built. Both count from zero after a tenant
@@ -1652,7 +1655,8 @@ even while the counter runs. The capture is zero after reset.
 
 An event enters the count of every read whose setup phase is at least three
 cycles after the event reaches the counter unit. For the record counters
-that event is the handshake of beat 1 on the completion stream. Events from
+that event is the handshake of beat 2, the last beat of the record, on the
+completion stream. Events from
 different units in the same cycle, for the same tenant or not, are all
 counted. Tenant stops are the exception to the fixed latency. Stops wait in
 a pending set and enter one per cycle, lowest tenant first, so a stop is
@@ -1705,7 +1709,7 @@ cycles.
      - load commands of the tenant that ended with any other result
 
 The record counters (``RegCntNoRecord`` to ``RegCntStatus9``) are updated
-when beat 1 of the record is taken on the completion stream. The sum of the
+when beat 2 of the record is taken on the completion stream. The sum of the
 status counters is therefore the number of records sent, and segments refused
 without a record reach ``RegCntNoRecord`` only with the tenant's next
 record. ``RegCntSegs`` counts them at once.

@@ -94,8 +94,8 @@ automatic macro placer took over 20 minutes on the rule memory.
      - 30 um, 40 um for the crossbar
      - 430 by 240 um
    * - ``imd_cpl_small``
-     - 6 fakeregfile_128x64
-     - 6 by 1
+     - 8 fakeregfile_128x64
+     - 8 by 1
      - 10 um
      - 40% utilization
    * - ``imd_flowctx_small``

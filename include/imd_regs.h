@@ -252,4 +252,14 @@
 #define IMD_CPL_FLAG_MIGRATE     0x20u
 #define IMD_CPL_FLAG_RESET       0x40u
 
+/* COMPLETION RECORD, beats 1 and 2, masks taken after the shift */
+#define IMD_CPL_BEATS            3u
+#define IMD_CPL_WRITTEN_SHIFT    0
+#define IMD_CPL_DROPPED_SHIFT    32
+#define IMD_CPL_COUNT_MASK       0xFFFFFFFFu
+#define IMD_CPL_LEN_SHIFT        0
+#define IMD_CPL_HEAD_SHIFT       16
+#define IMD_CPL_LEN_MASK         0xFFFFu
+#define IMD_CPL_HEAD_MASK        0xFFFFu
+
 #endif

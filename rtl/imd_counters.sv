@@ -36,6 +36,7 @@ module imd_counters
 
   localparam int unsigned NumTenants = Cfg.NumTenants;
   localparam int unsigned AmountW = 16;
+  localparam int unsigned RecAmountW = CountW;  // report counts of a record
   localparam int unsigned NumStatus = 10;
   localparam int unsigned RecFields = 4 + NumStatus;
 
@@ -47,6 +48,7 @@ module imd_counters
   localparam int unsigned RecStatus = 4;
 
   typedef logic [AmountW-1:0] amount_t;
+  typedef logic [RecAmountW-1:0] rec_amount_t;
   typedef logic [RegCntW-1:0] counter_t;
 
   function automatic logic in_range(tenant_t tenant);
@@ -97,53 +99,67 @@ module imd_counters
   end
 
   // COMPLETION RECORDS
-  cpl_beat0_t                               beat0;
-  tenant_t                                  rec_tenant_q;
-  status_e                                  rec_status_q;
-  logic       [    UnrecW-1:0]              rec_unrec_q;
-  logic                                     beat0_seen_q;
-  cpl_beat1_t                               beat1;
-  logic                                     rec_valid_q;
-  logic       [TenantIdxW-1:0]              rec_row_q;
-  logic       [ RecFields-1:0][AmountW-1:0] rec_amount_q;
-  logic       [ RecFields-1:0][AmountW-1:0] rec_amount;
-  logic                                     rec_event;
+  // Beats 0 and 1 are kept until the handshake of the last beat, which is
+  // the record's event.
+  localparam logic [1:0] LastBeat = 2'd2;
+
+  cpl_beat0_t                                  beat0;
+  cpl_beat1_t                                  beat1;
+  cpl_beat2_t                                  beat2;
+  logic       [           1:0]                 beat_q;  // beat of the next handshake
+  tenant_t                                     rec_tenant_q;
+  status_e                                     rec_status_q;
+  logic       [    UnrecW-1:0]                 rec_unrec_q;
+  count_t                                      rec_written_q;
+  count_t                                      rec_dropped_q;
+  logic                                        rec_valid_q;
+  logic       [TenantIdxW-1:0]                 rec_row_q;
+  logic       [ RecFields-1:0][RecAmountW-1:0] rec_amount_q;
+  logic       [ RecFields-1:0][RecAmountW-1:0] rec_amount;
+  logic                                        rec_event;
 
   assign beat0     = cpl_beat0_t'(cpl_data_i);
   assign beat1     = cpl_beat1_t'(cpl_data_i);
-  assign rec_event = cpl_fire_i && cpl_last_i && beat0_seen_q && in_range(rec_tenant_q);
+  assign beat2     = cpl_beat2_t'(cpl_data_i);
+  assign rec_event = cpl_fire_i && cpl_last_i && (beat_q == LastBeat) && in_range(rec_tenant_q);
 
   always_comb begin
     rec_amount              = '0;
-    rec_amount[RecNoRecord] = amount_t'(rec_unrec_q);
-    rec_amount[RecWritten]  = amount_t'(beat1.n_reports);
-    rec_amount[RecDropped]  = amount_t'(beat1.n_drops);
+    rec_amount[RecNoRecord] = rec_amount_t'(rec_unrec_q);
+    rec_amount[RecWritten]  = rec_amount_t'(rec_written_q);
+    rec_amount[RecDropped]  = rec_amount_t'(rec_dropped_q);
     if (rec_status_q == StOk) begin
-      rec_amount[RecBytes] = amount_t'(beat1.len);
+      rec_amount[RecBytes] = rec_amount_t'(beat2.len);
     end
     for (int unsigned s = 0; s < NumStatus; s++) begin
       if (32'(rec_status_q) == s) begin
-        rec_amount[RecStatus+s] = amount_t'(1);
+        rec_amount[RecStatus+s] = rec_amount_t'(1);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_tenant_q <= '0;
-      rec_status_q <= StOk;
-      rec_unrec_q  <= '0;
-      beat0_seen_q <= 1'b0;
-      rec_valid_q  <= 1'b0;
-      rec_row_q    <= '0;
-      rec_amount_q <= '0;
+      beat_q        <= '0;
+      rec_tenant_q  <= '0;
+      rec_status_q  <= StOk;
+      rec_unrec_q   <= '0;
+      rec_written_q <= '0;
+      rec_dropped_q <= '0;
+      rec_valid_q   <= 1'b0;
+      rec_row_q     <= '0;
+      rec_amount_q  <= '0;
     end else begin
       if (cpl_fire_i) begin
-        beat0_seen_q <= !cpl_last_i;
-        if (!cpl_last_i) begin
+        beat_q <= cpl_last_i ? '0 : beat_q + 2'd1;
+        if (beat_q == 2'd0) begin
           rec_tenant_q <= beat0.tenant;
           rec_status_q <= beat0.status;
           rec_unrec_q  <= beat0.unrec;
+        end
+        if (beat_q == 2'd1) begin
+          rec_written_q <= beat1.n_reports;
+          rec_dropped_q <= beat1.n_drops;
         end
       end
       rec_valid_q <= rec_event;
@@ -158,7 +174,7 @@ module imd_counters
   logic unused_record_bits;
 
   assign unused_record_bits = ^{beat0.seq, beat0.flow, beat0.flags, beat0.rsvd0, beat0.rsvd1,
-                                beat1.head};
+                                beat2.head, beat2.rsvd};
 
   // TENANT STOPS
   // Rising stops wait in a pending vector and enter one per cycle, lowest
@@ -251,7 +267,7 @@ module imd_counters
       .NumRows  (NumTenants),
       .NumFields(RecFields),
       .CountW   (RegCntW),
-      .AmountW  (AmountW)
+      .AmountW  (RecAmountW)
   ) u_record_bank (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -355,9 +371,9 @@ module imd_counters
   record_status_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_event |-> (32'(rec_status_q) < NumStatus));
-  record_beats_paired :
+  record_beats_framed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire_i && cpl_last_i |-> beat0_seen_q);
+    cpl_fire_i |-> cpl_last_i == (beat_q == LastBeat));
 `endif
 
 endmodule

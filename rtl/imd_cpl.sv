@@ -69,18 +69,18 @@ module imd_cpl
     flow_t flow;
     seq_t              seq;
     rgen_t             rgen;
-    len_t              len;
+    logic [15:0]       len;          // record length field
     status_e           status;
     logic [7:0]        flags;
     logic [UnrecW-1:0] unrec;
     logic [SlotW-1:0]  slot;
     logic              slot_vld;
-    logic [4:0]        n_pieces;
+    logic              no_pieces;
     logic              need_state;
-    logic [4:0]        ended;       // pieces whose marker has passed
+    logic [4:0]        open_pieces;  // pieces whose marker has not passed
     logic              sdone;
-    logic              piece_err;   // a piece ended with an error status
-    logic              trunc;       // a piece dropped reports for a hold
+    logic              piece_err;    // a piece ended with an error status
+    logic              trunc;        // a piece dropped reports for a hold
     count_t            n_reports;
     count_t            n_drops;
     rptcnt_t           snapshot;
@@ -89,6 +89,7 @@ module imd_cpl
   typedef struct packed {
     cpl_beat0_t       beat0;
     cpl_beat1_t       beat1;
+    cpl_beat2_t       beat2;
     rec_t             rec;
     tenant_t          tenant;
     rgen_t            rgen;
@@ -439,29 +440,30 @@ module imd_cpl
   rec_word_t pended;
 
   always_comb begin
-    fresh            = '0;
-    fresh.tenant     = p1_rc_q.tenant;
-    fresh.flow       = p1_rc_q.flow;
-    fresh.seq        = p1_rc_q.seq;
-    fresh.rgen       = p1_rc_q.rgen;
-    fresh.len        = p1_rc_q.len;
-    fresh.status     = p1_rc_q.status;
-    fresh.flags      = p1_rc_q.flags;
-    fresh.unrec      = p1_rc_q.unrec;
-    fresh.slot       = p1_rc_q.slot;
-    fresh.slot_vld   = p1_rc_q.slot_vld;
-    fresh.n_pieces   = p1_rc_q.n_pieces;
-    fresh.need_state = p1_rc_q.need_state;
+    fresh              = '0;
+    fresh.tenant       = p1_rc_q.tenant;
+    fresh.flow         = p1_rc_q.flow;
+    fresh.seq          = p1_rc_q.seq;
+    fresh.rgen         = p1_rc_q.rgen;
+    fresh.len          = 16'(p1_rc_q.len);
+    fresh.status       = p1_rc_q.status;
+    fresh.flags        = p1_rc_q.flags;
+    fresh.unrec        = p1_rc_q.unrec;
+    fresh.slot         = p1_rc_q.slot;
+    fresh.slot_vld     = p1_rc_q.slot_vld;
+    fresh.no_pieces    = (p1_rc_q.n_pieces == '0);
+    fresh.need_state   = p1_rc_q.need_state;
+    fresh.open_pieces  = p1_rc_q.n_pieces;
 
-    pended           = word;
-    pended.ended     = word.ended + 5'd1;
-    pended.n_reports = word.n_reports + p1_pend_q.n_reports;
-    pended.n_drops   = word.n_drops + p1_pend_q.n_drops;
-    pended.piece_err = word.piece_err || (p1_pend_q.status != StOk);
-    pended.trunc     = word.trunc || p1_pend_q.trunc;
+    pended             = word;
+    pended.open_pieces = word.open_pieces - 5'd1;
+    pended.n_reports   = word.n_reports + p1_pend_q.n_reports;
+    pended.n_drops     = word.n_drops + p1_pend_q.n_drops;
+    pended.piece_err   = word.piece_err || (p1_pend_q.status != StOk);
+    pended.trunc       = word.trunc || p1_pend_q.trunc;
     // The snapshot of the piece end that completes the count is the one
     // the record waits on, whichever piece that is.
-    pend_last        = (pended.ended == word.n_pieces);
+    pend_last          = (pended.open_pieces == '0);
     if (pend_last) begin
       pended.snapshot = p1_pend_q.snapshot;
     end
@@ -511,7 +513,7 @@ module imd_cpl
 
   assign out_push = p1_valid_q && (p1_op_q == OpEmit);
   // A record without pieces takes the tenant's acknowledged count as its head
-  assign out_head = (word.n_pieces == '0) ? acked_i[p1_tenant][15:0] : word.snapshot[15:0];
+  assign out_head = word.no_pieces ? acked_i[p1_tenant][15:0] : word.snapshot[15:0];
 
   always_comb begin
     out_in = '0;
@@ -523,10 +525,10 @@ module imd_cpl
     out_in.beat0.flow = word.flow;
     out_in.beat0.tenant = word.tenant;
     out_in.beat0.seq = word.seq;
-    out_in.beat1.head = out_head;
     out_in.beat1.n_drops = word.n_drops + drop_count;
     out_in.beat1.n_reports = word.n_reports - drop_count;
-    out_in.beat1.len = 16'(word.len);
+    out_in.beat2.head = out_head;
+    out_in.beat2.len = word.len;
     out_in.rec = rec_t'(p1_rec_q);
     out_in.tenant = word.tenant;
     out_in.rgen = word.rgen;
@@ -589,9 +591,9 @@ module imd_cpl
           end
           OpLoad: begin
             loaded_q[p1_tenant]   <= 1'b1;
-            done_q[p1_tenant]     <= (word.ended == word.n_pieces);
+            done_q[p1_tenant]     <= (word.open_pieces == '0);
             sdone_ok_q[p1_tenant] <= word.sdone || !word.need_state;
-            nosnap_q[p1_tenant]   <= (word.n_pieces == '0);
+            nosnap_q[p1_tenant]   <= word.no_pieces;
             snap_q[p1_tenant]     <= word.snapshot;
             ack_ok_q[p1_tenant]   <= 1'b0;
           end
@@ -610,11 +612,14 @@ module imd_cpl
   end
 
   // COMPLETION STREAM
-  logic     out_valid;
-  out_rec_t out_rec;
-  logic     out_ready;
-  logic     beat_sel_q;
-  logic     beat_fire;
+  localparam logic [1:0] LastBeat = 2'd2;
+
+  logic           out_valid;
+  out_rec_t       out_rec;
+  logic           out_ready;
+  logic     [1:0] beat_q;
+  logic           beat_fire;
+  logic           last_fire;
 
   imd_fifo #(
       .data_t(out_rec_t),
@@ -627,33 +632,34 @@ module imd_cpl
       .in_ready_o (out_ready),
       .in_data_i  (out_in),
       .out_valid_o(out_valid),
-      .out_ready_i(beat_fire && beat_sel_q),
+      .out_ready_i(last_fire),
       .out_data_o (out_rec),
       .count_o    (out_count)
   );
 
   assign beat_fire = out_valid && m_cpl_rsp_i.tready;
+  assign last_fire = beat_fire && (beat_q == LastBeat);
 
   // Tenant reset check
   // The generation is compared in the first cycle beat 0 is presented and
-  // the outcome is held until beat 1 is taken, so the record stays stable
-  // while TREADY is low and a reset lands.
+  // the outcome is held until the last beat is taken, so the record stays
+  // stable while TREADY is low and a reset lands.
   logic       shown_q;  // record at the output has been presented
   logic       shown_reset_q;
   logic       reset_flag;
   cpl_beat0_t beat0;
-  cpl_beat1_t beat1;
+  cpl_beat2_t beat2;
 
   assign reset_flag = shown_q ? shown_reset_q
                     : (out_rec.rgen != tenant_rgen_i[tidx_t'(out_rec.tenant)]);
 
   always_comb begin
     beat0 = out_rec.beat0;
-    beat1 = out_rec.beat1;
+    beat2 = out_rec.beat2;
     if (reset_flag) begin
       beat0.flags[FlagReset]   = 1'b1;
       beat0.flags[FlagRingErr] = 1'b0;
-      beat1.head               = '0;
+      beat2.head               = '0;
     end
   end
 
@@ -662,7 +668,7 @@ module imd_cpl
       shown_q       <= 1'b0;
       shown_reset_q <= 1'b0;
     end else begin
-      shown_q       <= out_valid && !(beat_fire && beat_sel_q);
+      shown_q       <= out_valid && !last_fire;
       shown_reset_q <= out_valid && reset_flag;
     end
   end
@@ -670,33 +676,37 @@ module imd_cpl
   always_comb begin
     m_cpl_req_o        = '0;
     m_cpl_req_o.tvalid = out_valid;
-    m_cpl_req_o.tdata  = beat_sel_q ? beat1 : beat0;
-    m_cpl_req_o.tlast  = beat_sel_q;
+    case (beat_q)
+      2'd0:    m_cpl_req_o.tdata = beat0;
+      2'd1:    m_cpl_req_o.tdata = out_rec.beat1;
+      default: m_cpl_req_o.tdata = beat2;
+    endcase
+    m_cpl_req_o.tlast = (beat_q == LastBeat);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_sel_q          <= 1'b0;
-      rec_free_valid_o    <= 1'b0;
-      rec_free_rec_o      <= '0;
-      rec_free_tenant_o   <= '0;
-      rec_free_half_o     <= 1'b0;
-      retire_valid_o      <= 1'b0;
-      retire_tenant_o     <= '0;
-      retire_slot_o       <= 1'b0;
-      retire_hold_o       <= 1'b0;
+      beat_q            <= '0;
+      rec_free_valid_o  <= 1'b0;
+      rec_free_rec_o    <= '0;
+      rec_free_tenant_o <= '0;
+      rec_free_half_o   <= 1'b0;
+      retire_valid_o    <= 1'b0;
+      retire_tenant_o   <= '0;
+      retire_slot_o     <= 1'b0;
+      retire_hold_o     <= 1'b0;
     end else begin
       if (beat_fire) begin
-        beat_sel_q <= !beat_sel_q;
+        beat_q <= (beat_q == LastBeat) ? '0 : beat_q + 2'd1;
       end
-      rec_free_valid_o    <= beat_fire && beat_sel_q;
-      rec_free_rec_o      <= out_rec.rec;
-      rec_free_tenant_o   <= out_rec.tenant;
-      rec_free_half_o     <= out_rec.rgen[RgenW-1];
-      retire_valid_o      <= beat_fire && beat_sel_q && out_rec.slot_vld;
-      retire_tenant_o     <= out_rec.tenant;
-      retire_slot_o       <= out_rec.slot;
-      retire_hold_o       <= out_rec.beat0.flags[FlagMigrate];
+      rec_free_valid_o  <= last_fire;
+      rec_free_rec_o    <= out_rec.rec;
+      rec_free_tenant_o <= out_rec.tenant;
+      rec_free_half_o   <= out_rec.rgen[RgenW-1];
+      retire_valid_o    <= last_fire && out_rec.slot_vld;
+      retire_tenant_o   <= out_rec.tenant;
+      retire_slot_o     <= out_rec.slot;
+      retire_hold_o     <= out_rec.beat0.flags[FlagMigrate];
     end
   end
 
@@ -741,7 +751,7 @@ module imd_cpl
   pend_tenant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p1_op_q == OpPend |-> word.tenant == p1_pend_q.tenant
-                                         && word.ended < word.n_pieces);
+                                         && word.open_pieces != '0);
   drop_live_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     drop_valid_i && drop_ready_o |-> live_q[ridx_t'(drop_i.rec)]);
@@ -755,11 +765,11 @@ module imd_cpl
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready);
   emit_is_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_push |-> list_cnt_q[p1_tenant] != '0 && word.ended == word.n_pieces);
+    out_push |-> list_cnt_q[p1_tenant] != '0 && word.open_pieces == '0);
   tvalid_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid && !m_cpl_rsp_i.tready |=> out_valid && $stable(
-      beat_sel_q
+      beat_q
   ) && $stable(
       out_rec
   ));
@@ -776,6 +786,8 @@ module imd_cpl
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_rc, pend_take, sdone_take}
   ));
+  beat_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_q <= LastBeat);
   tdata_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_cpl_req_o.tvalid && !m_cpl_rsp_i.tready |=> $stable(

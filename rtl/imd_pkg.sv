@@ -75,7 +75,7 @@ package imd_pkg;
   localparam int unsigned LaneW   = 4;
   localparam int unsigned CtxW    = 4;
   localparam int unsigned SlotW   = 1;
-  localparam int unsigned CountW  = 16;   // report and drop counts per segment
+  localparam int unsigned CountW  = 32;   // report and drop counts per segment
   localparam int unsigned UnrecW  = 12;
   localparam int unsigned RptCntW = 32;   // per-tenant running report counts
 
@@ -475,7 +475,7 @@ package imd_pkg;
     rule_t       rule;
   } ring_entry_t;
 
-  // Completion record, beat 0 then beat 1
+  // Completion record, beats 0, 1 and 2
   typedef struct packed {
     logic [UnrecW-1:0] unrec;
     logic [7:0]        flags;
@@ -488,11 +488,15 @@ package imd_pkg;
   } cpl_beat0_t;
 
   typedef struct packed {
-    logic [15:0] head;
-    count_t      n_drops;
-    count_t      n_reports;
-    logic [15:0] len;
+    count_t n_drops;
+    count_t n_reports;
   } cpl_beat1_t;
+
+  typedef struct packed {
+    logic [31:0] rsvd;
+    logic [15:0] head;
+    logic [15:0] len;
+  } cpl_beat2_t;
 
   // DMA
   typedef struct packed {

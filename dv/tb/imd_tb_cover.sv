@@ -48,24 +48,28 @@ module imd_tb_cover
   assign reg_offset = apb_req_i.paddr[6:0];
 
   // COMPLETION RECORDS
-  logic       have_beat0;
+  logic [1:0] beat;
   cpl_beat0_t beat0;
+  cpl_beat1_t beat1;
   logic       rec_vld;
   cpl_beat0_t rec0;
   cpl_beat1_t rec1;
+  cpl_beat2_t rec2;
 
   always @(posedge clk_i) begin
     rec_vld <= 1'b0;
     if (!rst_ni) begin
-      have_beat0 <= 1'b0;
+      beat <= '0;
     end else if (cpl_fire && !cpl_req_i.tlast) begin
-      beat0 <= cpl_beat0_t'(cpl_req_i.tdata);
-      have_beat0 <= 1'b1;
-    end else if (cpl_fire && have_beat0) begin
+      if (beat == 0) beat0 <= cpl_beat0_t'(cpl_req_i.tdata);
+      else beat1 <= cpl_beat1_t'(cpl_req_i.tdata);
+      beat <= beat + 1;
+    end else if (cpl_fire && beat == 2) begin
       rec_vld <= 1'b1;
       rec0 <= beat0;
-      rec1 <= cpl_beat1_t'(cpl_req_i.tdata);
-      have_beat0 <= 1'b0;
+      rec1 <= beat1;
+      rec2 <= cpl_beat2_t'(cpl_req_i.tdata);
+      beat <= '0;
     end
   end
 
@@ -171,7 +175,7 @@ module imd_tb_cover
 
       if (rec_vld) begin
         seg_closed[rec_tenant] <= seg_closed[rec_tenant] + 1 + 32'(rec0.unrec);
-        last_head[rec_tenant] <= rec1.head;
+        last_head[rec_tenant] <= rec2.head;
       end
 
       // register writes
@@ -250,9 +254,9 @@ module imd_tb_cover
 
 `ifndef SYNTHESIS
   // PIECE KINDS
-  cp_piece_scan: cover property (@(posedge clk_i) rec_vld && rec0.status == StOk && rec1.len != 0);
+  cp_piece_scan: cover property (@(posedge clk_i) rec_vld && rec0.status == StOk && rec2.len != 0);
   cp_piece_state: cover property (@(posedge clk_i)
-    rec_vld && rec0.status == StOk && int'(rec1.len) > StateThreshold);
+    rec_vld && rec0.status == StOk && int'(rec2.len) > StateThreshold);
   cp_piece_bridge: cover property (@(posedge clk_i) rec_vld && rec0.status == StOk && rec0.flags[FlagMigrate]);
 
   // RECORD STATUS
@@ -311,9 +315,9 @@ module imd_tb_cover
   cp_trunc_held: cover property (@(posedge clk_i) rec_vld && trunc_mode[rec_tenant] &&
                                                    rec0.flags[FlagTrunc] && rec1.n_drops != 0);
   cp_ring_wrap: cover property (@(posedge clk_i) rec_vld && ring_log2[rec_tenant] != 0 &&
-                                                  int'(rec1.head) >= (1 << ring_log2[rec_tenant]));
+                                                  int'(rec2.head) >= (1 << ring_log2[rec_tenant]));
   cp_head_wrap: cover property (@(posedge clk_i) rec_vld && last_head[rec_tenant] >= 16'hC000 &&
-                                                  rec1.head < 16'h4000);
+                                                  rec2.head < 16'h4000);
   // The first ring burst after the tail write that ended a reset's hold,
   // of a tenant that started segments while its ring was held
   cp_reset_ring_held: cover property (@(posedge clk_i) aw_fire && aw_ring && held_released[aw_tenant]);

@@ -640,10 +640,10 @@ package imd_tb_pkg;
   // COMPLETION SINK
   class imd_cpl_sink;
     virtual imd_tb_if vif;
-    mailbox #(bit [127:0]) records = new();
+    mailbox #(bit [191:0]) records = new();
     int ready_pct = 70;
-    bit [63:0] beat0;
-    bit have_beat0;
+    bit [127:0] beats;  // beats 0 and 1 of the record being taken
+    int beat;           // beat of the next handshake
     cpl_req_t req_d;
     bit ready_d;
     bit seen_edge;     // the first edge applies the asynchronous reset
@@ -664,7 +664,7 @@ package imd_tb_pkg;
         if (!vif.rst_n) begin
           if (check_reset_ports && req.tvalid && seen_edge) tb_error("completion: TVALID high in reset");
           seen_edge = 1;
-          have_beat0 = 0;
+          beat = 0;
           shown = -1;
           req_d = '0;
           ready_d = 0;
@@ -673,18 +673,18 @@ package imd_tb_pkg;
         end
         if (req_d.tvalid && !ready_d && (!req.tvalid || req.tdata != req_d.tdata || req.tlast != req_d.tlast))
           tb_error("completion: beat changed before TREADY");
-        if (req.tvalid && !have_beat0 && shown < 0) shown = cycle;
+        if (req.tvalid && beat == 0 && shown < 0) shown = cycle;
         if (req.tvalid && vif.cpl_rsp.tready) begin
-          if (!have_beat0) begin
-            if (req.tlast) tb_error("completion: TLAST on beat 0");
-            beat0 = req.tdata;
-            have_beat0 = 1;
+          if (beat < 2) begin
+            if (req.tlast) tb_error($sformatf("completion: TLAST on beat %0d", beat));
+            beats[64*beat+:64] = req.tdata;
+            beat++;
           end else begin
-            if (!req.tlast) tb_error("completion: no TLAST on beat 1");
+            if (!req.tlast) tb_error("completion: no TLAST on beat 2");
             presented.push_back(shown);
             shown = -1;
-            records.put({req.tdata, beat0});
-            have_beat0 = 0;
+            records.put({req.tdata, beats});
+            beat = 0;
           end
         end
         req_d = req;
@@ -726,6 +726,7 @@ package imd_tb_pkg;
     imd_record  r;
     cpl_beat0_t b0;
     cpl_beat1_t b1;
+    cpl_beat2_t b2;
     longint     presented;
   } deferred_t;
 
@@ -1091,9 +1092,10 @@ package imd_tb_pkg;
     endfunction
 
     // A completion record from the stream
-    function void record(bit [127:0] raw, longint now, longint presented, output imd_record r);
+    function void record(bit [191:0] raw, longint now, longint presented, output imd_record r);
       cpl_beat0_t b0 = raw[63:0];
       cpl_beat1_t b1 = raw[127:64];
+      cpl_beat2_t b2 = raw[191:128];
       int t = int'(b0.tenant);
       bit [29:0] sk;
       string id;
@@ -1101,7 +1103,7 @@ package imd_tb_pkg;
       records++;
       last_progress = now;
       id = $sformatf("tenant %0d seq %0d flow %0d", t, b0.seq, b0.flow);
-      if (b0.rsvd0 != 0 || b0.rsvd1 != 0) tb_error($sformatf("record %s: reserved bits set", id));
+      if (b0.rsvd0 != 0 || b0.rsvd1 != 0 || b2.rsvd != 0) tb_error($sformatf("record %s: reserved bits set", id));
       if (t >= Tenants || expected[t].size() == 0) begin
         tb_error($sformatf("record %s: not expected (status %0d)", id, b0.status));
         return;
@@ -1146,7 +1148,7 @@ package imd_tb_pkg;
       out_pieces[t] -= r.pieces;
       if (verbose)
         $display("[%0t] record %s status %0d flags 0x%02x len %0d reports %0d drops %0d head %0d", $time, id,
-                 b0.status, b0.flags, b1.len, b1.n_reports, b1.n_drops, b1.head);
+                 b0.status, b0.flags, b2.len, b1.n_reports, b1.n_drops, b2.head);
       if (int'(b0.seq) != r.seq) begin
         tb_error($sformatf("record %s: out of order, expected seq %0d", id, r.seq));
         return;
@@ -1160,11 +1162,12 @@ package imd_tb_pkg;
         d.r = r;
         d.b0 = b0;
         d.b1 = b1;
+        d.b2 = b2;
         d.presented = presented;
         deferred[t].push_back(d);
         return;
       end
-      record_check(r, b0, b1, presented);
+      record_check(r, b0, b1, b2, presented);
     endfunction
 
     // Fields of a record that depend on its reports, and the reset rule. A
@@ -1172,7 +1175,7 @@ package imd_tb_pkg;
     // its beat 0 was first presented after the reset edge. Its written
     // count then holds the reports of ring bursts issued before the edge
     // and counted as written, and the rest are dropped.
-    function void record_check(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, longint presented);
+    function void record_check(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, cpl_beat2_t b2, longint presented);
       int t = r.tenant;
       bit [29:0] sk = rec_key(r);
       bit stale = r.resets != resets[t];
@@ -1186,7 +1189,7 @@ package imd_tb_pkg;
       string id = $sformatf("tenant %0d seq %0d flow %0d", t, b0.seq, b0.flow);
 
       if (stale) late_segment(r, int'(b0.status), b0.flags[FlagResetBit]);
-      field_check(r, b0, b1, id);
+      field_check(r, b0, b2, id);
       if (stale) begin
         reset_at = reset_edges[t][r.resets];
         after_edge = presented > reset_at;
@@ -1215,12 +1218,12 @@ package imd_tb_pkg;
       reports_written[t] += b1.n_reports;
       unrec[t] += b0.unrec;
       if (b0.status < 10) status_count[t][b0.status]++;
-      if (b0.status == StOk) bytes_ok[t] += b1.len;
+      if (b0.status == StOk) bytes_ok[t] += b2.len;
       if (r.exact) model_reports[t] += r.n_reports;
       else inexact[t] = 1;
       model_reads[t] += r.reads;
-      if (stale && after_edge) reset_record(r, b0, b1, sk, id, written + issued, undecided);
-      else normal_record(r, b0, b1, sk, id, written, rg, stale);
+      if (stale && after_edge) reset_record(r, b0, b1, b2, sk, id, written + issued, undecided);
+      else normal_record(r, b0, b1, b2, sk, id, written, rg, stale);
 
       // reports of the segment that the design dropped legitimately
       foreach (seq_keys[sk][i]) begin
@@ -1235,12 +1238,12 @@ package imd_tb_pkg;
       imd_model_retire(t, r.slot, r.slot_vld, r.old_slot, r.old_vld);
     endfunction
 
-    function void field_check(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, string id);
+    function void field_check(imd_record r, cpl_beat0_t b0, cpl_beat2_t b2, string id);
       if (int'(b0.flow) != r.flow) tb_error($sformatf("record %s: flow, expected %0d", id, r.flow));
       if (int'(b0.status) != r.status && int'(b0.status) != r.alt_status)
         tb_error($sformatf("record %s: status %0d, expected %0d%s", id, b0.status, r.status,
                            r.alt_status >= 0 ? $sformatf(" or %0d", r.alt_status) : ""));
-      if (int'(b1.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b1.len, r.len));
+      if (int'(b2.len) != r.len) tb_error($sformatf("record %s: length %0d, expected %0d", id, b2.len, r.len));
       if (int'(b0.unrec) != r.unrec) tb_error($sformatf("record %s: unrec %0d, expected %0d", id, b0.unrec, r.unrec));
       if ((b0.flags & FlagsPredicted) != r.flags)
         tb_error($sformatf("record %s: flags 0x%02x, expected open/close/gap/migrate 0x%02x", id, b0.flags, r.flags));
@@ -1279,7 +1282,7 @@ package imd_tb_pkg;
       seq_keys[sk].delete();
     endfunction
 
-    function void normal_record(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, bit [29:0] sk, string id, int written,
+    function void normal_record(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, cpl_beat2_t b2, bit [29:0] sk, string id, int written,
                                 imd_ring rg, bit stale);
       int model_total = r.n_reports;
       int head_gap, acked_gap;
@@ -1307,18 +1310,18 @@ package imd_tb_pkg;
 
       // head covers the segment's entries and no more than were written
       if (!rg.err && !rg.disabled && !r.skip_head) begin
-        head_gap = int'(signed'(16'(b1.head - 16'(seq_last_pos[sk] + 1))));
-        acked_gap = int'(signed'(16'(16'(rg.head) - b1.head)));
+        head_gap = int'(signed'(16'(b2.head - 16'(seq_last_pos[sk] + 1))));
+        acked_gap = int'(signed'(16'(16'(rg.head) - b2.head)));
         if (written > 0 && head_gap < 0)
-          tb_error($sformatf("record %s: head %0d before its last entry %0d", id, b1.head, seq_last_pos[sk]));
-        if (acked_gap < 0) tb_error($sformatf("record %s: head %0d ahead of the %0d entries written", id, b1.head, rg.head));
+          tb_error($sformatf("record %s: head %0d before its last entry %0d", id, b2.head, seq_last_pos[sk]));
+        if (acked_gap < 0) tb_error($sformatf("record %s: head %0d ahead of the %0d entries written", id, b2.head, rg.head));
       end
     endfunction
 
     // Record with FlagReset: written are the reports of bursts issued before
     // the edge, and those of a burst whose AW handshake came at the edge or
     // after it may be counted either way.
-    function void reset_record(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, bit [29:0] sk, string id, int issued,
+    function void reset_record(imd_record r, cpl_beat0_t b0, cpl_beat1_t b1, cpl_beat2_t b2, bit [29:0] sk, string id, int issued,
                                int undecided);
       int t = r.tenant;
       int dropped;
@@ -1337,7 +1340,7 @@ package imd_tb_pkg;
       if (!r.exact && int'(b1.n_reports) + int'(b1.n_drops) > r.n_reports)
         tb_error($sformatf("record %s: FlagReset with %0d written and %0d dropped, the model allows %0d", id, b1.n_reports,
                            b1.n_drops, r.n_reports));
-      if (b1.head != 0) tb_error($sformatf("record %s: FlagReset with head %0d, not 0", id, b1.head));
+      if (b2.head != 0) tb_error($sformatf("record %s: FlagReset with head %0d, not 0", id, b2.head));
       if (b0.flags[FlagRingErr]) tb_error($sformatf("record %s: FlagReset with FlagRingErr", id));
       if (b0.flags[FlagTrunc] && !old_ring[t].trunc)
         tb_error($sformatf("record %s: FlagTrunc on a stall-mode tenant's record dropped by a reset", id));
@@ -1452,7 +1455,7 @@ package imd_tb_pkg;
       end
       while (deferred[t].size() > 0) begin
         deferred_t d = deferred[t].pop_front();
-        record_check(d.r, d.b0, d.b1, d.presented);
+        record_check(d.r, d.b0, d.b1, d.b2, d.presented);
       end
     endfunction
 
@@ -1574,7 +1577,7 @@ package imd_tb_pkg;
     endtask
 
     task scoreboard();
-      bit [127:0] raw;
+      bit [191:0] raw;
       imd_record r;
       forever begin
         cpl.records.get(raw);
@@ -1607,7 +1610,7 @@ package imd_tb_pkg;
     // Reset in mid-traffic: everything in flight is lost, the model restarts
     task reset_assert();
       imd_segment s;
-      bit [127:0] raw;
+      bit [191:0] raw;
       vif.rst_n <= 1'b0;
       while (seg.queue.try_get(s)) ;
       while (cpl.records.try_get(raw)) ;

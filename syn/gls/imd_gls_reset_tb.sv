@@ -122,7 +122,7 @@ module imd_gls_reset_tb;
   int       b_taken_at = -1;
   int       r_taken_at = -1;
   int       record_beats = 0;
-  logic [63:0] record[2];
+  logic [63:0] record[3];
 
   imd_top u_dut (
     .clk_i      (clk),
@@ -281,14 +281,14 @@ module imd_gls_reset_tb;
     // record follows. The stray B and R beats are taken, and no AXI request
     // follows them.
     waited = 0;
-    while (record_beats < 2 && waited < RecordLimit) begin
+    while (record_beats < 3 && waited < RecordLimit) begin
       cycle();
       waited++;
     end
     if (seg_taken_at < 0) fail("segment offered at release never taken");
     if (b_taken_at < 0) fail("B response offered at release never taken");
     if (r_taken_at < 0) fail("R beat offered at release never taken");
-    if (record_beats != 2) begin
+    if (record_beats != 3) begin
       fail($sformatf("%0d record beats for the segment offered at release", record_beats));
     end else begin
       check_record();
@@ -298,7 +298,7 @@ module imd_gls_reset_tb;
       check_known("after initialization");
     end
     if (seg_tready !== 1'b1) fail("TREADY low after initialization");
-    if (record_beats != 2) fail("more completion beats than the record's two");
+    if (record_beats != 3) fail("more completion beats than the record's three");
     $display("taken at edge %0d (segment beat), %0d (B) and %0d (R) after release",
              seg_taken_at, b_taken_at, r_taken_at);
 
@@ -309,14 +309,15 @@ module imd_gls_reset_tb;
   end
 
   task automatic check_record();
-    logic [63:0] expected[2];
+    logic [63:0] expected[3];
     expected[0] = '0;
     expected[0][37:24] = SegFlow;
     expected[0][43:40] = StTenantOff;
     expected[0][51:44] = FlagOpen;
     expected[1] = '0;
-    expected[1][15:0] = SegBytes;
-    for (int b = 0; b < 2; b++) begin
+    expected[2] = '0;
+    expected[2][15:0] = SegBytes;
+    for (int b = 0; b < 3; b++) begin
       if (record[b] !== expected[b]) begin
         fail($sformatf("record beat %0d is 0x%016h, expected 0x%016h", b, record[b], expected[b]));
       end
@@ -360,9 +361,9 @@ module imd_gls_reset_tb;
 
   always @(negedge clk) begin
     if (released && cpl_req.tvalid === 1'b1 && cpl_tready) begin
-      if (record_beats < 2) begin
+      if (record_beats < 3) begin
         record[record_beats] = cpl_req.tdata;
-        if (cpl_req.tlast !== (record_beats == 1)) fail("TLAST not on beat 1 of the record");
+        if (cpl_req.tlast !== (record_beats == 2)) fail("TLAST not on beat 2 of the record");
       end
       record_beats++;
     end

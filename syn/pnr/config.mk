@@ -78,11 +78,12 @@ export IMD_MACRO_CHANNEL = 30
 export IMD_MACRO_STRIP   = 40
 endif
 
-# The completion unit holds six fakeregfile_128x64 (8.36 by 33.6 um) in one
-# row of three pairs with 10 um channels, in the middle of a core sized by
-# utilization, so that its logic lies around the row on every side.
+# The completion unit holds eight fakeregfile_128x64 (8.36 by 33.6 um), six
+# of the record table and two of the drop counts, in one row of four pairs
+# with 10 um channels, in the middle of a core sized by utilization, so that
+# its logic lies around the row on every side.
 ifeq ($(IMD_TOP),imd_cpl_small)
-export IMD_MACRO_COLUMNS = 6
+export IMD_MACRO_COLUMNS = 8
 export IMD_MACRO_CHANNEL = 10
 endif
 

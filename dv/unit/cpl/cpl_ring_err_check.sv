@@ -21,7 +21,7 @@ module cpl_ring_err_check
   int unsigned held[NumT];
   int unsigned checks = 0;
   int unsigned errors = 0;
-  logic        second_beat;
+  logic        in_record;
   cpl_beat0_t  beat0;
 
   assign beat0 = cpl_beat0_t'(m_cpl_req_o.tdata);
@@ -29,16 +29,16 @@ module cpl_ring_err_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned t = 0; t < NumT; t++) held[t] <= 0;
-      second_beat <= 1'b0;
+      in_record <= 1'b0;
     end else begin
       for (int unsigned t = 0; t < NumT; t++) begin
         held[t] <= ring_err_i[t] ? ((held[t] < HoldCycles) ? held[t] + 1 : held[t]) : 0;
       end
 
       if (m_cpl_req_o.tvalid && m_cpl_rsp_i.tready) begin
-        second_beat <= !m_cpl_req_o.tlast;
+        in_record <= !m_cpl_req_o.tlast;
         // A record of before a tenant reset never carries the flag.
-        if (!second_beat && 32'(beat0.tenant) < NumT && held[beat0.tenant] >= HoldCycles
+        if (!in_record && 32'(beat0.tenant) < NumT && held[beat0.tenant] >= HoldCycles
             && !beat0.flags[FlagReset]) begin
           checks <= checks + 1;
           if (!beat0.flags[FlagRingErr]) begin

@@ -215,6 +215,7 @@ module tb_imd_cpl;
   int unsigned emitted;
   int unsigned drops_taken;
   int unsigned refused_emitted;
+  int unsigned wide_counts;  // records with a count past 16 bits
   int unsigned ring_err_change[NumT];
   int unsigned cycle;
   int unsigned rc_rate;
@@ -228,9 +229,10 @@ module tb_imd_cpl;
   bit reset_exp;  // FlagReset of the presented record by the rule
   int unsigned flag_set;
   int unsigned flag_held;  // generation changed after beat 0 was first presented
-  bit beat1_next;
-  bit free_due;  // beat 1 was taken in the last cycle
+  int unsigned beat_next;  // beat of the next handshake
+  bit free_due;  // the last beat was taken in the last cycle
   cpl_beat0_t beat0_seen;
+  cpl_beat1_t beat1_seen;
   logic [63:0] last_tdata;
   bit last_stalled;
 
@@ -261,6 +263,9 @@ module tb_imd_cpl;
         p.tenant    = s.rc.tenant;
         p.n_reports = count_t'($urandom_range(0, 30));
         p.n_drops   = chance(20) ? count_t'($urandom_range(1, 5)) : '0;
+        // counts past 16 bits
+        if (chance(3)) p.n_reports = count_t'($urandom_range(40000, 140000));
+        if (chance(3)) p.n_drops = count_t'($urandom_range(40000, 140000));
         p.trunc     = (p.n_drops != '0) && chance(50);
         p.status    = chance(5) ? StImageErr : StOk;
         model.enq[t] += rptcnt_t'(p.n_reports);
@@ -309,7 +314,8 @@ module tb_imd_cpl;
       if (!model.ack_stall[t] && model.acked[t] != limit && chance(50)) begin
         rptcnt_t gap;
         gap = limit - model.acked[t];
-        model.acked[t] += (gap < 4) ? gap : rptcnt_t'($urandom_range(1, 4));
+        if (gap > 256) model.acked[t] += rptcnt_t'($urandom_range(1, gap / 8));
+        else model.acked[t] += (gap < 4) ? gap : rptcnt_t'($urandom_range(1, 4));
       end
       acked[t] = model.acked[t];
       if (!ring_err_fixed && $urandom_range(999) == 0) begin
@@ -327,7 +333,7 @@ module tb_imd_cpl;
     cpl_rsp.tready = chance(tready_pct);
   endtask
 
-  task automatic check_record(cpl_beat0_t b0, cpl_beat1_t b1, bit reset_flag);
+  task automatic check_record(cpl_beat0_t b0, cpl_beat1_t b1, cpl_beat2_t b2, bit reset_flag);
     int unsigned        t;
     seg_rec             s;
     logic        [ 7:0] flags;
@@ -357,13 +363,15 @@ module tb_imd_cpl;
     // without pieces the head is the acknowledged count when it is built
     head   = s.snapshot[15:0];
     if (s.rc.n_pieces == 0 && !reset_flag) begin
-      head = b1.head;
-      if (16'(b1.head - s.ready_acked[15:0]) > 16'(model.acked[t][15:0] - s.ready_acked[15:0])) begin
+      head = b2.head;
+      // Every head fits a window of 65,536 counts or more
+      if (model.acked[t] - s.ready_acked < 32'h10000
+          && 16'(b2.head - s.ready_acked[15:0]) > 16'(model.acked[t][15:0] - s.ready_acked[15:0])) begin
         fail($sformatf(
              "tenant %0d rec %0d head %h outside the acknowledged counts %h to %h",
              t,
              s.rc.rec,
-             b1.head,
+             b2.head,
              s.ready_acked[15:0],
              model.acked[t][15:0]
              ));
@@ -401,19 +409,27 @@ module tb_imd_cpl;
            s.rc.unrec
            ));
     end
-    if (b1.head != head || 32'(b1.n_reports) != s.n_reports || 32'(b1.n_drops) != s.n_drops
-        || b1.len != 16'(s.rc.len)) begin
+    if (32'(b1.n_reports) != s.n_reports || 32'(b1.n_drops) != s.n_drops) begin
       fail($sformatf(
-           "tenant %0d rec %0d beat 1 %p, expected head %h reports %0d drops %0d len %0d",
+           "tenant %0d rec %0d beat 1 %p, expected reports %0d drops %0d",
            t,
            s.rc.rec,
            b1,
-           head,
            s.n_reports,
-           s.n_drops,
+           s.n_drops
+           ));
+    end
+    if (b2.head != head || b2.len != 16'(s.rc.len) || b2.rsvd != '0) begin
+      fail($sformatf(
+           "tenant %0d rec %0d beat 2 %p, expected head %h len %0d",
+           t,
+           s.rc.rec,
+           b2,
+           head,
            s.rc.len
            ));
     end
+    if (s.n_reports > 32'hFFFF || s.n_drops > 32'hFFFF) wide_counts++;
     free_exp_q.push_back({s.rc.rgen[RgenW-1], t[14:0], 16'(s.rc.rec)});
     if (s.rc.slot_vld) retire_exp_q.push_back({t[15:0], 15'd0, s.rc.slot});
     model.by_rec[s.rc.rec] = null;
@@ -422,8 +438,8 @@ module tb_imd_cpl;
   endtask
 
   task automatic sample_outputs();
-    bit beat1_taken;
-    beat1_taken = beat1_next;
+    bit last_taken;
+    last_taken = (beat_next == 2);
 
     // record creation
     if (rc_valid && rc_ready) begin
@@ -482,8 +498,8 @@ module tb_imd_cpl;
     // completion stream
     if (cpl_req.tvalid) begin
       if (last_stalled && cpl_req.tdata != last_tdata) fail("TDATA changed while stalled");
-      if (cpl_req.tlast != beat1_next) fail("TLAST on the wrong beat");
-      if (!beat1_next && !beat0_shown) begin
+      if (cpl_req.tlast != (beat_next == 2)) fail("TLAST on the wrong beat");
+      if (beat_next == 0 && !beat0_shown) begin
         cpl_beat0_t  b0;
         int unsigned t;
         b0          = cpl_beat0_t'(cpl_req.tdata);
@@ -495,13 +511,15 @@ module tb_imd_cpl;
         end
       end
       if (cpl_rsp.tready) begin
-        if (!beat1_next) begin
-          beat0_seen = cpl_beat0_t'(cpl_req.tdata);
-        end else begin
-          check_record(beat0_seen, cpl_beat1_t'(cpl_req.tdata), reset_exp);
-          beat0_shown = 1'b0;
-        end
-        beat1_next = !beat1_next;
+        case (beat_next)
+          0: beat0_seen = cpl_beat0_t'(cpl_req.tdata);
+          1: beat1_seen = cpl_beat1_t'(cpl_req.tdata);
+          default: begin
+            check_record(beat0_seen, beat1_seen, cpl_beat2_t'(cpl_req.tdata), reset_exp);
+            beat0_shown = 1'b0;
+          end
+        endcase
+        beat_next = (beat_next + 1) % 3;
       end
     end else if (last_stalled) begin
       fail("TVALID dropped before TREADY");
@@ -520,12 +538,12 @@ module tb_imd_cpl;
       end
     end
 
-    // side pulses, the record free one cycle after its beat 1
+    // side pulses, the record free one cycle after its last beat
     if (rec_free_valid !== free_due) begin
-      fail($sformatf("rec_free_valid %0b, beat 1 taken in the last cycle %0b", rec_free_valid,
+      fail($sformatf("rec_free_valid %0b, last beat taken in the last cycle %0b", rec_free_valid,
                      free_due));
     end
-    free_due = cpl_req.tvalid && cpl_rsp.tready && beat1_taken;
+    free_due = cpl_req.tvalid && cpl_rsp.tready && last_taken;
     if (rec_free_valid) begin
       int unsigned e;
       if (free_exp_q.size() == 0) begin
@@ -589,7 +607,7 @@ module tb_imd_cpl;
     sdone_q.delete();
     retire_exp_q.delete();
     free_exp_q.delete();
-    beat1_next   = 1'b0;
+    beat_next    = 0;
     free_due     = 1'b0;
     beat0_shown  = 1'b0;
     last_stalled = 1'b0;
@@ -641,8 +659,8 @@ module tb_imd_cpl;
   endtask
 
   task automatic wait_presented(string name);
-    for (int unsigned i = 0; i < 200 && !(cpl_req.tvalid && !beat1_next); i++) step();
-    if (!(cpl_req.tvalid && !beat1_next)) fail({name, ": no record presented"});
+    for (int unsigned i = 0; i < 200 && !(cpl_req.tvalid && beat_next == 0); i++) step();
+    if (!(cpl_req.tvalid && beat_next == 0)) fail({name, ": no record presented"});
   endtask
 
   task automatic expect_flags(string name, int unsigned set0, int unsigned set_add,
@@ -767,7 +785,7 @@ module tb_imd_cpl;
     beat0_shown    = 1'b0;
     flag_set       = 0;
     flag_held      = 0;
-    beat1_next     = 1'b0;
+    beat_next      = 0;
     free_due       = 1'b0;
     last_stalled   = 1'b0;
     for (int unsigned t = 0; t < NumT; t++) tenant_rgen[t] = '0;
@@ -816,9 +834,11 @@ module tb_imd_cpl;
              refused_emitted, drops_taken);
     $display("records with FlagReset %0d, presented before a reset and left after it %0d",
              flag_set, flag_held);
+    $display("records with a count past 65,535 %0d", wide_counts);
     if (flag_set < 50) fail($sformatf("too few records with FlagReset: %0d", flag_set));
     if (drops_taken < 100) fail($sformatf("too few dropped queued reports: %0d", drops_taken));
     if (emitted < 1000) fail($sformatf("too few records: %0d", emitted));
+    if (wide_counts < 20) fail($sformatf("too few records with counts past 16 bits: %0d", wide_counts));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

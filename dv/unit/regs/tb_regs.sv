@@ -7,7 +7,7 @@ module tb_regs;
   localparam int unsigned NumCycles = 80000;
   // Back-to-back records of maximum size for one tenant, long enough to carry
   // the record counters into their high words
-  localparam int unsigned CarryCycles = 150000;
+  localparam int unsigned CarryCycles = 210000;
   localparam int unsigned CarryTenant = (NumTenants > 1) ? 1 : 0;
 
   // HEADER ACCESS
@@ -189,6 +189,9 @@ module tb_regs;
     logic [63:0] counters[NumTenants][RegCntNum];
     cnt_event_t pending[$];
     logic [31:0] count_high;
+    // The specification does not say whether a refused low-word read
+    // captures, so after an unaligned one the capture may be any of these.
+    logic [31:0] count_high_alt[$];
     logic [NumTenants-1:0] stop_pending;
     logic [NumTenants-1:0] ring_err_prev;
 
@@ -299,6 +302,7 @@ module tb_regs;
       ring_err_prev = '0;
       stop_pending  = '0;
       count_high    = '0;
+      count_high_alt.delete();
       pending.delete();
       for (int t = 0; t < NumTenants; t++) begin
         for (int k = 0; k < RegCntNum; k++) counters[t][k] = '0;
@@ -384,6 +388,7 @@ module tb_regs;
         end else begin
           v          = counters[tenant][d.offset/8][31:0];
           count_high = counters[tenant][d.offset/8][63:32];
+          count_high_alt.delete();
         end
       end else begin
         s = (d.offset == 16'(RegTSlot1) || d.offset == 16'(RegTSlotRegion1)) ? 1 : 0;
@@ -412,6 +417,13 @@ module tb_regs;
       reg_def_t d;
       int tenant;
       d = lookup(a, tenant);
+      if (d == null && !write && a[1:0] != 0) begin
+        d = lookup({a[15:2], 2'b00}, tenant);
+        if (d != null && d.counter && d.offset % 8 != hdr.addr("IMD_CNT_HI")) begin
+          count_high_alt.push_back(counters[tenant][d.offset/8][63:32]);
+        end
+        return 1;
+      end
       if (d == null) return 1;
       if (write && d.access == AccRO) return 1;
       if (write && tenant >= 0 && d.offset == 16'(RegTRingSize)) begin
@@ -456,6 +468,7 @@ module tb_regs;
     logic [31:0] data;
     logic [3:0] strb;
     logic [31:0] expect_data;
+    logic [31:0] alt_data[$];  // other values a read may return
     bit expect_err;
     bit is_cmd;
     int gap;
@@ -528,8 +541,10 @@ module tb_regs;
   logic cpl_fire_prev;
   logic cpl_last_prev;
   logic [63:0] cpl_data_prev;
+  int cpl_beat_prev;
   cpl_beat0_t cpl_beat0_prev;
-  bit cpl_phase;
+  cpl_beat1_t cpl_beat1_prev;
+  int cpl_beat;  // beat of the next record handshake
   logic [NumTenants-1:0] stop_before;
   bit carry_mode;
   int irq_collisions[4];
@@ -674,16 +689,17 @@ module tb_regs;
     for (int c = 0; c < 4; c++) begin
       if (cnt_valid_prev[c]) model.count(cnt_tenant_prev[c], c, cnt_amount_prev[c], due);
     end
-    if (cpl_fire_prev && !cpl_last_prev) cpl_beat0_prev = cpl_beat0_t'(cpl_data_prev);
+    if (cpl_fire_prev && cpl_beat_prev == 0) cpl_beat0_prev = cpl_beat0_t'(cpl_data_prev);
+    if (cpl_fire_prev && cpl_beat_prev == 1) cpl_beat1_prev = cpl_beat1_t'(cpl_data_prev);
     if (cpl_fire_prev && cpl_last_prev) begin
-      cpl_beat1_t b1;
+      cpl_beat2_t b2;
       int t;
-      b1 = cpl_beat1_t'(cpl_data_prev);
+      b2 = cpl_beat2_t'(cpl_data_prev);
       t  = int'(cpl_beat0_prev.tenant);
       model.count(t, hdr.addr("IMD_CNT_NO_RECORD") / 8, cpl_beat0_prev.unrec, due);
-      if (cpl_beat0_prev.status == StOk) model.count(t, hdr.addr("IMD_CNT_BYTES") / 8, b1.len, due);
-      model.count(t, hdr.addr("IMD_CNT_WRITTEN") / 8, b1.n_reports, due);
-      model.count(t, hdr.addr("IMD_CNT_DROPPED") / 8, b1.n_drops, due);
+      if (cpl_beat0_prev.status == StOk) model.count(t, hdr.addr("IMD_CNT_BYTES") / 8, b2.len, due);
+      model.count(t, hdr.addr("IMD_CNT_WRITTEN") / 8, cpl_beat1_prev.n_reports, due);
+      model.count(t, hdr.addr("IMD_CNT_DROPPED") / 8, cpl_beat1_prev.n_drops, due);
       model.count(t, hdr.addr("IMD_CNT_STATUS0") / 8 + int'(cpl_beat0_prev.status), 1, due);
     end
     if (cmd_done_prev && model.cmd_expect.op == CmdLoad) begin
@@ -765,6 +781,34 @@ module tb_regs;
     if (hdr.mask(name) != value) begin
       fail($sformatf("header %s mask is 0x%0h, imd_pkg gives 0x%0h", name, hdr.mask(name), value));
     end
+  endfunction
+
+  // Each record field of the header, set alone in its beat type
+  function automatic void check_record_field(string name, logic [63:0] beat, string shift,
+                                             string mask);
+    logic [63:0] expect_beat;
+    expect_beat = 64'(hdr.addr(mask)) << hdr.addr(shift);
+    if (beat != expect_beat) begin
+      fail($sformatf("header places %s at 0x%016h, imd_pkg at 0x%016h", name, expect_beat, beat));
+    end
+  endfunction
+
+  function automatic void check_record_fields();
+    cpl_beat1_t b1;
+    cpl_beat2_t b2;
+    b1           = '0;
+    b1.n_reports = '1;
+    check_record_field("written", b1, "IMD_CPL_WRITTEN_SHIFT", "IMD_CPL_COUNT_MASK");
+    b1         = '0;
+    b1.n_drops = '1;
+    check_record_field("dropped", b1, "IMD_CPL_DROPPED_SHIFT", "IMD_CPL_COUNT_MASK");
+    b2     = '0;
+    b2.len = '1;
+    check_record_field("length", b2, "IMD_CPL_LEN_SHIFT", "IMD_CPL_LEN_MASK");
+    b2      = '0;
+    b2.head = '1;
+    check_record_field("head", b2, "IMD_CPL_HEAD_SHIFT", "IMD_CPL_HEAD_MASK");
+    check_const("IMD_CPL_BEATS", 3);
   endfunction
 
   // MAIN LOOP
@@ -871,6 +915,7 @@ module tb_regs;
     check_mask("IMD_IRQ_STOPPED", 1 << IrqStopped);
     check_mask("IMD_IRQ_RING_ERR", 1 << IrqRingErr);
     check_mask("IMD_IRQ_SLOT_FREE", 1 << IrqSlotFree);
+    check_record_fields();
 
     // One reset in each middle quarter, so that the read-back sweep after
     // each one completes before the next.
@@ -891,7 +936,7 @@ module tb_regs;
     cmd_fire_prev      = 0;
     for (int c = 0; c < 4; c++) cnt_valid_prev[c] = 0;
     cpl_fire_prev    = 0;
-    cpl_phase        = 0;
+    cpl_beat         = 0;
     stop_before      = '0;
     carry_mode       = 0;
     stop_focus_until = 0;
@@ -938,7 +983,7 @@ module tb_regs;
         cmd_fire_prev      = 0;
         for (int c = 0; c < 4; c++) cnt_valid_prev[c] = 0;
         cpl_fire_prev = 0;
-        cpl_phase     = 0;
+        cpl_beat      = 0;
         stop_before   = '0;
         first_access_after_reset++;
         sweep_mode = 1;
@@ -1053,10 +1098,10 @@ module tb_regs;
       cnt_amount_prev[2] = read_amount;
       cnt_amount_prev[3] = 1;
 
-      // Completion records, beat 0 then beat 1
+      // Completion records, beats 0 to 2
       cpl_fire = carry_mode || ($urandom_range(0, 2) != 0);
-      cpl_last = cpl_phase;
-      if (!cpl_phase) begin
+      cpl_last = (cpl_beat == 2);
+      if (cpl_beat == 0) begin
         cpl_beat0_t b0;
         b0        = cpl_beat0_t'({$urandom(), $urandom()});
         b0.tenant = tenant_t'($urandom_range(0, (NumTenants < 64) ? NumTenants + 1 : 63));
@@ -1073,7 +1118,8 @@ module tb_regs;
         if (carry_mode) cpl_data = '1;
       end
       if (!cpl_fire) cpl_data = {$urandom(), $urandom()};
-      if (cpl_fire) cpl_phase = !cpl_phase;
+      cpl_beat_prev = cpl_beat;
+      if (cpl_fire) cpl_beat = (cpl_beat + 1) % 3;
       cpl_fire_prev = cpl_fire;
       cpl_last_prev = cpl_last;
       cpl_data_prev = cpl_data;
@@ -1094,7 +1140,8 @@ module tb_regs;
                cur.expect_err || (cur.is_cmd && cur.write && model.busy)
                ));
         end
-        if (!cur.write && !cur.expect_err && apb_rsp.prdata !== cur.expect_data) begin
+        if (!cur.write && !cur.expect_err && apb_rsp.prdata !== cur.expect_data
+            && !(apb_rsp.prdata inside {cur.alt_data})) begin
           fail($sformatf(
                "read 0x%04h gave 0x%08h, expected 0x%08h", cur.addr, apb_rsp.prdata, cur.expect_data
                ));
@@ -1126,6 +1173,10 @@ module tb_regs;
           d               = model.lookup(cur.addr, t);
           cur.expect_err  = model.setup_error(cur.addr, cur.write, cur.data, cur.strb);
           cur.expect_data = (d != null && !cur.write) ? model.read_value(d, t) : '0;
+          cur.alt_data.delete();
+          if (d != null && !cur.write && d.counter && d.offset % 8 == hdr.addr("IMD_CNT_HI")) begin
+            cur.alt_data = model.count_high_alt;
+          end
         end
         apb_req.psel    = 1'b1;
         apb_req.penable = 1'b0;
