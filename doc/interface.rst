@@ -155,13 +155,18 @@ and TLAST set; it carries only its flags. Any other TKEEP makes the segment
 malformed.
 
 TREADY is low while ``rst_ni`` is low and until the initialization sweeps have
-ended (``RegStatus`` bit 0). It can also drop when the segment buffer's write
-port, the piece channel or the flow store is busy. The flow store takes one
-segment every four cycles, so segments of 64 bytes and more run at 16 bytes
-per cycle and shorter ones can see TREADY low. For each segment of 64 bytes
+ended (``RegStatus`` bit 0). The flow store takes one segment every four
+cycles, so a stream of 64-byte segments runs at 16 bytes per cycle with TREADY
+high, and shorter segments run at one every four cycles.
+
+Ingress cuts a segment into pieces after its last beat, in one cycle per
+64-byte block and up to ten more per scan piece after the first. It holds two
+further segments while it cuts one, so the segments that follow a long one can
+see TREADY low while it is cut. TREADY can also drop when the segment
+buffer's write port or the piece channel is busy. For each segment of 64 bytes
 or more of a tenant with a draining image, TREADY can be low for two cycles
-while the flow store asks for the piece record of a bridge piece. TREADY
-never waits on one tenant's allotment of blocks or records.
+while the flow store asks for the piece record of a bridge piece. TREADY never
+waits on one tenant's allotment of blocks or records.
 
 AXI4 master
 ~~~~~~~~~~~

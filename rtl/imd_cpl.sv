@@ -444,7 +444,7 @@ module imd_cpl
     fresh.flow       = p1_rc_q.flow;
     fresh.seq        = p1_rc_q.seq;
     fresh.rgen       = p1_rc_q.rgen;
-    fresh.len        = p1_rc_q.len;
+    fresh.len        = len_t'(p1_rc_q.len);
     fresh.status     = p1_rc_q.status;
     fresh.flags      = p1_rc_q.flags;
     fresh.unrec      = p1_rc_q.unrec;

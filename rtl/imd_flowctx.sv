@@ -553,7 +553,7 @@ module imd_flowctx
       a_rc_q.flow        <= a_hdr_q.flow;
       a_rc_q.seq         <= a_hdr_q.seq;
       a_rc_q.rgen        <= a_hdr_q.rgen;
-      a_rc_q.len         <= a_hdr_q.len;
+      a_rc_q.len         <= (a_hdr_q.len > off_t'({RecLenW{1'b1}})) ? '1 : rec_len_t'(a_hdr_q.len);
       a_rc_q.status      <= a_status;
       a_rc_q.flags       <= a_flags;
       a_rc_q.n_pieces    <= a_hdr_q.n_pieces + 5'(a_migrate);
@@ -595,7 +595,7 @@ module imd_flowctx
   // leaves from a flop.
   logic bridge_cand;
 
-  assign bridge_cand = hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= len_t'(BridgeMin))
+  assign bridge_cand = hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= off_t'(BridgeMin))
                        && draining_q[ten_idx_t'(hdr_i.tenant)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -617,7 +617,7 @@ module imd_flowctx
                          && !slot_retired_i[t][other];
       end
       if (phase_q == PhSideWrite) begin
-        a_bridge_ref_q <= hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= len_t'(BridgeMin));
+        a_bridge_ref_q <= hdr_issue && (hdr_i.n_pieces != '0) && (hdr_i.len >= off_t'(BridgeMin));
         a_cand_q       <= bridge_cand;
       end
     end

@@ -124,7 +124,7 @@ module imd_flowctx_hdr
       ctx_o.state_valid = 1'b1;
       ctx_o.gap         = 1'b1;
       ctx_o.pend_valid  = 1'b0;
-      ctx_o.next_off    = ctx_i.next_off + off_t'(hdr_i.len);
+      ctx_o.next_off    = ctx_i.next_off + hdr_i.len;
     end
 
     // open
@@ -156,7 +156,7 @@ module imd_flowctx_hdr
     // move to the current image
     if (accept_o && !reopen) begin
       move = !ctx_i.pinned || (on_old && !old_live);
-      migrate_o = !move && on_old && has_pieces && (hdr_i.len >= len_t'(BridgeMin)) && bridge_ok_i;
+      migrate_o = !move && on_old && has_pieces && (hdr_i.len >= off_t'(BridgeMin)) && bridge_ok_i;
     end
     if (move) begin
       if (ctx_i.pinned) begin
@@ -183,7 +183,7 @@ module imd_flowctx_hdr
     // chain member
     if (accept_o) begin
       seg_off_o      = ctx_o.next_off;
-      ctx_o.next_off = ctx_o.next_off + off_t'(hdr_i.len);
+      ctx_o.next_off = ctx_o.next_off + hdr_i.len;
       if (has_pieces) begin
         if (ctx_o.state_valid) begin
           start_o          = ctx_o.state;

@@ -389,7 +389,8 @@ module imd_ingress
   seq_t                       seg_seq_q;
   rgen_t                      seg_rgen_q;
   logic      [    UnrecW-1:0] seg_unrec_q;
-  len_t                       seg_len_q;
+  len_t                       seg_len_q;  // saturating, for the piece rules
+  off_t                       seg_bytes_q;  // modulo 2^32, for the header
   beat_idx_t                  seg_beat_q;  // index of the next beat
   logic      [SegBlocksW-1:0] seg_n_blocks_q;
   logic      [     RingW-1:0] seg_first_q;
@@ -416,6 +417,8 @@ module imd_ingress
   status_e                    status_out;
   logic                       rec_vld;
   len_t                       len_next;
+  off_t                       bytes_next;
+  logic      [           4:0] beat_bytes;
   logic                       need_block;
   block_t                     beat_block;
   logic                       stored;
@@ -432,13 +435,10 @@ module imd_ingress
   assign drop = beat_first_q ? !tenant_ok : seg_drop_q;
   assign rec_vld = beat_first_q ? (rec_grant && rec_avail) : seg_rec_vld_q;
   assign rec_take = beat_valid_q && beat_first_q && tenant_ok && rec_grant && rec_avail;
-  assign len_next = beat_first_q ? len_t'($countones(
-      beat_keep_q
-  )) : ((32'(seg_len_q) + 32'($countones(
-      beat_keep_q
-  )) > 32'({LenW{1'b1}})) ? '1 : seg_len_q + len_t'($countones(
-      beat_keep_q
-  )));
+  assign beat_bytes = 5'($countones(beat_keep_q));
+  assign len_next = beat_first_q ? len_t'(beat_bytes) :
+      ((32'(seg_len_q) + 32'(beat_bytes) > 32'({LenW{1'b1}})) ? '1 : seg_len_q + len_t'(beat_bytes));
+  assign bytes_next = (beat_first_q ? '0 : seg_bytes_q) + off_t'(beat_bytes);
   assign seg_end = beat_valid_q && beat_last_q && !drop;
 
   // Refusals in order of precedence, the first one found stays
@@ -501,6 +501,7 @@ module imd_ingress
       seg_rgen_q     <= '0;
       seg_unrec_q    <= '0;
       seg_len_q      <= '0;
+      seg_bytes_q    <= '0;
       seg_beat_q     <= '0;
       seg_n_blocks_q <= '0;
       seg_first_q    <= '0;
@@ -516,6 +517,7 @@ module imd_ingress
         seg_drop_q     <= drop;
         seg_status_q   <= status_out;
         seg_len_q      <= len_next;
+        seg_bytes_q    <= bytes_next;
         seg_beat_q     <= (beat_idx == '1) ? beat_idx : beat_idx + 1'b1;
         seg_n_blocks_q <= n_blocks_next;
         if (blk_take) begin
@@ -660,7 +662,7 @@ module imd_ingress
     segq_in.hdr.flow     = beat_user_q.flow;
     segq_in.hdr.open     = beat_user_q.open;
     segq_in.hdr.close    = beat_user_q.close;
-    segq_in.hdr.len      = len_next;
+    segq_in.hdr.len      = bytes_next;
     segq_in.hdr.status   = status_final;
     segq_in.hdr.rec_vld  = rec_vld;
     segq_in.hdr.rec      = beat_first_q ? (rec_vld ? rec_t'(rec_id) : '0) : seg_rec_q;

@@ -143,18 +143,19 @@ module imd_ingress_cut
   // SEQUENCER
   // Every block of the head segment gets its count before the pieces leave, so
   // no lane can release a block whose count is not yet set. The header of a
-  // segment with pieces can leave together with the last count. A segment
-  // without pieces sends its header a cycle later to keep its pop off the
-  // count grant.
+  // segment with pieces is queued together with the last count. A segment
+  // with blocks and without pieces queues its header a cycle later to keep
+  // its pop off the count grant.
   // The count walk also captures the block windows of scan piece 0 and of the
   // state piece. Windows of scan pieces k >= 1 are read from the ring before
   // each of them.
   // Block 0 of the next segment is read ahead once the head segment needs no
-  // more ring reads, so a one-block segment takes three cycles and 64-byte
-  // segments keep up with the stream across a count update lost to a lane
-  // release. The read-ahead entry follows the head
-  // segment's blocks in the ring and is read only once it has been written. A
-  // segment without blocks leaves the entry held for the one after it.
+  // more ring reads, or as soon as it is written while no segment is ready,
+  // so a one-block segment takes three cycles and 64-byte segments keep up
+  // with the stream across a count update lost to a lane release. The
+  // read-ahead entry follows the head segment's blocks in the ring and is
+  // read only once it has been written. A segment without blocks leaves the
+  // entry held for the one after it.
   typedef enum logic [2:0] {
     OutRefs  = 3'd0,
     OutHdr   = 3'd1,
@@ -183,6 +184,7 @@ module imd_ingress_cut
   logic                            last_loads_done;
   logic                            ahead_re;
   logic                            ahead_held;
+  logic                            idle_re;
   seg_block_t                      walk_end;
   logic                            consume;
   logic                            walk_done;
@@ -192,11 +194,15 @@ module imd_ingress_cut
   seg_block_t                      state_first;
   seg_block_t                      next_first;
   seg_block_t                      next_end;
+  logic                            hdr_valid;
+  seg_hdr_t                        hdr_data;
   logic                            hdr_done;
+  logic                            piece_valid;
+  piece_t                          piece_data;
   logic                            piece_done;
 
   assign head_ok        = (seg_hdr_i.status == StOk);
-  assign head_len       = seg_hdr_i.len;
+  assign head_len       = len_t'(seg_hdr_i.len);  // an accepted segment fits
   assign scan_count     = 5'(({1'b0, head_len} + (LenW + 1)'(PieceBytes - 1)) >> 9);
   assign has_state      = head_len > len_t'(StateThreshold);
   assign state_first    = seg_block_t'((head_len - len_t'(BlockBytes)) >> 6);
@@ -219,40 +225,118 @@ module imd_ingress_cut
                             (out_state_q == OutScan));
   assign ahead_held      = (data_valid_q && !consume) || ahead_re;
 
-  assign ring_re       = walk_re || ahead_re;
-  assign ring_raddr    = seg_first_i + RingW'(walking ? rd_idx_q : seg_n_blocks_i);
+  // Read of the first buffered block while no segment is ready to be cut
+  assign idle_re         = !seg_valid_i && (out_state_q == OutRefs) && !data_valid_q &&
+                           (ring_used_o != '0);
+
+  assign ring_re       = walk_re || ahead_re || idle_re;
+  assign ring_raddr    = idle_re ? ring_base_q[RingW-1:0] :
+                         seg_first_i + RingW'(walking ? rd_idx_q : seg_n_blocks_i);
 
   assign ref_valid_o   = data_valid_q && (out_state_q == OutRefs) && seg_valid_i && seg_has_blocks;
   assign ref_block_o   = ring_rdata;
   assign ref_count_o   = head_ok ? block_refs(head_len, len_t'(data_idx_q)) : 2'd0;
 
   // Header and pieces
-  assign hdr_valid_o   = seg_valid_i && ((out_state_q == OutHdr) ||
-                                         ((out_state_q == OutRefs) && walk_done &&
-                                          (seg_hdr_i.n_pieces != '0)));
-  assign piece_valid_o = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan));
-  assign hdr_done      = hdr_valid_o && hdr_ready_i;
-  assign piece_done    = piece_valid_o && piece_ready_i;
+  assign hdr_valid   = seg_valid_i && ((out_state_q == OutHdr) ||
+                                       ((out_state_q == OutRefs) && walk_done &&
+                                        ((seg_hdr_i.n_pieces != '0) || !seg_has_blocks)));
+  assign piece_valid = seg_valid_i && ((out_state_q == OutState) || (out_state_q == OutScan));
 
   // Block 0 of a one-block segment is still in the read data when the header
-  // leaves with its count.
+  // is queued with its count.
   always_comb begin
-    hdr_o        = seg_hdr_i;
-    hdr_o.block0 = ((out_state_q == OutRefs) && (data_idx_q == '0)) ? ring_rdata : first_window_q[0];
+    hdr_data        = seg_hdr_i;
+    hdr_data.block0 = ((out_state_q == OutRefs) && (data_idx_q == '0)) ? ring_rdata : first_window_q[0];
   end
 
   always_comb begin
     if (out_state_q == OutState) begin
-      piece_o = state_piece(head_len, state_window_q);
+      piece_data = state_piece(head_len, state_window_q);
     end else begin
-      piece_o = scan_piece(head_len, scan_idx_q, (scan_idx_q == '0) ? first_window_q : window_q);
+      piece_data = scan_piece(head_len, scan_idx_q, (scan_idx_q == '0) ? first_window_q : window_q);
     end
-    piece_o.tenant = seg_hdr_i.tenant;
-    piece_o.flow   = seg_hdr_i.flow;
-    piece_o.rec    = seg_hdr_i.rec;
-    piece_o.seq    = seg_hdr_i.seq;
-    piece_o.rgen   = seg_hdr_i.rgen;
+    piece_data.tenant = seg_hdr_i.tenant;
+    piece_data.flow   = seg_hdr_i.flow;
+    piece_data.rec    = seg_hdr_i.rec;
+    piece_data.seq    = seg_hdr_i.seq;
+    piece_data.rgen   = seg_hdr_i.rgen;
   end
+
+  // OUTPUT QUEUES
+  // The flow store takes a segment's pieces only after it has stamped the
+  // header, which comes a frame after it took the header. The queues let the
+  // cutter pop the segment and offer the next header meanwhile. A piece is
+  // offered only once its header has been taken, from a count of segments
+  // whose header has left and whose last piece has not.
+  localparam int unsigned OutDepth = 2;
+
+  typedef struct packed {
+    piece_t piece;
+    logic   last;  // last piece of its segment
+  } piece_entry_t;
+
+  logic                          hdr_in_ready;
+  logic                          piece_in_ready;
+  logic [$clog2(OutDepth+1)-1:0] unused_hdr_count;
+  logic [$clog2(OutDepth+1)-1:0] unused_piece_count;
+  piece_entry_t                  piece_in;
+  piece_entry_t                  piece_head;
+  logic                          piece_head_valid;
+  logic [                   1:0] hdr_ahead_q;  // segments with header out, pieces to come
+  logic                          hdr_out_done;
+  logic                          last_out_done;
+
+  imd_fifo #(
+      .data_t(seg_hdr_t),
+      .Depth (OutDepth)
+  ) u_hdr_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (hdr_valid),
+      .in_ready_o (hdr_in_ready),
+      .in_data_i  (hdr_data),
+      .out_valid_o(hdr_valid_o),
+      .out_ready_i(hdr_ready_i),
+      .out_data_o (hdr_o),
+      .count_o    (unused_hdr_count)
+  );
+
+  assign piece_in.piece = piece_data;
+  assign piece_in.last  = (out_state_q == OutScan) && (scan_idx_q + 1'b1 == scan_count);
+
+  imd_fifo #(
+      .data_t(piece_entry_t),
+      .Depth (OutDepth)
+  ) u_piece_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (piece_valid),
+      .in_ready_o (piece_in_ready),
+      .in_data_i  (piece_in),
+      .out_valid_o(piece_head_valid),
+      .out_ready_i(piece_ready_i && (hdr_ahead_q != '0)),
+      .out_data_o (piece_head),
+      .count_o    (unused_piece_count)
+  );
+
+  assign piece_valid_o = piece_head_valid && (hdr_ahead_q != '0);
+  assign piece_o       = piece_head.piece;
+  assign hdr_out_done  = hdr_valid_o && hdr_ready_i && (hdr_o.n_pieces != '0);
+  assign last_out_done = piece_valid_o && piece_ready_i && piece_head.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_ahead_q <= '0;
+    end else begin
+      hdr_ahead_q <= hdr_ahead_q + 2'(hdr_out_done) - 2'(last_out_done);
+    end
+  end
+
+  assign hdr_done   = hdr_valid && hdr_in_ready;
+  assign piece_done = piece_valid && piece_in_ready;
 
   assign next_first = seg_block_t'({scan_idx_q + 1'b1, 3'b000}) - 1'b1;
   assign next_end   = (seg_block_t'({scan_idx_q + 1'b1, 3'b000}) + 8 < seg_n_blocks_i) ?
@@ -321,6 +405,11 @@ module imd_ingress_cut
       if (ahead_re) begin
         data_valid_q <= 1'b1;
       end
+      if (idle_re) begin
+        data_valid_q <= 1'b1;
+        rd_idx_q     <= seg_block_t'(1);
+        data_idx_q   <= '0;
+      end
 
       if (seg_pop_o) begin
         out_state_q  <= OutRefs;
@@ -365,6 +454,12 @@ module imd_ingress_cut
     piece_valid_o && !piece_ready_i |=> piece_valid_o && $stable(
       piece_o
   ));
+  hdr_ahead_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(hdr_out_done && !last_out_done && (hdr_ahead_q == '1)));
+  accepted_len_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid_i && head_ok |-> (seg_hdr_i.len <= off_t'({LenW{1'b1}})));
   // ring entry behind the held read data, for the checks below
   logic [RingW-1:0] held_addr_q;
   always_ff @(posedge clk_i) begin
@@ -378,6 +473,8 @@ module imd_ingress_cut
   head_at_ring_base :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_valid_i |-> (seg_first_i == ring_base_q[RingW-1:0]));
+  idle_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_re |-> (rd_idx_q == '0));
   ahead_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_re |-> !walking);
   ref_stable :

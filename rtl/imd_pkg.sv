@@ -72,6 +72,7 @@ package imd_pkg;
   localparam int unsigned DepthW  = 7;
   localparam int unsigned PosW    = 6;
   localparam int unsigned LenW    = 14;
+  localparam int unsigned RecLenW = 16;   // record length, saturating
   localparam int unsigned LaneW   = 4;
   localparam int unsigned CtxW    = 4;
   localparam int unsigned SlotW   = 1;
@@ -103,6 +104,7 @@ package imd_pkg;
   typedef logic [RuleW-1:0]   rule_t;
   typedef logic [OffW-1:0]    off_t;
   typedef logic [LenW-1:0]    len_t;
+  typedef logic [RecLenW-1:0] rec_len_t;
   typedef logic [CtxW-1:0]    ctx_t;
   typedef logic [CountW-1:0]  count_t;
   typedef logic [RptCntW-1:0] rptcnt_t;
@@ -293,7 +295,7 @@ package imd_pkg;
     flow_t             flow;
     logic              open;
     logic              close;
-    len_t              len;
+    off_t              len;        // TKEEP bits set over all beats, modulo 2^32
     status_e           status;     // StOk or the ingress refusal
     logic              rec_vld;
     rec_t              rec;
@@ -358,7 +360,7 @@ package imd_pkg;
     flow_t             flow;
     seq_t              seq;
     rgen_t             rgen;         // reset generation at admission
-    len_t              len;
+    rec_len_t          len;          // saturates at 65,535
     status_e           status;
     logic [7:0]        flags;
     logic [4:0]        n_pieces;

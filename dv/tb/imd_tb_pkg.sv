@@ -982,6 +982,8 @@ package imd_tb_pkg;
     function bit old_content(int t, bit [127:0] e, int gen);
       bit [29:0] sk = seq_key(t, int'(e[111:96]), gen - 1);
       if (!rec_info.exists(sk) || rec_info[sk].flow != int'(e[45:32])) return 0;
+      // A segment whose record has left has no report left to write.
+      if (rec_info[sk].seen_written >= 0) return 0;
       return exp_report.exists(key(t, int'(e[45:32]), rec_info[sk].opens, int'(e[19:0]), int'(e[95:64])));
     endfunction
 

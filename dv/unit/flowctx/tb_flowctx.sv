@@ -238,7 +238,7 @@ package tb_flowctx_pkg;
       s.hdr.flow = flow_t'(flow);
       s.hdr.open = open;
       s.hdr.close = close;
-      s.hdr.len = len_t'(len);
+      s.hdr.len = off_t'(len);
       s.hdr.status = status;
       s.hdr.rec_vld = (rec >= 0);
       s.hdr.rec = rec_t'((rec >= 0) ? rec : 0);
@@ -399,7 +399,7 @@ package tb_flowctx_pkg;
         e.tenant = s.hdr.tenant;
         e.flow = s.hdr.flow;
         e.seq = s.hdr.seq;
-        e.len = s.hdr.len;
+        e.len = (s.hdr.len > 65535) ? rec_len_t'(65535) : rec_len_t'(s.hdr.len);
         e.status = st;
         e.n_pieces = s.hdr.n_pieces + 5'(e.flags[FlagMigrate]);
         e.need_state = accept && s.pieces.size() > 0;
@@ -1019,6 +1019,8 @@ module tb_flowctx
       if ($urandom_range(99) < 10) begin
         st  = status_e'($urandom_range(1, 4));
         len = $urandom_range(0, 600);
+        // long refused members move the offset by their whole length
+        if ($urandom_range(4) == 0) len = $urandom;
       end
       if ($urandom_range(999) < reset_pct_x10) tenant_reset($urandom_range(TestTenants - 1));
       if ($urandom_range(999) < 20) begin
@@ -1151,6 +1153,13 @@ module tb_flowctx
     send(0, 0, 1, 0, 1500);
     send(0, 0, 0, 0, 300, StNoBuffer);
     send(0, 0, 0, 0, 200);
+    wait_idle(20000);
+    // refused members past 16 bits, and one that wraps the offset
+    send(0, 0, 0, 0, 18955, StTooLong);
+    send(0, 0, 0, 0, 65600, StTooLong);
+    send(0, 0, 0, 0, 200);
+    send(0, 0, 0, 0, 32'hFFFF_FF00, StTooLong);
+    send(0, 0, 0, 0, 300);
     wait_idle(20000);
     // store refusal mid-chain: tenant 1 has no right to flow 0
     send(0, 0, 0, 0, 1500);

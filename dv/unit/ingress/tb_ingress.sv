@@ -812,7 +812,7 @@ package tb_ingress_pkg;
       e.open = o.seg.open;
       e.close = o.seg.close;
       foreach (o.keep[b]) len += $countones(o.keep[b]);
-      e.len = len_t'((len > 16383) ? 16383 : len);
+      e.len = off_t'(len);
       if (numbers.size() == 0) begin
         fail("header of a segment that was never numbered");
         return;
@@ -927,7 +927,6 @@ package tb_ingress_pkg;
         void'(ref_blocks.pop_front());
         void'(ref_counts.pop_front());
       end
-      if (ref_blocks.size() != 0) fail("count for a block of no segment");
 
       // the pieces that must follow
       foreach (pieces[p]) begin
@@ -1047,7 +1046,7 @@ package tb_ingress_pkg;
 
     function bit busy();
       bit b = cur_on || to_send.size() != 0 || observed.size() != 0
-              || pending_jobs.size() != 0 || jobs.size() != 0
+              || pending_jobs.size() != 0 || jobs.size() != 0 || ref_blocks.size() != 0
               || rec_rets.size() != 0 || piece_rets.size() != 0
               || bridge_todo.size() != 0 || ask_step != 0 || rel_on;
       for (int l = 0; l < NumLanes; l++) b |= lane_busy[l];
@@ -1065,11 +1064,12 @@ package tb_ingress_pkg;
       run(50);
       if (busy())
         fail($sformatf(
-             "traffic did not drain: cur %0d send %0d pend %0d jobs %0d rec %0d piece %0d",
+             "traffic did not drain: cur %0d send %0d pend %0d jobs %0d counts %0d rec %0d piece %0d",
              cur_on,
              to_send.size(),
              pending_jobs.size(),
              jobs.size(),
+             ref_blocks.size(),
              rec_rets.size(),
              piece_rets.size()
              ));
@@ -1530,9 +1530,11 @@ module tb_ingress;
       env.to_send.push_back(env.make_seg(0, 40, 2));  // last beat not packed
       env.to_send.push_back(env.make_seg(0, SegLimit));
       env.to_send.push_back(env.make_seg(0, SegLimit + 1));
+      env.to_send.push_back(env.make_seg(0, 18955));  // past the 14-bit piece length
+      env.to_send.push_back(env.make_seg(0, 65600));  // past the record's 16 bits
       if (NumTenants < 64) env.to_send.push_back(env.make_seg(NumTenants + 3, 200));
       env.to_send.push_back(env.make_seg(0, 16));
-      env.run_until_idle(5000);
+      env.run_until_idle(20000);
       vif.tenant_cfg[2].enable = 0;
       vif.tenant_stop[3] = 1;
       env.to_send.push_back(env.make_seg(2, 100));
