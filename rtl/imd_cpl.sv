@@ -69,7 +69,7 @@ module imd_cpl
     flow_t flow;
     seq_t              seq;
     rgen_t             rgen;
-    logic [15:0]       len;          // record length field
+    rec_len_t          len;          // record length field
     status_e           status;
     logic [7:0]        flags;
     logic [UnrecW-1:0] unrec;
@@ -445,7 +445,7 @@ module imd_cpl
     fresh.flow         = p1_rc_q.flow;
     fresh.seq          = p1_rc_q.seq;
     fresh.rgen         = p1_rc_q.rgen;
-    fresh.len          = 16'(p1_rc_q.len);
+    fresh.len          = p1_rc_q.len;
     fresh.status       = p1_rc_q.status;
     fresh.flags        = p1_rc_q.flags;
     fresh.unrec        = p1_rc_q.unrec;
