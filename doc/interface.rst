@@ -1654,7 +1654,7 @@ counter within one read interval. Software that reads a counter at any
 interval sees every event as the difference of two reads.
 
 A read of a low word returns bits 31:0 and captures bits 63:32 of the same
-value. A read of the high word of any counter returns the last capture, so a
+value. A read refused with PSLVERR captures nothing. A read of the high word of any counter returns the last capture, so a
 low-word read followed by a high-word read gives one consistent 64-bit value
 even while the counter runs. The capture is zero after reset.
 

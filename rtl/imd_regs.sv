@@ -569,7 +569,7 @@ module imd_regs
   // COUNTERS
   logic load_done;
 
-  assign count_rd_en = setup && sel_count && !count_high && !apb.pwrite;
+  assign count_rd_en = setup && sel_count && !count_high && !apb.pwrite && (apb.paddr[1:0] == 2'b00);
   assign load_done   = cmd_done_i && (cmd_q.op == CmdLoad);
 
   imd_counters #(

@@ -189,9 +189,6 @@ module tb_regs;
     logic [63:0] counters[NumTenants][RegCntNum];
     cnt_event_t pending[$];
     logic [31:0] count_high;
-    // The specification does not say whether a refused low-word read
-    // captures, so after an unaligned one the capture may be any of these.
-    logic [31:0] count_high_alt[$];
     logic [NumTenants-1:0] stop_pending;
     logic [NumTenants-1:0] ring_err_prev;
 
@@ -302,7 +299,6 @@ module tb_regs;
       ring_err_prev = '0;
       stop_pending  = '0;
       count_high    = '0;
-      count_high_alt.delete();
       pending.delete();
       for (int t = 0; t < NumTenants; t++) begin
         for (int k = 0; k < RegCntNum; k++) counters[t][k] = '0;
@@ -388,7 +384,6 @@ module tb_regs;
         end else begin
           v          = counters[tenant][d.offset/8][31:0];
           count_high = counters[tenant][d.offset/8][63:32];
-          count_high_alt.delete();
         end
       end else begin
         s = (d.offset == 16'(RegTSlot1) || d.offset == 16'(RegTSlotRegion1)) ? 1 : 0;
@@ -417,13 +412,6 @@ module tb_regs;
       reg_def_t d;
       int tenant;
       d = lookup(a, tenant);
-      if (d == null && !write && a[1:0] != 0) begin
-        d = lookup({a[15:2], 2'b00}, tenant);
-        if (d != null && d.counter && d.offset % 8 != hdr.addr("IMD_CNT_HI")) begin
-          count_high_alt.push_back(counters[tenant][d.offset/8][63:32]);
-        end
-        return 1;
-      end
       if (d == null) return 1;
       if (write && d.access == AccRO) return 1;
       if (write && tenant >= 0 && d.offset == 16'(RegTRingSize)) begin
@@ -468,7 +456,6 @@ module tb_regs;
     logic [31:0] data;
     logic [3:0] strb;
     logic [31:0] expect_data;
-    logic [31:0] alt_data[$];  // other values a read may return
     bit expect_err;
     bit is_cmd;
     int gap;
@@ -1140,8 +1127,7 @@ module tb_regs;
                cur.expect_err || (cur.is_cmd && cur.write && model.busy)
                ));
         end
-        if (!cur.write && !cur.expect_err && apb_rsp.prdata !== cur.expect_data
-            && !(apb_rsp.prdata inside {cur.alt_data})) begin
+        if (!cur.write && !cur.expect_err && apb_rsp.prdata !== cur.expect_data) begin
           fail($sformatf(
                "read 0x%04h gave 0x%08h, expected 0x%08h", cur.addr, apb_rsp.prdata, cur.expect_data
                ));
@@ -1173,10 +1159,6 @@ module tb_regs;
           d               = model.lookup(cur.addr, t);
           cur.expect_err  = model.setup_error(cur.addr, cur.write, cur.data, cur.strb);
           cur.expect_data = (d != null && !cur.write) ? model.read_value(d, t) : '0;
-          cur.alt_data.delete();
-          if (d != null && !cur.write && d.counter && d.offset % 8 == hdr.addr("IMD_CNT_HI")) begin
-            cur.alt_data = model.count_high_alt;
-          end
         end
         apb_req.psel    = 1'b1;
         apb_req.penable = 1'b0;
