@@ -1766,6 +1766,7 @@ package imd_tb_tests_pkg;
 `include "dv/top/imd_tb_tests_bad_deep.sv"
 `include "dv/top/imd_tb_tests_odd_fields.sv"
 `include "dv/top/imd_tb_tests_stream.sv"
+`include "dv/top/imd_tb_tests_stream_mixed.sv"
 `include "dv/top/imd_tb_tests_long_member.sv"
 `include "dv/top/imd_tb_tests_count_exact.sv"
 `include "dv/top/imd_tb_tests_iso_long.sv"
@@ -1840,6 +1841,7 @@ package imd_tb_tests_pkg;
       "bad_deep_bitmap": begin test_bad_deep_bitmap t = new(env); test = t; end
       "image_odd_fields": begin test_image_odd_fields t = new(env); test = t; end
       "stream_rate": begin test_stream_rate t = new(env); test = t; end
+      "stream_mixed": begin test_stream_mixed t = new(env); test = t; end
       "long_member": begin test_long_member t = new(env); test = t; end
       "count_exact": begin test_count_exact t = new(env); test = t; end
       "isolation_long": begin test_isolation_long t = new(env); test = t; end

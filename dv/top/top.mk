@@ -173,6 +173,11 @@ $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD
   dv/top/imd_tb_tests_stream.sv dv/top/imd_tb_tests_long_member.sv dv/top/imd_tb_tests_count_exact.sv
 $(eval $(call toptest,top_stream_rate,top_build_small,71,+TEST=stream_rate))
 $(eval $(call toptest,top_stream_rate_full,top_build_full,71,+TEST=stream_rate))
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_stream_mixed.sv
+# Whole-beat segments of 64 to 1,536 bytes at full rate
+$(eval $(call toptest,top_stream_mixed,top_build_small,75,+TEST=stream_mixed))
+$(eval $(call toptest,top_stream_mixed_full,top_build_full,75,+TEST=stream_mixed))
 $(eval $(call toptest,top_long_member,top_build_small,72,+TEST=long_member))
 $(eval $(call toptest,top_count_exact,top_build_small,73,+TEST=count_exact))
 $(eval $(call toptest,top_count_exact_trunc,top_build_small,74,+TEST=count_exact +TRUNC))
@@ -199,6 +204,7 @@ LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_ma
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
 LONG_TESTS += top_isolation_long_pieces_unequal top_throughput_random
+LONG_TESTS += top_stream_mixed_full
 # Three swaps with random traffic, a run of several minutes. Swaps with
 # flows stopped inside patterns, drains, migrating segments and epochs that
 # wrap run in make test (top_swap, top_swap_image, top_drain, top_two_live,

@@ -1,0 +1,100 @@
+  // STREAM RATE, MIXED LENGTHS
+  // Tenants 0 and 1 alternate on flows 3 to 6 with TVALID high in every
+  // cycle, in whole-beat segments of 64 to 1,536 bytes until the next one
+  // would pass a tenant's floors. The first is 1,536 bytes and the next
+  // three are 64, then half are 64 and half are drawn from 80 to 1,536.
+  class test_stream_mixed extends test_stream_rate;
+    int lengths[$];
+
+    function new(imd_env env);
+      super.new(env);
+    endfunction
+
+    // Lengths that fit the floors, counted as the send budget counts them
+    function void draw();
+      int blocks[2] = '{0, 0};
+      int pieces[2] = '{0, 0};
+      lengths.delete();
+      forever begin
+        int t = lengths.size() % 2;
+        int n = lengths.size() == 0 ? 1536 : lengths.size() < 4 || chance(50) ? 64 : 16 * rand_range(5, 96);
+        int b = n / 64 + (n % 64 != 0);
+        int p = (n + PieceBytes - 1) / PieceBytes + (n > StateThreshold) + 1;
+        if (blocks[t] + b > env.blk_budget[t] || pieces[t] + p > env.piece_budget[t] ||
+            lengths.size() / 2 + 1 > env.rec_budget[t])
+          break;
+        blocks[t] += b;
+        pieces[t] += p;
+        lengths.push_back(n);
+      end
+    endfunction
+
+    // Segment j is cut from the cycle after its last beat, or from the end of
+    // the cut before it if that is later, for b + 9(p - 1) cycles (b blocks,
+    // p scan pieces), and with the segment whose beats arrive counted as one
+    // of the two held behind the cut, segment j + 2 starts no earlier than
+    // the cut of segment j. For 1,536 bytes and then 64-byte segments that is
+    // 24 + 9 x 2 = 42 cycles of cut less 4 + 4 beats, so 34 cycles of TREADY low.
+    function int ready_low_bound();
+      longint last_beat = -1;
+      longint cut_start[$];
+      longint cut_end = 0;
+      int waits = 0;
+      foreach (lengths[j]) begin
+        longint first_beat = last_beat + 1;
+        int blocks = lengths[j] / 64 + (lengths[j] % 64 != 0);
+        int scans = (lengths[j] + PieceBytes - 1) / PieceBytes;
+        if (j >= 2 && cut_start[j-2] > first_beat) first_beat = cut_start[j-2];
+        waits += int'(first_beat - last_beat - 1);
+        last_beat = first_beat + lengths[j] / 16 - 1;
+        cut_start.push_back(last_beat + 1 > cut_end ? last_beat + 1 : cut_end);
+        cut_end = cut_start[j] + blocks + 9 * (scans - 1);
+      end
+      return waits;
+    endfunction
+
+    task mixed_phase();
+      int beats = 0;
+      int bound;
+      longint span;
+      real rate;
+      real rate_min;
+      draw();
+      bound = ready_low_bound();
+      foreach (lengths[i]) beats += lengths[i] / 16;
+      valid_low = 0;
+      ready_low = 0;
+      beats_taken = 0;
+      beats_wanted = beats;
+      foreach (lengths[i]) env.send(env.make(i % 2, 3 + i % 4, 0, 0, lengths[i], Alphabet));
+      env.wait_done();
+      if (beats_taken != beats_wanted) begin
+        tb_error($sformatf("stream mixed: %0d of %0d beats seen", beats_taken, beats_wanted));
+        return;
+      end
+
+      span = last_take - first_take + 1;
+      rate = 16.0 * beats / span;
+      rate_min = 16.0 * beats / (beats + bound);
+      $display("stream mixed: %0d segments, %0d bytes in %0d cycles, %0.2f bytes per cycle, TREADY low in %0d cycles, bound %0d",
+               lengths.size(), 16 * beats, span, rate, ready_low, bound);
+      if (valid_low != 0) tb_error($sformatf("stream mixed: TVALID low in %0d cycles of the window", valid_low));
+      if (ready_low > bound || rate < rate_min)
+        tb_error($sformatf("stream mixed: TREADY low in %0d cycles and %0.2f bytes per cycle, expected at most %0d and at least %0.2f",
+                           ready_low, rate, bound, rate_min));
+    endtask
+
+    task body();
+      beats_wanted = 0;
+      setup();
+      fork
+        watch();
+      join_none
+      for (int f = 3; f <= 6; f++) env.send(env.make(f % 2 == 0, f, 1, 0, 16, Alphabet));
+      env.wait_done();
+      mixed_phase();
+      env.idle(20);
+      env.check_counters(0);
+      env.check_counters(1);
+    endtask
+  endclass
