@@ -590,11 +590,6 @@ Front end
   - The hold (``bridge_ask_next``) reaches TREADY through one gate. Taking
     it from a flop of ingress would need the flow store to know one cycle
     earlier that a header asks for a bridge record.
-  - The count port's ready reaches ``hdr_valid`` in the cycle the last block
-    count is taken, because the header leaves with that count. A header sent
-    a cycle later would make a one-block segment take four cycles, which
-    leaves 64-byte segments no margin for a count update lost to a lane
-    release.
   - The beat checks reach ``alloc_take`` from the tenant configuration, the
     stop bits and the free list's ``alloc_valid``. A block taken ahead into
     a register of ingress would be charged to no tenant while it waits, so
@@ -951,7 +946,7 @@ the choice among lanes and back into a lane.
 - Each record keeps its segment's reset generation up to the output FIFO.
   In the first cycle its beat 0 is presented, the completion unit compares
   that generation with the tenant's current one from ingress and holds the
-  outcome in a flop until beat 1 is taken, so the record stays stable while
+  outcome in a flop until beat 2 is taken, so the record stays stable while
   TREADY is low. On a mismatch the record leaves with ``FlagReset``, head 0
   and ``FlagRingErr`` clear. The compare is a 64-way select of eight bits
   between the FIFO and the port, within the port's budget. It is the one path
