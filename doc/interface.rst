@@ -1020,18 +1020,33 @@ a positive deficit is taken before every other lane, and lanes of equal
 standing are taken round robin. Every report taken costs its tenant one.
 Markers are weighed like the reports of their tenant but cost nothing.
 
+The report path gives every lane the set of tenants with a positive deficit.
+A lane offers the reports and markers of its contexts round robin, and those
+of tenants in this set before all others. The lane chooses on the set of two
+cycles before the take, so its offer can belong to a tenant whose deficit has
+just run out. With each offer the lane flags whether another of its contexts
+with a report or marker belongs to a tenant in the set.
+
 When lanes ask and none of their tenants has a positive deficit, one of them
-is taken round robin and a refill starts. A lane taken in the cycle before
-counts as asking for this rule, with the tenant of its offer, because it
-cannot be taken in that cycle. A refill adds twice its quantum
-(``rpt_quantum``, 0 counts as 1) to every tenant's deficit and clips the sum
-at two quanta. It takes effect two cycles after it starts, and no refill
-starts in the cycle after another, so refills come at most every second cycle.
-The refill is twice the quantum because a refill of one quantum would let a
-tenant on many lanes take more than its share at small quanta. Every report
-taken costs its tenant one, also one taken while its tenant has no positive
-deficit, and a deficit never falls below minus two quanta minus 4. Deficits
-are zero after reset and are not changed by a tenant reset.
+is taken round robin. A refill starts in that cycle unless one of the
+following holds.
+
+- A lane taken in the cycle before offers a report of a tenant with a
+  positive deficit. The lane cannot be taken in that cycle.
+- A lane flags another context of a tenant in the set while the tenant of its
+  offer has no positive deficit. The lane's next offer can belong to a tenant
+  with credit.
+- A refill started in one of the three cycles before. The lanes have not yet
+  chosen on the deficits that it raised.
+
+A refill adds twice its quantum (``rpt_quantum``, 0 counts as 1) to every
+tenant's deficit and clips the sum at two quanta. It takes effect two cycles
+after it starts. The refill is twice the quantum because a refill of one
+quantum would let a tenant on many lanes take more than its share at small
+quanta. Every report taken costs its tenant one, also one taken while its
+tenant has no positive deficit, and a deficit never falls below minus two
+quanta minus 4. Deficits are zero after reset and are not changed by a
+tenant reset.
 
 An idle tenant therefore keeps at most two quanta. Tenants whose lanes keep
 offering reports share the collected reports in proportion to their quanta,

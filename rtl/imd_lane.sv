@@ -11,6 +11,7 @@ module imd_lane import imd_pkg::*; #(
   input  logic [Cfg.NumTenants-1:0] tenant_drop_i,   // ring off, reports dropped
   input  logic [Cfg.NumTenants-1:0] tenant_stop_i,
   input  logic [Cfg.NumTenants-1:0] tenant_reset_i,  // pulse, pieces running become stale
+  input  logic [Cfg.NumTenants-1:0] tenant_credit_i, // report deficit above zero
   // dispatch
   input  logic        disp_valid_i,
   input  dispatch_t   disp_i,
@@ -34,6 +35,7 @@ module imd_lane import imd_pkg::*; #(
   // offer of the cycle before
   output logic        rpt_valid_o,
   output lane_rpt_t   rpt_o,
+  output logic        rpt_more_o,      // another context of a tenant with credit asks
   input  logic        rpt_take_i,
   // final state
   output logic        fstate_valid_o,
@@ -434,6 +436,7 @@ module imd_lane import imd_pkg::*; #(
       .tenant_drop_i   (tenant_drop_i),
       .tenant_stop_i   (tenant_stop_i),
       .tenant_reset_i  (tenant_reset_i),
+      .tenant_credit_i (tenant_credit_i),
       .ctx_tenant_i    (ctx_tenant),
       .ctx_rec_i       (ctx_rec),
       .ctx_flow_i      (ctx_flow),
@@ -465,6 +468,7 @@ module imd_lane import imd_pkg::*; #(
       .marker_done_o   (marker_done),
       .rpt_valid_o     (rpt_valid_o),
       .rpt_o           (rpt_o),
+      .rpt_more_o      (rpt_more_o),
       .rpt_take_i      (rpt_take_i)
   );
 

@@ -12,6 +12,7 @@ module imd_outwalk
     input logic [Cfg.NumTenants-1:0] tenant_drop_i,  // ring off, reports dropped here
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,
+    input logic [Cfg.NumTenants-1:0] tenant_credit_i,  // report deficit above zero
     // context fields
     input tenant_t ctx_tenant_i[NumCtx],
     input rec_t ctx_rec_i[NumCtx],
@@ -51,6 +52,7 @@ module imd_outwalk
     // reports and markers, the take answers the offer of the cycle before
     output logic rpt_valid_o,
     output lane_rpt_t rpt_o,
+    output logic rpt_more_o,  // another context of a tenant with credit asks
     input logic rpt_take_i
 );
 
@@ -179,6 +181,27 @@ module imd_outwalk
     end
   end
 
+  // Contexts of tenants with report credit are offered first. The credit
+  // view is registered per context, off the path to the offer, so it is
+  // two cycles old at the take.
+  logic [NumCtx-1:0] credit_q;
+  logic [NumCtx-1:0] credit_req;
+  logic [NumCtx-1:0] tier_req;
+  logic              offer_more_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        credit_q[c] <= tenant_credit_i[TenIdxW'(ctx_tenant_i[c])];
+      end
+    end
+  end
+
+  assign credit_req = rpt_req & credit_q;
+  assign tier_req   = (credit_req != '0) ? credit_req : rpt_req;
+
   // The round robin moves past every context offered, so a refused offer
   // never hides another context's. An offer made in the cycle after a take
   // cannot be taken and does not count as a turn. Without that, two busy
@@ -193,8 +216,8 @@ module imd_outwalk
   logic               pick_any;
 
   assign turn = rpt_take_i ? turn_prev_q : turn_q;
-  assign turn_req = rpt_req & turn;
-  assign pick = (turn_req != '0) ? (turn_req & (~turn_req + 1'b1)) : (rpt_req & (~rpt_req + 1'b1));
+  assign turn_req = tier_req & turn;
+  assign pick = (turn_req != '0) ? (turn_req & (~turn_req + 1'b1)) : (tier_req & (~tier_req + 1'b1));
   assign pick_any = (rpt_req != '0);
 
   always_comb begin
@@ -211,6 +234,7 @@ module imd_outwalk
       turn_q        <= '1;
       turn_prev_q   <= '1;
       offer_valid_q <= 1'b0;
+      offer_more_q  <= 1'b0;
       offer_q       <= '0;
       offer_ctx_q   <= '0;
       sent_valid_q  <= 1'b0;
@@ -225,6 +249,7 @@ module imd_outwalk
       end
 
       offer_valid_q  <= pick_any;
+      offer_more_q   <= (credit_req & ~pick) != '0;
       offer_ctx_q    <= ctx_t'(pick_idx);
       offer_q        <= '0;
       offer_q.tenant <= ctx_tenant_i[pick_idx];
@@ -252,6 +277,7 @@ module imd_outwalk
 
   assign rpt_valid_o = offer_valid_q;
   assign rpt_o       = offer_q;
+  assign rpt_more_o  = offer_more_q;
 
   // CONTEXT OUTPUTS
   always_comb begin
@@ -440,6 +466,10 @@ module imd_outwalk
 
   take_only_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_take_i |-> sent_valid_q);
+
+  credit_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (credit_req != '0) |-> ((pick & credit_req) != '0) && ((pick & (pick - 1'b1)) == '0));
 
   take_not_twice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_take_i |=> !rpt_take_i);

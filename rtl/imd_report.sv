@@ -15,7 +15,9 @@ module imd_report
     // lanes
     input logic rpt_valid_i[Cfg.NumLanes],
     input lane_rpt_t rpt_i[Cfg.NumLanes],
+    input logic rpt_more_i[Cfg.NumLanes],  // lane holds another report of a tenant with credit
     output logic rpt_take_o[Cfg.NumLanes],
+    output logic [Cfg.NumTenants-1:0] tenant_credit_o,  // report deficit above zero
     // DMA ring writes
     output logic wr_req_valid_o,
     output dma_wr_req_t wr_req_o,
@@ -184,7 +186,9 @@ module imd_report
       .mark_room_i  (mark_room),
       .rpt_valid_i  (rpt_valid_i),
       .rpt_i        (rpt_i),
+      .rpt_more_i   (rpt_more_i),
       .rpt_take_o   (rpt_take_o),
+      .tenant_credit_o(tenant_credit_o),
       .take_valid_o (take_valid),
       .take_o       (take_q)
   );

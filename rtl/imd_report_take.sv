@@ -13,7 +13,9 @@ module imd_report_take
     // lanes, registered offers and takes
     input logic rpt_valid_i[Cfg.NumLanes],
     input lane_rpt_t rpt_i[Cfg.NumLanes],
+    input logic rpt_more_i[Cfg.NumLanes],  // lane holds another report of a tenant with credit
     output logic rpt_take_o[Cfg.NumLanes],
+    output logic [Cfg.NumTenants-1:0] tenant_credit_o,  // lanes offer these tenants first
     // taken report or marker, one cycle after its take
     output logic take_valid_o,
     output lane_rpt_t take_o
@@ -54,12 +56,14 @@ module imd_report_take
   logic      [ NumL-1:0] lane_req;
   logic      [ NumL-1:0] lane_first;
   logic      [ NumL-1:0] lane_waits;  // passed over after a take, with credit
+  logic      [ NumL-1:0] lane_stale;  // offer chosen on a credit view that has changed
   logic      [ NumL-1:0] arb_req;
   logic      [ NumL-1:0] lane_gnt;
   logic      [LIdxW-1:0] lane_idx;
   logic                  lane_any;
   logic                  refill;
   logic                  refill_q;
+  logic      [      1:0] rise_q;  // refills of the two cycles before the last
   logic                  take_valid_q;
   lane_rpt_t             take_q;
 
@@ -73,6 +77,8 @@ module imd_report_take
       end
       lane_first[l] = lane_req[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
       lane_waits[l] = live_q && rpt_valid_i[l] && taken_q[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
+      lane_stale[l] = live_q && rpt_valid_i[l] && rpt_more_i[l]
+                      && !credit_q[tidx_t'(rpt_i[l].tenant)];
       rpt_take_o[l] = taken_q[l] && !void_q[l];
     end
   end
@@ -94,8 +100,15 @@ module imd_report_take
   // cycle after a refill starts no second one. A lane with credit that is
   // passed over after its take still counts as asking. Otherwise a tenant
   // alone on one lane would start a refill every second cycle.
+  //
+  // The lanes choose their offers on the credit of two cycles before. A
+  // lane that offers a tenant without credit while it holds a report of a
+  // tenant with credit, and every lane in the two cycles after a refill
+  // has reached the deficits, may not yet show that report. The refill
+  // waits for them, so credit left with a tenant is not clipped away.
   assign arb_req = (lane_first != '0) ? lane_first : lane_req;
-  assign refill  = (lane_req != '0) && (lane_first == '0) && (lane_waits == '0) && !refill_q;
+  assign refill  = (lane_req != '0) && (lane_first == '0) && (lane_waits == '0)
+                   && (lane_stale == '0) && !refill_q && (rise_q == '0);
 
   imd_rr_arb #(
       .N(NumL)
@@ -115,6 +128,7 @@ module imd_report_take
       take_valid_q <= 1'b0;
       take_q       <= '0;
       refill_q     <= 1'b0;
+      rise_q       <= '0;
     end else begin
       taken_q      <= lane_gnt;
       take_valid_q <= lane_any;
@@ -122,10 +136,12 @@ module imd_report_take
         take_q <= rpt_i[lane_idx];
       end
       refill_q <= refill;
+      rise_q   <= {rise_q[0], refill_q};
     end
   end
 
-  assign take_valid_o = take_valid_q && ((taken_q & void_q) == '0);
+  assign take_valid_o    = take_valid_q && ((taken_q & void_q) == '0);
+  assign tenant_credit_o = credit_q;
   assign take_o       = take_q;
 
   // DEFICITS

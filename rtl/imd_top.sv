@@ -125,6 +125,8 @@ module imd_top
   logic        rpt_valid      [NumLanes];
   lane_rpt_t   rpt            [NumLanes];
   logic        rpt_take       [NumLanes];
+  logic        rpt_more       [NumLanes];
+  logic [NumTenants-1:0] tenant_credit;
   logic        fstate_valid   [NumLanes];
   fstate_t     fstate         [NumLanes];
   logic        fstate_ready   [NumLanes];
@@ -384,6 +386,7 @@ module imd_top
       .tenant_drop_i      (tenant_drop),
       .tenant_stop_i      (tenant_stop),
       .tenant_reset_i     (tenant_reset),
+      .tenant_credit_i    (tenant_credit),
       .disp_valid_i       (disp_valid[lane]),
       .disp_i             (disp[lane]),
       .disp_stale_i       (disp_stale[lane]),
@@ -402,6 +405,7 @@ module imd_top
       .rel_ready_i        (rel_ready[lane]),
       .rpt_valid_o        (rpt_valid[lane]),
       .rpt_o              (rpt[lane]),
+      .rpt_more_o         (rpt_more[lane]),
       .rpt_take_i         (rpt_take[lane]),
       .fstate_valid_o     (fstate_valid[lane]),
       .fstate_o           (fstate[lane]),
@@ -442,7 +446,9 @@ module imd_top
     .tenant_drop_o      (tenant_drop),
     .rpt_valid_i        (rpt_valid),
     .rpt_i              (rpt),
+    .rpt_more_i         (rpt_more),
     .rpt_take_o         (rpt_take),
+    .tenant_credit_o    (tenant_credit),
     .wr_req_valid_o     (dma_wr_req_valid),
     .wr_req_o           (dma_wr_req),
     .wr_req_ready_i     (dma_wr_req_ready),

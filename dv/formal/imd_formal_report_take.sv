@@ -24,7 +24,8 @@ module imd_formal_report_take
     input logic        [Cfg.NumTenants-1:0] tenant_reset_i,
     input logic                             mark_room_i,
     input logic                             rpt_valid_i  [  Cfg.NumLanes],
-    input lane_rpt_t                        rpt_i        [  Cfg.NumLanes]
+    input lane_rpt_t                        rpt_i        [  Cfg.NumLanes],
+    input logic                             rpt_more_i   [  Cfg.NumLanes]
 );
 
   logic started_q = 1'b0;
@@ -90,7 +91,9 @@ module imd_formal_report_take
       .mark_room_i  (mark_room_i),
       .rpt_valid_i  (rpt_valid_i),
       .rpt_i        (rpt_i),
+      .rpt_more_i   (rpt_more_i),
       .rpt_take_o   (rpt_take),
+      .tenant_credit_o(),
       .take_valid_o (),
       .take_o       ()
   );

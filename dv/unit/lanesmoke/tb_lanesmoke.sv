@@ -66,6 +66,7 @@ module tb_lanesmoke
       .tenant_drop_i     ('0),
       .tenant_stop_i     (tenant_stop_i),
       .tenant_reset_i    (tenant_reset_i),
+      .tenant_credit_i   ('0),
       .disp_valid_i      (disp_valid_i),
       .disp_i            (disp_i),
       .disp_stale_i      (disp_stale_i),

@@ -188,6 +188,9 @@ package tb_report_pkg;
     int unsigned fixed_tenant;
     int unsigned fixed_rate;
     int unsigned fixed_count;
+    // shared mode: context c is kept backlogged with reports of tenant c
+    bit          shared;
+    int unsigned shared_count[CtxPerLane];
 
     function new(int unsigned lane, host_model host);
       this.lane   = lane;
@@ -200,6 +203,37 @@ package tb_report_pkg;
       offering     = 1'b0;
       offer_repeat = 1'b0;
       fixed        = 1'b0;
+      shared       = 1'b0;
+    endfunction
+
+    // Every context of a shared lane keeps four reports of its tenant
+    // pending, and every eighth report of a context ends its piece.
+    function void shared_reports();
+      lane_rpt_t r;
+      for (int unsigned c = 0; c < CtxPerLane; c++) begin
+        while (ctx_q[c].size() < 4) begin
+          r        = '0;
+          r.kind   = RptEntry;
+          r.tenant = tenant_t'(c);
+          r.rec    = rec_t'(lane * 16 + c);
+          r.flow   = flow_t'($urandom());
+          r.seq    = seq_t'($urandom());
+          r.rule   = rule_t'({lane[3:0], serial[15:0]});
+          r.offset = $urandom();
+          serial++;
+          ctx_q[c].push_back(r);
+          shared_count[c]++;
+          if (shared_count[c] % 8 == 0) begin
+            r           = '0;
+            r.kind      = RptMarker;
+            r.tenant    = tenant_t'(c);
+            r.rec       = rec_t'(lane * 16 + c);
+            r.n_reports = count_t'(8);
+            r.status    = StOk;
+            ctx_q[c].push_back(r);
+          end
+        end
+      end
     endfunction
 
     // A backlogged lane keeps a few reports pending. Every eighth report of
@@ -310,19 +344,25 @@ package tb_report_pkg;
     // A lane registers its offer on a view of the hold two cycles old
     // (held_view), and a context of a held tenant offers no report. In the
     // cycle after a take the lane may still show the report just taken,
-    // which the report path must not take again.
+    // which the report path must not take again. Contexts of tenants with
+    // credit in a view two cycles old go first, and the lane flags another
+    // such context beside its offer.
     function bit may_offer(lane_rpt_t r, logic [NumT-1:0] held_view);
       return (r.kind == RptMarker) || !held_view[r.tenant];
     endfunction
 
-    function void drive(output logic valid, output lane_rpt_t item, input bit enable,
-                        input logic [NumT-1:0] held, input logic [NumT-1:0] held_view,
+    function void drive(output logic valid, output lane_rpt_t item, output logic more,
+                        input bit enable, input logic [NumT-1:0] held,
+                        input logic [NumT-1:0] held_view, input logic [NumT-1:0] credit_view,
                         input int unsigned rate, input bit just_taken);
       int unsigned picks[$];
+      int unsigned credit_picks[$];
       offer_repeat = 1'b0;
+      more         = 1'b0;
       if (just_taken && chance(50)) begin
         valid        = 1'b1;
         item         = last_item;
+        more         = chance(50);
         offering     = 1'b0;
         offer_repeat = 1'b1;
         return;
@@ -334,19 +374,26 @@ package tb_report_pkg;
         item      = valid ? ctx_q[0][0] : '0;
         return;
       end
-      if (enable) begin
+      if (shared) begin
+        shared_reports();
+      end else if (enable) begin
         for (int unsigned c = 0; c < CtxPerLane; c++) begin
           if (ctx_q[c].size() == 0 && chance(rate)) new_piece(c, held);
         end
       end
       for (int unsigned c = 0; c < CtxPerLane; c++) begin
-        if (ctx_q[c].size() != 0 && may_offer(ctx_q[c][0], held_view)) picks.push_back(c);
+        if (ctx_q[c].size() != 0 && may_offer(ctx_q[c][0], held_view)) begin
+          picks.push_back(c);
+          if (credit_view[ctx_q[c][0].tenant]) credit_picks.push_back(c);
+        end
       end
+      if (credit_picks.size() != 0) picks = credit_picks;
       offering = (picks.size() != 0) && chance(85);
       valid    = offering;
       if (offering) begin
         offer_ctx = picks[$urandom_range(picks.size()-1)];
         item      = ctx_q[offer_ctx][0];
+        more      = credit_picks.size() > 1;
       end else begin
         item = lane_rpt_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
       end
@@ -371,6 +418,8 @@ module tb_imd_report;
   logic                    rpt_valid        [NumL];
   lane_rpt_t               rpt              [NumL];
   logic                    rpt_take         [NumL];
+  logic                    rpt_more         [NumL];
+  logic         [NumT-1:0] tenant_credit;
   logic                    wr_req_valid;
   dma_wr_req_t             wr_req;
   logic                    wr_req_ready;
@@ -407,7 +456,9 @@ module tb_imd_report;
       .tenant_drop_o     (tenant_drop),
       .rpt_valid_i       (rpt_valid),
       .rpt_i             (rpt),
+      .rpt_more_i        (rpt_more),
       .rpt_take_o        (rpt_take),
+      .tenant_credit_o   (tenant_credit),
       .wr_req_valid_o    (wr_req_valid),
       .wr_req_o          (wr_req),
       .wr_req_ready_i    (wr_req_ready),
@@ -495,6 +546,7 @@ module tb_imd_report;
   logic        [NumT-1:0] force_tail;  // directed tail writes of the next cycle
   logic        [    15:0] force_tail_value[NumT];
   logic        [NumT-1:0] wait_seen[3];
+  logic        [NumT-1:0] credit_seen[3];
   int unsigned held_drops;  // reports dropped by truncating lanes
   int unsigned tenant_bursts[NumT];  // ring bursts, those issued before a reset left out
   int unsigned takes_of_lane[NumL];  // reports and markers
@@ -597,10 +649,14 @@ module tb_imd_report;
     wait_seen[2] = wait_seen[1];
     wait_seen[1] = wait_seen[0];
     wait_seen[0] = tenant_wait;
+    credit_seen[2] = credit_seen[1];
+    credit_seen[1] = credit_seen[0];
+    credit_seen[0] = tenant_credit;
     if (rst_ni) collect_takes();
     for (int unsigned l = 0; l < NumL; l++) begin
       logic      v;
       lane_rpt_t r;
+      logic      m;
       logic [NumT-1:0] trunc_held;
       for (int unsigned t = 0; t < NumT; t++) begin
         trunc_held[t] = host.cfg[t].trunc && held_seen[2][t] && !wait_seen[2][t];
@@ -610,10 +666,11 @@ module tb_imd_report;
       if (lanes[l].fixed && generate_on && rst_ni && lanes[l].fixed_report()) begin
         offered_per_tenant[lanes[l].fixed_tenant]++;
       end
-      lanes[l].drive(v, r, generate_on && rst_ni, tenant_held, held_seen[2] | drop_seen[2],
-                     gen_rate, rst_ni && took_last[l]);
+      lanes[l].drive(v, r, m, generate_on && rst_ni, tenant_held, held_seen[2] | drop_seen[2],
+                     credit_seen[2], gen_rate, rst_ni && took_last[l]);
       rpt_valid[l] = v;
       rpt[l]       = r;
+      rpt_more[l]  = m;
     end
 
     // DMA ports
@@ -1025,6 +1082,52 @@ module tb_imd_report;
     drain_and_check({name, ", after"});
   endtask
 
+  // SHARED LANES
+  // Every lane holds a backlogged context of each of the first tenants and
+  // offers one report per cycle, so the quanta alone divide the reports.
+  // Each tenant must collect at least 90% of its weighted share.
+  task automatic shared_fairness(string name, int unsigned weights[CtxPerLane]);
+    int unsigned takes_start[CtxPerLane];
+    int unsigned got;
+    int unsigned total;
+    int unsigned weight_sum;
+    real         share;
+
+    drain_and_check({name, ", before"});
+    draining = 1'b1;
+    weight_sum = 0;
+    for (int unsigned t = 0; t < CtxPerLane; t++) begin
+      host.cfg[t].rpt_quantum = 8'(weights[t]);
+      host.cfg[t].ring_log2   = 4'd10;
+      host.cfg[t].trunc       = 1'b0;
+      weight_sum += weights[t];
+    end
+    for (int unsigned l = 0; l < NumL; l++) begin
+      lanes[l].shared       = 1'b1;
+      lanes[l].shared_count = '{default: 0};
+    end
+    repeat (500) step();
+
+    for (int unsigned t = 0; t < CtxPerLane; t++) takes_start[t] = takes_per_tenant[t];
+    repeat (FairWindow) step();
+    total = 0;
+    for (int unsigned t = 0; t < CtxPerLane; t++) total += takes_per_tenant[t] - takes_start[t];
+    $display("%s: %0d reports in %0d cycles", name, total, FairWindow);
+    for (int unsigned t = 0; t < CtxPerLane; t++) begin
+      got   = takes_per_tenant[t] - takes_start[t];
+      share = real'(total) * real'(weights[t]) / real'(weight_sum);
+      $display("  tenant %0d: weight %0d, collected %0d, share %0.1f, %0.1f%%", t, weights[t], got,
+               share, 100.0 * real'(got) / share);
+      if (real'(got) < 0.9 * share) begin
+        fail($sformatf("%s: tenant %0d collected %0d, below 90%% of its share %0.1f", name, t, got,
+                       share));
+      end
+    end
+
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].shared = 1'b0;
+    drain_and_check({name, ", after"});
+  endtask
+
   // COLLECTION RATE
   // The first lanes offer a report of their own tenant whenever they can
   // and the others stay idle. A lane can be taken every second cycle, so one
@@ -1297,6 +1400,7 @@ module tb_imd_report;
     held_seen     = '{default: '0};
     drop_seen     = '{default: '0};
     wait_seen     = '{default: '0};
+    credit_seen   = '{default: '0};
     took_last     = '{default: 1'b0};
     takes_of_lane = '{default: 0};
     reset_seen    = '{default: '0};
@@ -1393,6 +1497,10 @@ module tb_imd_report;
     // a tenant alone on one lane against one on every other lane
     fairness("one lane against the rest", '{8, 8, 0, 0, 0}, '{100, 100, 0, 0, 0}, 1);
     fairness("one lane against the rest, unequal", '{4, 12, 0, 0, 0}, '{100, 100, 0, 0, 0}, 1);
+
+    // tenants whose contexts share every lane
+    shared_fairness("shared lanes", '{32, 16, 8});
+    shared_fairness("shared lanes, small quanta", '{4, 2, 1});
 
     // collection rate of one lane alone and of two lanes
     lane_rate(1);
