@@ -1015,10 +1015,18 @@ The report path takes at most one report or piece-end marker per cycle from
 the lanes, and from one lane at most every second cycle. Reports from two or
 more lanes are therefore collected at one per cycle, and a tenant whose
 reports all come from one lane gets at most one every two cycles. Each tenant
-has a deficit counted in reports. A lane whose offer belongs to a tenant with
-a positive deficit is taken before every other lane, and lanes of equal
-standing are taken round robin. Every report taken costs its tenant one.
-Markers are weighed like the reports of their tenant but cost nothing.
+has a deficit counted in reports. Lanes are taken in three tiers, and lanes
+of equal standing are taken round robin:
+
+1. lanes whose offer belongs to a tenant with more than one quantum of
+   deficit,
+2. lanes whose offer belongs to a tenant with a positive deficit,
+3. every other lane that asks.
+
+The first tier spends the larger deficits while the lanes still offer every
+tenant, so little credit is left when a refill clips it. Every report taken
+costs its tenant one. Markers are weighed like the reports of their tenant
+but cost nothing.
 
 The report path gives every lane the set of tenants with a positive deficit.
 A lane offers the reports and markers of its contexts round robin, and those
@@ -1031,8 +1039,8 @@ When lanes ask and none of their tenants has a positive deficit, one of them
 is taken round robin. A refill starts in that cycle unless one of the
 following holds.
 
-- A lane taken in the cycle before offers a report of a tenant with a
-  positive deficit. The lane cannot be taken in that cycle.
+- A lane taken in the cycle before offers for a tenant with a positive
+  deficit. The lane cannot be taken in that cycle.
 - A lane flags another context of a tenant in the set while the tenant of its
   offer has no positive deficit. The lane's next offer can belong to a tenant
   with credit.
@@ -1043,9 +1051,8 @@ A refill adds twice its quantum (``rpt_quantum``, 0 counts as 1) to every
 tenant's deficit and clips the sum at two quanta. It takes effect two cycles
 after it starts. The refill is twice the quantum because a refill of one
 quantum would let a tenant on many lanes take more than its share at small
-quanta. Every report taken costs its tenant one, also one taken while its
-tenant has no positive deficit, and a deficit never falls below minus two
-quanta minus 4. Deficits are zero after reset and are not changed by a
+quanta. A report taken while its tenant has no positive deficit also costs
+one, and a deficit never falls below minus two quanta minus 4. Deficits are zero after reset and are not changed by a
 tenant reset.
 
 An idle tenant therefore keeps at most two quanta. Tenants whose lanes keep

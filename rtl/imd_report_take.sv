@@ -46,14 +46,19 @@ module imd_report_take
   end
 
   // LANE CHOICE
-  // Lanes whose tenant still has a positive deficit go first. Only when no
-  // such lane asks is any asking lane taken, and the deficits are refilled.
+  // Lanes whose tenant has more than one quantum left go first, then lanes
+  // whose tenant still has a positive deficit. Only when no such lane asks
+  // is any asking lane taken, and the deficits are refilled. The first tier
+  // spends the larger deficits early, while the lanes still offer every
+  // tenant, so little credit is left to be clipped by the refill.
   // A lane taken in the last cycle is passed over, because its offer was
   // registered before it saw the take and may repeat the taken report.
   logic      [ NumT-1:0] credit_q;  // deficit above zero
+  logic      [ NumT-1:0] surplus_q;  // deficit above one quantum
   logic      [ NumL-1:0] taken_q;
   logic      [ NumL-1:0] void_q;  // offer of the cycle before met its tenant's reset
   logic      [ NumL-1:0] lane_req;
+  logic      [ NumL-1:0] lane_surplus;
   logic      [ NumL-1:0] lane_first;
   logic      [ NumL-1:0] lane_waits;  // passed over after a take, with credit
   logic      [ NumL-1:0] lane_stale;  // offer chosen on a credit view that has changed
@@ -75,6 +80,7 @@ module imd_report_take
         lane_req[l] = live_q && rpt_valid_i[l] && !taken_q[l]
                       && !entry_block_i[tidx_t'(rpt_i[l].tenant)];
       end
+      lane_surplus[l] = lane_req[l] && surplus_q[tidx_t'(rpt_i[l].tenant)];
       lane_first[l] = lane_req[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
       lane_waits[l] = live_q && rpt_valid_i[l] && taken_q[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
       lane_stale[l] = live_q && rpt_valid_i[l] && rpt_more_i[l]
@@ -106,7 +112,7 @@ module imd_report_take
   // tenant with credit, and every lane in the two cycles after a refill
   // has reached the deficits, may not yet show that report. The refill
   // waits for them, so credit left with a tenant is not clipped away.
-  assign arb_req = (lane_first != '0) ? lane_first : lane_req;
+  assign arb_req = (lane_surplus != '0) ? lane_surplus : (lane_first != '0) ? lane_first : lane_req;
   assign refill  = (lane_req != '0) && (lane_first == '0) && (lane_waits == '0)
                    && (lane_stale == '0) && !refill_q && (rise_q == '0);
 
@@ -181,11 +187,13 @@ module imd_report_take
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        deficit_q   <= '0;
-        credit_q[t] <= 1'b0;
+        deficit_q    <= '0;
+        credit_q[t]  <= 1'b0;
+        surplus_q[t] <= 1'b0;
       end else begin
-        deficit_q   <= deficit_next;
-        credit_q[t] <= (deficit_next > deficit_t'(0));
+        deficit_q    <= deficit_next;
+        credit_q[t]  <= (deficit_next > deficit_t'(0));
+        surplus_q[t] <= (deficit_next > quantum);
       end
     end
 
@@ -229,6 +237,9 @@ module imd_report_take
   first_served_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (lane_first == '0) || ((lane_gnt & lane_first) != '0));
+  surplus_served_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lane_surplus == '0) || ((lane_gnt & lane_surplus) != '0));
   take_every_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_req == '0) || lane_any)
   else $error("imd_report_take: a lane asks and nothing is taken");
