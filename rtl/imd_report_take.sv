@@ -68,7 +68,7 @@ module imd_report_take
   logic                  lane_any;
   logic                  refill;
   logic                  refill_q;
-  logic      [      1:0] rise_q;  // refills of the two cycles before the last
+  logic      [      1:0] rise_q;  // refills of two and three cycles before
   logic                  take_valid_q;
   lane_rpt_t             take_q;
 
@@ -106,12 +106,12 @@ module imd_report_take
   // cycle after a refill starts no second one. A lane with credit that is
   // passed over after its take still counts as asking. Otherwise a tenant
   // alone on one lane would start a refill every second cycle.
-  //
-  // The lanes choose their offers on the credit of two cycles before. A
-  // lane that offers a tenant without credit while it holds a report of a
-  // tenant with credit, and every lane in the two cycles after a refill
-  // has reached the deficits, may not yet show that report. The refill
-  // waits for them, so credit left with a tenant is not clipped away.
+
+  // The lanes choose their offers on the credit of two cycles before, so
+  // the refill also waits while a lane offers a tenant without credit and
+  // flags another report of a tenant with credit, and for two cycles after
+  // a refill has reached the deficits. Otherwise a refill would clip the
+  // credit of a tenant whose report a lane is about to offer.
   assign arb_req = (lane_surplus != '0) ? lane_surplus : (lane_first != '0) ? lane_first : lane_req;
   assign refill  = (lane_req != '0) && (lane_first == '0) && (lane_waits == '0)
                    && (lane_stale == '0) && !refill_q && (rise_q == '0);
@@ -148,7 +148,7 @@ module imd_report_take
 
   assign take_valid_o    = take_valid_q && ((taken_q & void_q) == '0);
   assign tenant_credit_o = credit_q;
-  assign take_o       = take_q;
+  assign take_o          = take_q;
 
   // DEFICITS
   // Every taken report costs its tenant one. A refill adds twice each
