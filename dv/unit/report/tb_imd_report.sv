@@ -206,32 +206,40 @@ package tb_report_pkg;
       shared       = 1'b0;
     endfunction
 
+    // backlog reports: a random entry, and the marker after eight entries
+    function lane_rpt_t entry(int unsigned t, int unsigned c);
+      lane_rpt_t r;
+      r        = '0;
+      r.kind   = RptEntry;
+      r.tenant = tenant_t'(t);
+      r.rec    = rec_t'(lane * 16 + c);
+      r.flow   = flow_t'($urandom());
+      r.seq    = seq_t'($urandom());
+      r.rule   = rule_t'({lane[3:0], serial[15:0]});
+      r.offset = $urandom();
+      serial++;
+      return r;
+    endfunction
+
+    function lane_rpt_t eight_done(int unsigned t, int unsigned c);
+      lane_rpt_t r;
+      r           = '0;
+      r.kind      = RptMarker;
+      r.tenant    = tenant_t'(t);
+      r.rec       = rec_t'(lane * 16 + c);
+      r.n_reports = count_t'(8);
+      r.status    = StOk;
+      return r;
+    endfunction
+
     // Every context of a shared lane keeps four reports of its tenant
     // pending, and every eighth report of a context ends its piece.
     function void shared_reports();
-      lane_rpt_t r;
       for (int unsigned c = 0; c < CtxPerLane; c++) begin
         while (ctx_q[c].size() < 4) begin
-          r        = '0;
-          r.kind   = RptEntry;
-          r.tenant = tenant_t'(c);
-          r.rec    = rec_t'(lane * 16 + c);
-          r.flow   = flow_t'($urandom());
-          r.seq    = seq_t'($urandom());
-          r.rule   = rule_t'({lane[3:0], serial[15:0]});
-          r.offset = $urandom();
-          serial++;
-          ctx_q[c].push_back(r);
+          ctx_q[c].push_back(entry(c, c));
           shared_count[c]++;
-          if (shared_count[c] % 8 == 0) begin
-            r           = '0;
-            r.kind      = RptMarker;
-            r.tenant    = tenant_t'(c);
-            r.rec       = rec_t'(lane * 16 + c);
-            r.n_reports = count_t'(8);
-            r.status    = StOk;
-            ctx_q[c].push_back(r);
-          end
+          if (shared_count[c] % 8 == 0) ctx_q[c].push_back(eight_done(c, c));
         end
       end
     endfunction
@@ -239,28 +247,10 @@ package tb_report_pkg;
     // A backlogged lane keeps a few reports pending. Every eighth report of
     // the lane is followed by its piece-end marker.
     function bit fixed_report();
-      lane_rpt_t r;
       if (fixed_rate >= 100 ? ctx_q[0].size() >= 4 : !chance(fixed_rate)) return 1'b0;
-      r        = '0;
-      r.kind   = RptEntry;
-      r.tenant = tenant_t'(fixed_tenant);
-      r.rec    = rec_t'(lane * 16);
-      r.flow   = flow_t'($urandom());
-      r.seq    = seq_t'($urandom());
-      r.rule   = rule_t'({lane[3:0], serial[15:0]});
-      r.offset = $urandom();
-      serial++;
-      ctx_q[0].push_back(r);
+      ctx_q[0].push_back(entry(fixed_tenant, 0));
       fixed_count++;
-      if (fixed_count % 8 == 0) begin
-        r           = '0;
-        r.kind      = RptMarker;
-        r.tenant    = tenant_t'(fixed_tenant);
-        r.rec       = rec_t'(lane * 16);
-        r.n_reports = count_t'(8);
-        r.status    = StOk;
-        ctx_q[0].push_back(r);
-      end
+      if (fixed_count % 8 == 0) ctx_q[0].push_back(eight_done(fixed_tenant, 0));
       return 1'b1;
     endfunction
 
@@ -277,18 +267,7 @@ package tb_report_pkg;
       if (tenant_mask == NumT'(1)) t = 0;
       if (!tenant_mask[t] || held[t]) return;
       n = chance(20) ? 0 : $urandom_range(1, 24);
-      for (int unsigned i = 0; i < n; i++) begin
-        r        = '0;
-        r.kind   = RptEntry;
-        r.tenant = tenant_t'(t);
-        r.rec    = rec_t'(lane * 16 + c);
-        r.flow   = flow_t'($urandom());
-        r.seq    = seq_t'($urandom());
-        r.rule   = rule_t'({lane[3:0], serial[15:0]});
-        r.offset = $urandom();
-        serial++;
-        ctx_q[c].push_back(r);
-      end
+      for (int unsigned i = 0; i < n; i++) ctx_q[c].push_back(entry(t, c));
       r           = '0;
       r.kind      = RptMarker;
       r.tenant    = tenant_t'(t);
