@@ -13,7 +13,9 @@ module imd_report_take
     // lanes, registered offers and takes
     input logic rpt_valid_i[Cfg.NumLanes],
     input lane_rpt_t rpt_i[Cfg.NumLanes],
+    input logic rpt_more_i[Cfg.NumLanes],  // lane holds another report of a tenant with credit
     output logic rpt_take_o[Cfg.NumLanes],
+    output logic [Cfg.NumTenants-1:0] tenant_credit_o,  // lanes offer these tenants first
     // taken report or marker, one cycle after its take
     output logic take_valid_o,
     output lane_rpt_t take_o
@@ -44,22 +46,29 @@ module imd_report_take
   end
 
   // LANE CHOICE
-  // Lanes whose tenant still has a positive deficit go first. Only when no
-  // such lane asks is any asking lane taken, and the deficits are refilled.
+  // Lanes whose tenant has more than one quantum left go first, then lanes
+  // whose tenant still has a positive deficit. Only when no such lane asks
+  // is any asking lane taken, and the deficits are refilled. The first tier
+  // spends the larger deficits early, while the lanes still offer every
+  // tenant, so little credit is left to be clipped by the refill.
   // A lane taken in the last cycle is passed over, because its offer was
   // registered before it saw the take and may repeat the taken report.
   logic      [ NumT-1:0] credit_q;  // deficit above zero
+  logic      [ NumT-1:0] surplus_q;  // deficit above one quantum
   logic      [ NumL-1:0] taken_q;
   logic      [ NumL-1:0] void_q;  // offer of the cycle before met its tenant's reset
   logic      [ NumL-1:0] lane_req;
+  logic      [ NumL-1:0] lane_surplus;
   logic      [ NumL-1:0] lane_first;
   logic      [ NumL-1:0] lane_waits;  // passed over after a take, with credit
+  logic      [ NumL-1:0] lane_stale;  // offer chosen on a credit view that has changed
   logic      [ NumL-1:0] arb_req;
   logic      [ NumL-1:0] lane_gnt;
   logic      [LIdxW-1:0] lane_idx;
   logic                  lane_any;
   logic                  refill;
   logic                  refill_q;
+  logic      [      1:0] rise_q;  // refills of two and three cycles before
   logic                  take_valid_q;
   lane_rpt_t             take_q;
 
@@ -71,8 +80,11 @@ module imd_report_take
         lane_req[l] = live_q && rpt_valid_i[l] && !taken_q[l]
                       && !entry_block_i[tidx_t'(rpt_i[l].tenant)];
       end
+      lane_surplus[l] = lane_req[l] && surplus_q[tidx_t'(rpt_i[l].tenant)];
       lane_first[l] = lane_req[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
       lane_waits[l] = live_q && rpt_valid_i[l] && taken_q[l] && credit_q[tidx_t'(rpt_i[l].tenant)];
+      lane_stale[l] = live_q && rpt_valid_i[l] && rpt_more_i[l]
+                      && !credit_q[tidx_t'(rpt_i[l].tenant)];
       rpt_take_o[l] = taken_q[l] && !void_q[l];
     end
   end
@@ -94,8 +106,15 @@ module imd_report_take
   // cycle after a refill starts no second one. A lane with credit that is
   // passed over after its take still counts as asking. Otherwise a tenant
   // alone on one lane would start a refill every second cycle.
-  assign arb_req = (lane_first != '0) ? lane_first : lane_req;
-  assign refill  = (lane_req != '0) && (lane_first == '0) && (lane_waits == '0) && !refill_q;
+
+  // The lanes choose their offers on the credit of two cycles before, so
+  // the refill also waits while a lane offers a tenant without credit and
+  // flags another report of a tenant with credit, and for two cycles after
+  // a refill has reached the deficits. Otherwise a refill would clip the
+  // credit of a tenant whose report a lane is about to offer.
+  assign arb_req = (lane_surplus != '0) ? lane_surplus : (lane_first != '0) ? lane_first : lane_req;
+  assign refill  = (lane_req != '0) && (lane_first == '0) && (lane_waits == '0)
+                   && (lane_stale == '0) && !refill_q && (rise_q == '0);
 
   imd_rr_arb #(
       .N(NumL)
@@ -115,6 +134,7 @@ module imd_report_take
       take_valid_q <= 1'b0;
       take_q       <= '0;
       refill_q     <= 1'b0;
+      rise_q       <= '0;
     end else begin
       taken_q      <= lane_gnt;
       take_valid_q <= lane_any;
@@ -122,11 +142,13 @@ module imd_report_take
         take_q <= rpt_i[lane_idx];
       end
       refill_q <= refill;
+      rise_q   <= {rise_q[0], refill_q};
     end
   end
 
-  assign take_valid_o = take_valid_q && ((taken_q & void_q) == '0);
-  assign take_o       = take_q;
+  assign take_valid_o    = take_valid_q && ((taken_q & void_q) == '0);
+  assign tenant_credit_o = credit_q;
+  assign take_o          = take_q;
 
   // DEFICITS
   // Every taken report costs its tenant one. A refill adds twice each
@@ -165,11 +187,13 @@ module imd_report_take
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        deficit_q   <= '0;
-        credit_q[t] <= 1'b0;
+        deficit_q    <= '0;
+        credit_q[t]  <= 1'b0;
+        surplus_q[t] <= 1'b0;
       end else begin
-        deficit_q   <= deficit_next;
-        credit_q[t] <= (deficit_next > deficit_t'(0));
+        deficit_q    <= deficit_next;
+        credit_q[t]  <= (deficit_next > deficit_t'(0));
+        surplus_q[t] <= (deficit_next > quantum);
       end
     end
 
@@ -213,6 +237,9 @@ module imd_report_take
   first_served_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (lane_first == '0) || ((lane_gnt & lane_first) != '0));
+  surplus_served_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lane_surplus == '0) || ((lane_gnt & lane_surplus) != '0));
   take_every_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_req == '0) || lane_any)
   else $error("imd_report_take: a lane asks and nothing is taken");
