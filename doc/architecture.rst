@@ -743,8 +743,9 @@ Reports and piece-end markers cross from the lanes to the report path
 through a register in each direction, so no path runs from one lane through
 the choice among lanes and back into a lane.
 
-- Every cycle, a lane's output walker chooses one of its contexts and
-  registers that context's next report or marker as the lane's offer.
+- Every cycle, a lane's output walker chooses one of its contexts, those of
+  tenants with report credit first, and registers that context's next
+  report or marker as the lane's offer.
   ``imd_report_take`` chooses one lane from the registered offers of all
   lanes and registers the take, together with the taken report. The lane
   sees the take one cycle later and applies it to the context of the offer
@@ -895,7 +896,8 @@ the choice among lanes and back into a lane.
   once per ring error, ring disable or tenant reset, at most RptQueueDepth
   plus the entries of eight bursts.
 - The lane choice is weighted by a deficit per tenant in reports, kept in
-  its own unit (``imd_report_take``). A per-tenant credit bit is registered,
+  its own unit (``imd_report_take``), in the three tiers and with the refill
+  holds of the interface's Collection section. A per-tenant credit bit is registered,
   so each lane looks up one bit of its offer's tenant, and the choice falls
   back to all asking lanes when no lane has credit. Every take is charged,
   also a fallback take, and a deficit is clipped at minus two quanta minus 4
@@ -903,7 +905,7 @@ the choice among lanes and back into a lane.
   cycle after its take, and charging it lets a tenant alone on one lane
   reach its share against a tenant on many lanes, which would otherwise take
   every other cycle for free. With equal quanta, a tenant on one lane
-  against a tenant on the other 15 lanes collects 94.8% of its share of the
+  against a tenant on the other 15 lanes collects 93.8% of its share of the
   reports (``make test-report_unit_full``, 4,000 cycles), where its share is
   one take every two cycles less its markers. For the same reason a lane
   passed over in the cycle after its take counts as asking when the take
