@@ -712,26 +712,23 @@ and clip. The reservation is summed in eight interleaved partial sums and one
 final sum, so it is two cycles old when it is used, and lending keeps two
 contexts in hand for that delay.
 
-The deficits only decide which queued piece goes next, so a tenant's read
-share follows its weight only while the tenant has pieces waiting. A
-context, once dispatched, keeps reading until its piece ends, whatever the
-deficit of its tenant.
+The deficits decide which queued piece goes next, and they also pace the
+contexts already dispatched. The scheduler keeps a six-bit idle timer per
+tenant, loaded by each charge it counts, and registers one debt bit per
+tenant (``tenant_debt_o``). A bit is set for a tenant more than eight
+quanta in debt while another tenant in credit still competes or has charged
+in the last 64 cycles. The bits go to every lane, where the issue stage registers
+its own copy per context from the context's tenant, so the 64-to-1 select
+stays off the offer path. A context in debt hold stays ready and keeps its
+age, but it is masked from the offers, and so is not counted when older
+contexts block younger ones on the same bank half. The round rule is
+unchanged by the hold.
 
-With every tenant on its own 300-pattern image, a reads adversary
-(``make test-top_isolation_reads_own``) can take more than an equal split of
-the reads. Its text makes more reads per byte than the others', many of
-whose bytes are root steps without a read, so at about equal contexts it
-makes more reads per context. Its pieces hold a context for thousands of
-cycles, and the reads of a context it took while it had credit are charged
-while its deficit is negative. The round
-does not let a tenant in debt take a context that a backlogged tenant with
-credit would have had at dispatch, except through a charge counted between
-the choice and the dispatch. The excess therefore comes from contexts the
-adversary holds from earlier rounds, which read at the rate of its text
-while the others wait for a free context. The scheduler cannot take a
-context back, and a limit on it would have to act at the crossbar, or at
-dispatch by a tenant's reads per context, which we have not built. This
-test has not been run on this RTL.
+A tenant with long pieces therefore cannot read past its share by holding
+contexts. Its contexts stay held while they wait, so it can still take up
+to its maximum of the pool, and the other tenants get the reads their own
+contexts can make. The hold does not fill idle cycles, so the lanes can
+idle beside a tenant in hold.
 
 ``+SCHED_TRACE=N`` prints, every N cycles and per tenant, the cycles it was
 backlogged (a piece queued, its contexts below its maximum) and ready (also

@@ -501,14 +501,24 @@ and is kept across a tenant reset.
   charge is counted at most NumLanes cycles after it is taken. A charge
   subtracts its reads from the tenant's deficit one cycle after it is
   counted.
-- A tenant whose deficit is negative gets no new context. The contexts it
-  already holds keep running and keep charging, so a tenant can overdraw by
-  the reads of its pieces in flight, and the debt is repaid before it is
-  served again. The tenant is chosen one cycle before its dispatch, so a
-  charge counted in that cycle does not stop the dispatch.
+- A tenant whose deficit is negative gets no new context, and the debt is
+  repaid before it is served again. The tenant is chosen one cycle before
+  its dispatch, so a charge counted in that cycle does not stop the
+  dispatch.
 - A tenant competes in the round while it is not stopped, has a queued piece
   and is below its maximum or below its minimum, and a context is free on a
   ready lane. A tenant held back only by the reservation still competes.
+- A tenant with a deficit of zero or more is active while it competes, or
+  while it holds a context and one of its charges was counted in the last
+  64 cycles.
+- While any tenant is active, a tenant that is not stopped and whose
+  deficit is below minus eight quanta is in debt hold. Its contexts keep
+  their age and their place but offer no node read, so its pieces pause
+  between reads. Steps at the root, which read nothing, go on. The hold
+  reaches the lanes two cycles after the deficit, and reads offered before
+  it may still be granted. With no tenant active every hold is released,
+  so tenants in debt that fill the pool read on until a piece ends and a
+  round can follow.
 - A round ends in any cycle in which at least one tenant competes and every
   competing tenant has a negative deficit. In the next cycle every tenant's
   deficit gains its quantum (``RegTReadQuantum``, where 0 acts as 1) and is
@@ -520,13 +530,18 @@ and is kept across a tenant reset.
   A debt stops growing at 2^23 reads.
 
 Over many rounds a tenant that always has work gets node reads in proportion
-to its quantum among the tenants that have work. A tenant with credit can
-take contexts up to its maximum before its first charge comes back, so its
-share swings over many rounds, and its maximum bounds the swing. A quantum
-smaller than the
-reads of one piece (about 600 for a 512-byte piece) is legal, but when only
-tenants in debt have work the pool then idles for the rounds they need to
-repay.
+to its quantum among the tenants that have work. A tenant keeps reading
+into debt until it is eight quanta behind, plus the reads in flight and up
+to 31 uncharged reads per context it holds, and then waits for the others,
+whatever the length of its pieces. The hold is that deep because the
+charges trail the reads, and a shallower hold would pause tenants that are
+not ahead of their share. The tenant's contexts stay held while it waits,
+so a tenant at its maximum still narrows the pool for the others. The hold
+does not fill idle cycles. While an active tenant cannot use all the reads
+of the lanes, the tenants in debt hold still wait and reads go unused. A
+quantum smaller than the reads of one piece (about 600 for a 512-byte
+piece) is legal, but when only tenants in debt have work the pool then
+idles for the rounds they need to repay.
 
 Dispatch order
 ~~~~~~~~~~~~~~

@@ -11,6 +11,7 @@ module imd_lane import imd_pkg::*; #(
   input  logic [Cfg.NumTenants-1:0] tenant_drop_i,   // ring off, reports dropped
   input  logic [Cfg.NumTenants-1:0] tenant_stop_i,
   input  logic [Cfg.NumTenants-1:0] tenant_reset_i,  // pulse, pieces running become stale
+  input  logic [Cfg.NumTenants-1:0] tenant_debt_i,   // reads held back
   // dispatch
   input  logic        disp_valid_i,
   input  dispatch_t   disp_i,
@@ -233,6 +234,7 @@ module imd_lane import imd_pkg::*; #(
       .base_i       (ctx_base),
       .limit_i      (ctx_limit),
       .tenant_i     (ctx_tenant),
+      .tenant_debt_i(tenant_debt_i),
       .rm_req_o     (rm_req_o),
       .rm_gnt_i     (rm_gnt_i),
       .offer_o      (offer),

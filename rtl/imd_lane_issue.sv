@@ -4,7 +4,8 @@ module imd_lane_issue
 #(
     parameter imd_cfg_t Cfg = ImdCfgFull,
     localparam int unsigned NumCtx = Cfg.NumCtx,
-    localparam int unsigned HalfW = $clog2(Cfg.NumBanks) + 1
+    localparam int unsigned HalfW = $clog2(Cfg.NumBanks) + 1,
+    localparam int unsigned TenIdxW = clog2_min1(Cfg.NumTenants)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +18,7 @@ module imd_lane_issue
     input line_t base_i[NumCtx],
     input line_t limit_i[NumCtx],
     input tenant_t tenant_i[NumCtx],
+    input logic [Cfg.NumTenants-1:0] tenant_debt_i,  // reads held back
     output rm_req_t rm_req_o[CandPerLane],
     input logic [CandPerLane-1:0] rm_gnt_i,
     output logic [NumCtx-1:0] offer_o,
@@ -31,6 +33,8 @@ module imd_lane_issue
 
   logic [     NumCtx-1:0] older_q       [     NumCtx];  // older_q[i][j]: i became ready before j
   logic [     NumCtx-1:0] older         [     NumCtx];  // as seen by this cycle's offers
+  logic [     NumCtx-1:0] debt_q;  // context's tenant has its reads held back
+  logic [     NumCtx-1:0] offer_ready;
   logic [     NumCtx-1:0] blocked;
   logic [     NumCtx-1:0] eligible;
   logic [      RankW-1:0] rank          [     NumCtx];
@@ -51,6 +55,21 @@ module imd_lane_issue
   logic [     NumCtx-1:0] pick_q3       [CandPerLane];  // one-hot, for the denial
   logic [CandPerLane-1:0] granted;
 
+  // READ HOLD
+  // The hold is taken one cycle late per context, so the tenant decode is
+  // off the offer path. A held context stays ready and keeps its age.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debt_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        debt_q[i] <= (32'(tenant_i[i]) < Cfg.NumTenants) && tenant_debt_i[TenIdxW'(tenant_i[i])];
+      end
+    end
+  end
+
+  assign offer_ready = ready_i & ~debt_q;
+
   // ELIGIBILITY
   // A context offered from NEXT enters the age order at the end of the
   // cycle, but is already the youngest for its first offer. A context yields
@@ -68,12 +87,12 @@ module imd_lane_issue
     for (int unsigned i = 0; i < NumCtx; i++) begin
       blocked[i] = 1'b0;
       for (int unsigned j = 0; j < NumCtx; j++) begin
-        if (ready_i[j] && older[j][i] && (half_i[j] == half_i[i])) begin
+        if (offer_ready[j] && older[j][i] && (half_i[j] == half_i[i])) begin
           blocked[i] = 1'b1;
         end
       end
     end
-    eligible = suppress ? '0 : (ready_i & ~blocked);
+    eligible = suppress ? '0 : (offer_ready & ~blocked);
   end
 
   always_comb begin
@@ -271,12 +290,12 @@ module imd_lane_issue
     always_comb begin
       older_ready = 1'b0;
       for (int unsigned j = 0; j < NumCtx; j++) begin
-        older_ready = older_ready | (ready_i[j] && older[j][i]);
+        older_ready = older_ready | (offer_ready[j] && older[j][i]);
       end
     end
     oldest_first :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(ready_i[i] && !older_ready && !suppress) || pick[0][i]);
+      !(offer_ready[i] && !older_ready && !suppress) || pick[0][i]);
   end
 
   root_not_offered :

@@ -28,6 +28,7 @@ module imd_sched
     input  logic                              charge_valid_i     [  Cfg.NumLanes],
     input  charge_t                           charge_i           [  Cfg.NumLanes],
     output logic                              charge_ready_o     [  Cfg.NumLanes],
+    output logic         [Cfg.NumTenants-1:0] tenant_debt_o,       // reads held back
     // piece records back to ingress
     output logic                              piece_free_valid_o,
     output tenant_t                           piece_free_tenant_o,
@@ -52,6 +53,11 @@ module imd_sched
   localparam int unsigned ResW = $clog2(NumTenants * TotalCtx + 1);
   localparam int unsigned ResParts = 8;
   localparam int unsigned DefW = 24;  // read credit, signed
+  localparam int unsigned ReadIdle = 64;  // cycles without a charge before a tenant counts as idle
+  // A tenant's reads are held back at 2^HoldQuanta quanta of debt. The
+  // deficit trails the reads by up to 31 per held context, so a hold at one
+  // quantum would pause tenants that are not ahead of their share.
+  localparam int unsigned HoldQuanta = 3;
   // The reservation sum is two cycles old when it is used. One dispatch
   // and two releases can happen in that time, so lending keeps two contexts
   // in hand to stay inside every minimum.
@@ -546,18 +552,56 @@ module imd_sched
     end
   end
 
+  // ROUNDS AND READ HOLD
+  // A tenant in credit is active while it wants a context or its held
+  // contexts were charged in the last ReadIdle cycles. A tenant more than
+  // eight quanta in debt has its reads held back in the lanes while any
+  // tenant is active, so contexts dispatched in credit cannot keep reading
+  // past the tenant's share. With no tenant active the hold is released,
+  // so tenants in debt that fill the pool read on until a piece ends and a
+  // round can follow.
+  //
   // A round ends when every tenant with work below its maximum is in debt.
   // A tenant held back only by the reservation still counts, because a round
   // would clip its credit while it waits for a context it is owed.
+  logic [     NumTenants-1:0] active;
+  logic [     NumTenants-1:0] deep_debt;
+  logic [$clog2(ReadIdle)-1:0] idle_q [NumTenants];
+  logic [     NumTenants-1:0] debt_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      deficit_sum_t quantum;
+      quantum = (tenant_cfg_i[t].read_quantum == '0) ? deficit_sum_t'(1)
+              : deficit_sum_t'({1'b0, tenant_cfg_i[t].read_quantum});
+      active[t]    = credit[t] && (want[t] || ((held_q[t] != '0) && (idle_q[t] != '0)));
+      deep_debt[t] = (deficit_sum_t'(deficit_q[t]) + (quantum <<< HoldQuanta)) < 0;
+    end
+  end
+
   assign refill = (want != '0) && ((want & credit) == '0) && !refill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refill_q <= 1'b0;
+      debt_q   <= '0;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        idle_q[t] <= '0;
+      end
     end else begin
       refill_q <= refill;
+      debt_q   <= (active != '0) ? (deep_debt & ~tenant_stop_i) : '0;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (charge_q && (charge_tenant_q == TenIdxW'(t))) begin
+          idle_q[t] <= '1;
+        end else if (idle_q[t] != '0) begin
+          idle_q[t] <= idle_q[t] - 1'b1;
+        end
+      end
     end
   end
+
+  assign tenant_debt_o = debt_q;
 
   // TENANT CHOICE
   // Stopped tenants and those below their minimum go first, then round

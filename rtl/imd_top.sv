@@ -131,6 +131,7 @@ module imd_top
   logic        charge_valid   [NumLanes];
   charge_t     charge         [NumLanes];
   logic        charge_ready   [NumLanes];
+  logic [NumTenants-1:0] tenant_debt;
   logic        malformed_valid [NumLanes];
   tenant_t     malformed_tenant [NumLanes];
 
@@ -364,6 +365,7 @@ module imd_top
     .charge_valid_i      (charge_valid),
     .charge_i            (charge),
     .charge_ready_o      (charge_ready),
+    .tenant_debt_o       (tenant_debt),
     .piece_free_valid_o  (piece_free_valid),
     .piece_free_tenant_o (piece_free_tenant),
     .read_count_valid_o  (read_count_valid),
@@ -384,6 +386,7 @@ module imd_top
       .tenant_drop_i      (tenant_drop),
       .tenant_stop_i      (tenant_stop),
       .tenant_reset_i     (tenant_reset),
+      .tenant_debt_i      (tenant_debt),
       .disp_valid_i       (disp_valid[lane]),
       .disp_i             (disp[lane]),
       .disp_stale_i       (disp_stale[lane]),

@@ -252,6 +252,7 @@ module imd_formal_sched
       .charge_valid_i     (charge_valid_i),
       .charge_i           (charge),
       .charge_ready_o     (charge_ready),
+      .tenant_debt_o      (),
       .piece_free_valid_o (),
       .piece_free_tenant_o(),
       .read_count_valid_o (),

@@ -65,6 +65,7 @@ module tb_matcher
       .tenant_drop_i      ('0),
       .tenant_stop_i      (tenant_stop_i),
       .tenant_reset_i     ('0),
+      .tenant_debt_i      ('0),
       .disp_valid_i       (disp_valid[l]),
       .disp_stale_i       (1'b0),
       .disp_i             (disp[l]),
