@@ -24,6 +24,7 @@ module tb_lanesmoke
 
   // DUT
   logic       [Cfg.NumTenants-1:0] tenant_held_i;
+  logic       [Cfg.NumTenants-1:0] tenant_debt_i;
   logic       [Cfg.NumTenants-1:0] tenant_stop_i;
   logic       [Cfg.NumTenants-1:0] tenant_reset_i;
   logic       [Cfg.NumTenants-1:0] tenant_wait_i;
@@ -66,6 +67,7 @@ module tb_lanesmoke
       .tenant_drop_i     ('0),
       .tenant_stop_i     (tenant_stop_i),
       .tenant_reset_i    (tenant_reset_i),
+      .tenant_debt_i     (tenant_debt_i),
       .disp_valid_i      (disp_valid_i),
       .disp_i            (disp_i),
       .disp_stale_i      (disp_stale_i),
@@ -117,6 +119,7 @@ module tb_lanesmoke
   rm_rsp_t                   rsp_pipe             [5];
   logic    [     NumCtx-1:0] offered_prev;
   longint                    rm_grants;
+  longint                    rm_grants_of         [Cfg.NumTenants];
 
   assign rm_gnt_i = gnt_q2;
   assign rm_rsp_i = rsp_pipe[4];
@@ -161,6 +164,7 @@ module tb_lanesmoke
         rsp.err   = (rm_req_o[pick].line >= rm_req_o[pick].limit) || (abs_line >= (1 << LineW));
         rsp.data  = rsp.err ? '0 : mem.line[abs_line];
         rm_grants++;
+        rm_grants_of[TenIdxW'(rm_req_o[pick].tenant)]++;
       end
       rsp_pipe[0] <= rsp;
       for (int i = 1; i < 5; i++) rsp_pipe[i] <= rsp_pipe[i-1];
@@ -925,6 +929,42 @@ module tb_lanesmoke
     check_jobs(first_job);
   endtask
 
+  // Tenant 1 in debt hold for a while, tenant 3 keeps reading. Each takes
+  // at most half the contexts, so both run at once. The hold
+  // reaches the offers two cycles after the input, and an offer is granted
+  // two cycles later.
+  task automatic t_debt();
+    image_builder image = new();
+    int first_job = jobs.size();
+    longint grants1;
+    longint grants3;
+    int pieces = (NumCtx >= 8) ? 4 : NumCtx / 2;
+    image.add_str("ab", 1);
+    image.add_str("ba", 2);
+    image.add_str("a", 3);
+    image.build(mem, 1500);
+    for (int i = 0; i < pieces; i++) add_whole(image, 1, random_text(400, "ab"), 1500, 0);
+    for (int i = 0; i < pieces; i++) add_whole(image, 3, random_text(400, "ab"), 1500, 0);
+    fork
+      run_jobs(first_job, 200000);
+      begin
+        repeat (300) @(posedge clk_i);
+        tenant_debt_i[1] = 1'b1;
+        repeat (5) @(posedge clk_i);
+        grants1 = rm_grants_of[1];
+        grants3 = rm_grants_of[3];
+        repeat (600) @(posedge clk_i);
+        if (rm_grants_of[1] != grants1)
+          fail($sformatf("debt: %0d reads of a tenant in debt hold", rm_grants_of[1] - grants1));
+        if (rm_grants_of[3] == grants3) fail("debt: the other tenant stopped reading");
+        tenant_debt_i[1] = 1'b0;
+        repeat (100) @(posedge clk_i);
+        if (rm_grants_of[1] == grants1) fail("debt: no read after the hold was released");
+      end
+    join
+    check_jobs(first_job);
+  endtask
+
   // Truncate mode: tenant 2 held throughout, tenant 4 held now and then
   task automatic t_trunc();
     image_builder image = new();
@@ -1615,6 +1655,8 @@ module tb_lanesmoke
     next_block = 0;
     next_rec = 1;
     tenant_held_i = '0;
+    tenant_debt_i = '0;
+    foreach (rm_grants_of[t]) rm_grants_of[t] = 0;
     tenant_stop_i = '0;
     tenant_reset_i = '0;
     tenant_wait_i = '0;
@@ -1650,6 +1692,7 @@ module tb_lanesmoke
     if (name == "all" || name == "lists") t_lists();
     if (name == "all" || name == "malformed") t_malformed();
     if (name == "all" || name == "stall") t_stall();
+    if (name == "all" || name == "debt") t_debt();
     if (name == "all" || name == "trunc") t_trunc();
     if (name == "all" || name == "stale") t_stale();
     if (name == "all" || name == "reset_pulse") begin
