@@ -159,11 +159,15 @@ ended (``RegStatus`` bit 0). The flow store takes one segment every four
 cycles, so a stream of 64-byte segments runs at 16 bytes per cycle with TREADY
 high, and shorter segments run at one every four cycles.
 
-Ingress cuts a segment into pieces after its last beat, in one cycle per
-64-byte block and up to ten more per scan piece after the first. It holds two
-further segments while it cuts one, so the segments that follow a long one can
-see TREADY low while it is cut. TREADY can also drop when the segment
-buffer's write port or the piece channel is busy. For each segment of 64 bytes
+Ingress cuts one segment at a time, in the order the segments ended. A
+segment of b blocks with a last beat in cycle L is cut in the cycles after
+max(L + 1, E'), where E' is the last cut cycle of the segment before it. The
+cut takes b + 2 cycles, one more for a state piece, and r + 2 for each scan
+piece k >= 1, where r = min(8k + 8, b) - 8k + 1 blocks are read for its
+window. A beat in cycle t is refused while three segments with L <= t - 2 are
+still uncut in cycle t, so the segments that follow a long one can see TREADY
+low while it is cut. TREADY can also drop when the segment buffer's write port
+or the piece channel is busy. For each segment of 64 bytes
 or more of a tenant with a draining image, TREADY can be low for two cycles
 while the flow store asks for the piece record of a bridge piece. TREADY never
 waits on one tenant's allotment of blocks or records.

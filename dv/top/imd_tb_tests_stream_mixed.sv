@@ -29,26 +29,35 @@
       end
     endfunction
 
-    // Segment j is cut from the cycle after its last beat, or from the end of
-    // the cut before it if that is later, for b + 10(p - 1) cycles (b blocks,
-    // p scan pieces), and with the segment whose beats arrive counted as one
-    // of the two held behind the cut, segment j + 2 starts no earlier than
-    // the cut of segment j. For 1,536 bytes and then 64-byte segments that is
-    // 24 + 10 x 2 = 44 cycles of cut less 4 + 4 beats, so 36 cycles of TREADY low.
+    // Cut cycles of a segment as the interface section gives them
+    function int cut_cycles(int n);
+      int blocks = n / 64 + (n % 64 != 0);
+      int scans = (n + PieceBytes - 1) / PieceBytes;
+      int cycles = blocks + 2 + (n > StateThreshold);
+      for (int k = 1; k < scans; k++)
+        cycles += (8 * k + 8 < blocks ? 8 * k + 8 : blocks) - (8 * k - 1) + 2;
+      return cycles;
+    endfunction
+
+    // Segment j's cut ends in cycle E(j) = max(L(j) + 1, E(j - 1)) + C(j),
+    // with L(j) its last beat and C(j) from cut_cycles. A beat in cycle t is
+    // refused while three segments with L <= t - 2 have E >= t.
     function int ready_low_bound();
-      longint last_beat = -1;
-      longint cut_start[$];
-      longint cut_end = 0;
+      longint last_beat[$];
+      longint cut_end[$];
+      longint t = 0;
       int waits = 0;
       foreach (lengths[j]) begin
-        longint first_beat = last_beat + 1;
-        int blocks = lengths[j] / 64 + (lengths[j] % 64 != 0);
-        int scans = (lengths[j] + PieceBytes - 1) / PieceBytes;
-        if (j >= 2 && cut_start[j-2] > first_beat) first_beat = cut_start[j-2];
-        waits += int'(first_beat - last_beat - 1);
-        last_beat = first_beat + lengths[j] / 16 - 1;
-        cut_start.push_back(last_beat + 1 > cut_end ? last_beat + 1 : cut_end);
-        cut_end = cut_start[j] + blocks + 10 * (scans - 1);
+        int beats = lengths[j] / 16;
+        while (beats > 0) begin
+          int held = 0;
+          foreach (last_beat[k]) held += (last_beat[k] <= t - 2 && cut_end[k] >= t);
+          if (held >= 3) waits++;
+          else beats--;
+          t++;
+        end
+        last_beat.push_back(t - 1);
+        cut_end.push_back((j > 0 && cut_end[j-1] > t ? cut_end[j-1] : t) + cut_cycles(lengths[j]));
       end
       return waits;
     endfunction
