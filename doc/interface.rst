@@ -167,10 +167,10 @@ piece k >= 1, where r = min(8k + 8, b) - 8k + 1 blocks are read for its
 window. A beat in cycle t is refused while three segments with L <= t - 2 are
 still uncut in cycle t, so the segments that follow a long one can see TREADY
 low while it is cut. TREADY can also drop when the segment buffer's write port
-or the piece channel is busy. For each segment of 64 bytes
-or more of a tenant with a draining image, TREADY can be low for two cycles
-while the flow store asks for the piece record of a bridge piece. TREADY never
-waits on one tenant's allotment of blocks or records.
+or the piece channel is busy. For each segment of 64 bytes or more of a tenant
+with a draining image, TREADY can be low for two cycles while the flow store
+asks for the piece record of a bridge piece. TREADY never waits on one
+tenant's allotment of blocks or records.
 
 AXI4 master
 ~~~~~~~~~~~
