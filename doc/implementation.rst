@@ -79,8 +79,14 @@ file per unit:
 - Inputs are rounded up and outputs down to 10 ps.
 - An input bit also carries the worst transition at its loads, and an output
   bit the pin capacitance that it drives outside the unit.
-- Bits without a timed arrival (clock, reset, constants, and wires straight
-  through) are left out and keep the defaults of the unit SDC.
+- Every unit port bit but the clock and the reset gets a budget. A bit
+  without a timed pin inside its unit (an unused input, a constant output, a
+  wire straight through) is measured across the net in the link, and a bit
+  untimed on both sides gets the fifth of the period of the block's ports.
+- Each file names the commit of the link and a checksum of the RTL
+  (``syn/synth/rtl_sum.sh``). ``syn/synth/budget_check.sh`` fails the link
+  and ``make synth-budget`` if a port bit has no budget line or a line names
+  no port, and ``make pnr`` refuses a unit whose file names other RTL.
 
 The rule composes. The slack of a driver is at most that of any path through
 it, so a driver that meets its output budget reaches every load no later
@@ -111,18 +117,16 @@ takes the budget of its full-size unit bit by bit and skips the bits past
 its widths, so in a struct port whose fields move with the configuration
 (``slot_info_o``, for example) a budget can land on another field.
 
-The unit runs of ``make synth`` and the layout SDC read a unit's file where
-one exists. The first line of each file names the commit whose link wrote
-it. The committed files were not rewritten from the link below, so the unit
-results are against the budgets as committed.
+The unit runs of ``make synth`` and the layout SDC read the unit's file.
+The committed files were written by ``make synth-budget`` from the link
+below, and the unit results below are against them.
 
 Synthesis results
 -----------------
 
-The figures below come from ``make -j6 synth`` on a clean build folder of
-this tree, which synthesized every unit, timed each against the committed
-budgets and then timed the linked block. The run took 23 minutes of
-wall-clock time on the shared machine.
+The figures below come from ``make -j3 synth`` on this tree. A first run
+synthesized every unit and linked the block, ``make synth-budget`` wrote the
+budgets from its link, and a second run timed every unit against them.
 
 .. list-table::
    :header-rows: 1
@@ -130,19 +134,18 @@ wall-clock time on the shared machine.
    * - Figure
      - Result
    * - leaf cells of the linked block
-     - 2,981,128, of which 596 are macros
+     - 3,085,884, of which 596 are macros
    * - worst setup slack, whole block
-     - +192.6 ps, no failing endpoint
+     - +164.1 ps, no failing endpoint
    * - worst path between units
-     - tenant reset output of the image unit to the credit registers of the report path, +192.6 ps
+     - context phase of a lane to the scheduler's lane choice, +164.1 ps
    * - next paths between units
-     - piece RAM of the scheduler to the pool registers of the ingress piece admission (+217.4 ps), context phase of a lane to the scheduler's lane choice (+241.0 ps)
+     - tenant reset output of the image unit to the credit registers of the report path (+224.3 ps), and to the drop counts of the output walkers (+244.8 ps)
 
-The worst path runs through 32 gates between its two registers. Its
-slowest stage (395 ps) is the inverter after the tenant reset register in
-``imd_image``, which drives 74 loads without a buffer.
-
-Every unit run meets its committed budgets, with no failing endpoint.
+Six unit runs meet their budgets and five miss them by 2.2 to 9.1 ps, each
+on paths from a register to an output port through at most six gates. The
+same paths meet in the link. Rounding an output budget down to 10 ps alone
+can take up to 10 ps, but the misses were not examined further.
 
 .. list-table::
    :header-rows: 1
@@ -152,54 +155,59 @@ Every unit run meets its committed budgets, with no failing endpoint.
      - Area (um2, with macros)
      - Worst slack against the budgets
    * - ``imd_sched``
-     - 106,163
-     - 32,926
-     - +18.7 ps
+     - 110,716
+     - 33,561
+     - -2.2 ps
    * - ``imd_report``
-     - 155,381
-     - 28,180
-     - +35.6 ps
+     - 162,253
+     - 28,997
+     - -6.4 ps
    * - ``imd_cpl``
-     - 38,331
-     - 16,364
-     - +51.2 ps
+     - 39,072
+     - 16,567
+     - +60.1 ps
    * - ``imd_regs`` with the counters
-     - 281,163
-     - 42,532
-     - +223.1 ps
+     - 281,315
+     - 42,578
+     - +199.6 ps
    * - ``imd_image``
      - 115,296
      - 14,849
-     - +69.1 ps
+     - +107.7 ps
    * - ``imd_flowctx``
-     - 46,452
-     - 88,544
-     - +294.4 ps
+     - 47,258
+     - 88,643
+     - -7.8 ps
    * - ``imd_segbuf``
      - 89,297
      - 36,727
-     - +106.5 ps
+     - +177.5 ps
    * - ``imd_ingress``
-     - 78,152
-     - 12,945
-     - +4.2 ps
+     - 81,496
+     - 13,450
+     - +124.5 ps
    * - ``imd_dma``
      - 4,443
      - 670
-     - +226.7 ps
+     - +230.0 ps
    * - ``imd_lane`` (one of 16)
-     - 110,262
-     - 15,835
-     - +176.5 ps
+     - 115,780
+     - 16,568
+     - -8.0 ps
    * - ``imd_rulemem``
      - 302,255
      - 214,737
-     - +405.6 ps
+     - -9.1 ps
 
-The unit runs find seven pairs of ports joined by a path without a
-register, all in ``imd_ingress`` and ``imd_cpl``. The worst of them sets the
-worst slack of ``imd_ingress`` and is the smallest margin of any unit run.
-The other nine units have no such path.
+The worst paths of the five that miss are ``disp_o`` of ``imd_sched``
+(-2.2 ps), ``wr_data_last_o`` of ``imd_report`` (-6.4 ps), ``bridge_rel_o``
+and ``sgo_o`` of ``imd_flowctx`` (-7.8 and -5.1 ps), ``rm_req_o`` of
+``imd_lane`` straight from its register (-8.0 ps) and ``rsp_o`` of
+``imd_rulemem`` (-9.1 ps).
+
+The unit runs find six pairs of ports joined by a path without a register,
+all in ``imd_ingress`` and ``imd_cpl``. The other nine units have no such
+path.
 
 .. list-table::
    :header-rows: 1
@@ -209,41 +217,36 @@ The other nine units have no such path.
      - Input
      - Output bits
      - Slack
-   * - ``imd_ingress``
-     - ``hdr_valid_o``
-     - ``ref_ready_i``
-     - 1
-     - +4.2 ps
    * - ``imd_cpl``
      - ``m_cpl_req_o``
      - ``tenant_rgen_i``
-     - 16
-     - +51.2 ps
+     - 18
+     - +60.1 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``tenant_cfg_i``
      - 1
-     - +166.2 ps
+     - +140.1 ps
    * - ``imd_ingress``
      - ``s_seg_rsp_o``
      - ``bridge_ask_next_i``
      - 1
-     - +215.4 ps
+     - +224.2 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``tenant_stop_i``
      - 1
-     - +429.5 ps
+     - +313.3 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``global_cfg_i``
      - 1
-     - +498.8 ps
+     - +404.3 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``alloc_valid_i``
      - 1
-     - +762.0 ps
+     - +671.1 ps
 
 ``make synth-core`` on commit 10ece98, whose RTL equals this tree's, gives
 a worst setup slack of +270.6 ps for the rule memory with both crossbars
