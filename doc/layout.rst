@@ -176,18 +176,18 @@ without fillers and tap cells.
      - Make target
    * - ``imd_dma``
      - full
-     - 1bb350a
-     - 5,198
-     - +215.0 / +291.5 ps
-     - +5.2 / +10.1 ps
+     - b9fa941
+     - 6,049
+     - +190.2 / +272.8 ps
+     - +32.3 / +18.9 ps
      - 0
-     - 155.7 / 72.3 ps
+     - 155.8 / 72.5 ps
      - ``make pnr PNR_UNITS=imd_dma``
 
 Every signal net of ``imd_dma`` is routed and joins all its pins, and no
-slew, capacitance or fanout limit is violated at either corner. Its ports
-are left without placement buffers (``DONT_BUFFER_PORTS``). The run took 13
-minutes on four threads, with a peak of 2.9 GB.
+slew, capacitance or fanout limit is violated at either corner. All 1,790
+port delays refer to one flop. The run took 12 minutes on three threads
+beside other jobs, with a peak of 2.6 GB.
 
 The rule memory at the reduced configuration (22,397 cells with its 16
 macros after synthesis) reached a clock tree of 528 to 669 ps at WC, with its
@@ -198,18 +198,27 @@ come from a run on commit dcb76ab, whose RTL of the rule memory equals this
 tree's, with the layout scripts of their development. Its global routing reported overflow from the bank read data over
 the lower macro row, and the run was not completed, so it has no row.
 
-A second run on commit fb874ad, whose RTL, scripts and constraints equal
-this tree's, stopped in global routing with 22 overflows left after the
+A second run on commit fb874ad, whose rule-memory RTL equals this tree's,
+with the earlier budgets, stopped in global routing with 22 overflows left after the
 30 congestion iterations (6 on M4 and 14 on M6, the rest on M2), at 29.5% of
 the routing resource. Global routing took 84 minutes on four threads, with a
 peak of 2.0 GB. Resumed from the same clock tree with 10 congestion
 iterations and the overflow allowed (``-allow_congestion``), global routing
 ended with 547 overflows, too many for the detailed router, and the run was
-stopped. The fewest overflows so far are the 22 above.
+stopped.
+
+A third run on commit 825e305, whose rule-memory RTL and layout scripts
+equal this tree's and whose budgets are the earlier ones, set
+``ROUTING_LAYER_ADJUSTMENT`` to 0.40 in a copy of ``config.mk``. The asap7
+platform sets its layer adjustment (0.25) in its own ``FASTROUTE_TCL``,
+which the flow reads instead of that variable, so the run repeated the
+second one: 22 overflows after the 30 congestion iterations, in 124 minutes
+on three threads with a peak of 2.0 GB. A change of the adjustment needs a
+``FASTROUTE_TCL`` of the project's own, which has not been tried.
 
 The report path at the reduced configuration (``imd_report_small``, 34,876
-cells and 4 macros after routing) was laid out once on this tree's RTL and
-fails the check. Every net is routed with no router DRC violation, and setup
+cells and 4 macros after routing) was laid out once, on the RTL of commit
+1bb350a, before the collection tiers, and fails the check. Every net is routed with no router DRC violation, and setup
 meets at both corners (+54.7 ps WC, +363.4 ps BC), as does hold at WC
 (+23.9 ps). Hold at BC misses by 16.2 ps (total -823.2 ps), and six nets
 exceed the 320 ps slew limit at both corners. Its tree reached 246 to 269 ps
