@@ -56,9 +56,9 @@ The ports, formats, registers and ordering rules are specified in
 
 ## Measured results
 
-Every figure below was measured on this tree's RTL, by the CI run of the
-make targets named (`make test` runs each test of the CI set), by `make
-synth`, or by the layout run named. Each top-level performance test and its
+Every figure below was measured on this tree's RTL: by a CI run of commit
+269075f, whose RTL equals this tree's (`make test` runs each test named), by
+`make synth`, or by the layout run named. Each top-level performance test and its
 settings (tenants, weights, limits, text and windows) are described in
 `dv/top/tests.rst`. Timing is at the slow corner, 2.222 ns.
 
