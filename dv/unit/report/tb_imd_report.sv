@@ -494,6 +494,7 @@ module tb_imd_report;
   bit          done_hold;       // responses wait for done_release
   bit          done_release;    // give the next response, then clear
   bit          done_force_err;  // result of a released response
+  bit          req_block;       // write requests refused
   int unsigned cycle;
   int unsigned err_pct;
   int unsigned dma_ready_pct;
@@ -654,7 +655,8 @@ module tb_imd_report;
 
     // DMA ports
     // the DMA holds at most AxiMaxWrOut bursts awaiting their response
-    wr_req_ready  = chance(dma_ready_pct) && (burst_q.size() + done_q.size() < AxiMaxWrOut);
+    wr_req_ready  = !req_block && chance(dma_ready_pct)
+                    && (burst_q.size() + done_q.size() < AxiMaxWrOut);
     wr_data_ready = (burst_q.size() != 0) && chance(dma_ready_pct);
     foreach (done_q[i]) if (done_q[i].wait_cycles != 0) done_q[i].wait_cycles--;
     wr_done_valid  = 1'b0;
@@ -1254,6 +1256,57 @@ module tb_imd_report;
     host.cfg[t].rpt_quantum = quantum;
   endtask
 
+  // RESET WITH A BURST WAITING
+  // Tenant 1 has one-beat bursts, and the DMA refuses write requests until
+  // one burst of the tenant waits in the request register and the next in
+  // the write stage behind it. The tenant is reset, and the DMA takes
+  // requests again a few cycles after the pulse. Only the burst of the
+  // request register was issued before the reset, so the waiting one must
+  // never reach the ring, and the tail is written late to restart it.
+  task automatic reset_with_burst_waiting(int unsigned release_lag);
+    int unsigned t = 1;
+    bit          waiting;
+    tenant_cfg_t cfg_before;
+    string       name;
+    name = $sformatf("reset with a burst waiting, requests taken %0d cycles after", release_lag);
+    drain_and_check({name, ", before"});
+    draining   = 1'b1;
+    cfg_before = host.cfg[t];
+    for (int unsigned l = 0; l < NumL; l++) begin
+      lanes[l].fixed      = 1'b1;
+      lanes[l].fixed_rate = 0;
+    end
+    lanes[0].fixed_tenant   = t;
+    host.frozen[t]          = 1'b1;
+    host.cfg[t].rpt_quantum = 8'd1;
+
+    req_block = 1'b1;
+    push_reports(t, 6, 800);
+    waiting = 1'b0;
+    for (int unsigned i = 0; i < 200 && !waiting; i++) begin
+      step();
+      waiting = wr_req_valid && (32'(wr_req.tenant) == t) && dut.s2_valid_q
+                && (32'(dut.s2_tenant_q) == t);
+    end
+    repeat (3) step();
+    if (!waiting || !dut.s2_valid_q) fail($sformatf("%s: no burst waiting in the write stage", name));
+
+    force_reset[t] = 1'b1;
+    step();
+    repeat (release_lag) step();
+    req_block = 1'b0;
+    repeat (40) step();
+
+    // software gives the ring back
+    force_tail[t]       = 1'b1;
+    force_tail_value[t] = 16'd0;
+    step();
+    for (int unsigned l = 0; l < NumL; l++) lanes[l].fixed = 1'b0;
+    host.frozen[t] = 1'b0;
+    drain_and_check(name);
+    host.cfg[t].rpt_quantum = cfg_before.rpt_quantum;
+  endtask
+
   // RING HOLD AFTER A TENANT RESET
   // Tenant 1 is reset with ring entries 0 to 7 written and unread and a
   // tail of 0, so the new ring would have full credit from the old tail.
@@ -1398,6 +1451,7 @@ module tb_imd_report;
     done_hold      = 1'b0;
     done_release   = 1'b0;
     done_force_err = 1'b0;
+    req_block      = 1'b0;
     late_old_fails = 0;
     host.reset();
     repeat (3) step();
@@ -1490,6 +1544,8 @@ module tb_imd_report;
     for (int unsigned lead = 0; lead < 3; lead++) reset_with_offer(lead, offer_met);
     if (offer_met == 0) fail("no take of the standing offer met the tenant's reset pulse");
     reset_after_error();
+    reset_with_burst_waiting(0);
+    reset_with_burst_waiting(3);
 
     // the ring after a tenant reset waits for the tail
     ring_hold_after_reset(1'b0, HoldWait);
