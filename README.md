@@ -83,6 +83,7 @@ settings (tenants, weights, limits, text and windows) are described in
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` |
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.9%, every cover point hit | `make coverage` |
+| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 proved equivalent, 2 waived (M29 killed by `dv/mutants/run.py --ids M29` on this tree, the rest in the CI run) | `make mutants` |
 | worst setup slack, whole block, unit netlists linked | 0 | +164.1 ps, no failing endpoint | `make synth` |
 | worst setup slack of a unit against its port budgets | 0 | -9.1 ps (`imd_rulemem`), five units below zero (Known issues) | `make synth` |
 | port budgets | every unit port bit | 136,687 bits of 11 units | `make synth-budget` |
