@@ -248,10 +248,10 @@ path.
      - 1
      - +671.1 ps
 
-``make synth-core`` on commit 10ece98, whose RTL equals this tree's, gives
-a worst setup slack of +270.6 ps for the rule memory with both crossbars
-and lane 0, with no failing endpoint. It took 15 minutes with a peak of
-2.7 GB.
+``make synth-core`` on this tree gives a worst setup slack of +181.8 ps for
+the rule memory with both crossbars and lane 0, with the lane's report
+credit and read hold as ports, and no failing endpoint. It took 17 minutes
+beside other jobs.
 
 Gate-level simulation
 ---------------------

@@ -86,6 +86,7 @@ settings (tenants, weights, limits, text and windows) are described in
 | planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 proved equivalent, 2 waived (M29 killed by `dv/mutants/run.py --ids M29` on this tree, the rest in the CI run) | `make mutants` |
 | worst setup slack, whole block, unit netlists linked | 0 | +164.1 ps, no failing endpoint | `make synth` |
 | worst setup slack of a unit against its port budgets | 0 | -9.1 ps (`imd_rulemem`), five units below zero (Known issues) | `make synth` |
+| worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps | `make synth-core` |
 | port budgets | every unit port bit | 136,687 bits of 11 units | `make synth-budget` |
 
 The synthesis figures of every unit, the paths from an input port straight
