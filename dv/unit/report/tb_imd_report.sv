@@ -1158,6 +1158,15 @@ module tb_imd_report;
     drain_and_check($sformatf("%0d busy lanes, after", busy_lanes));
   endtask
 
+  // Every lane in fixed-tenant mode without reports, lane 0 on tenant t
+  task automatic quiet_lanes(int unsigned t);
+    for (int unsigned l = 0; l < NumL; l++) begin
+      lanes[l].fixed      = 1'b1;
+      lanes[l].fixed_rate = 0;
+    end
+    lanes[0].fixed_tenant = t;
+  endtask
+
   // RESET WITH AN OFFER STANDING
   // Lane 0 offers one report of tenant 1 while the tenant has nothing queued
   // or outstanding, and the tenant is reset lead cycles after the offer
@@ -1168,11 +1177,7 @@ module tb_imd_report;
     int unsigned takes_before;
     drain_and_check($sformatf("reset %0d cycles after an offer, before", lead));
     draining = 1'b1;
-    for (int unsigned l = 0; l < NumL; l++) begin
-      lanes[l].fixed      = 1'b1;
-      lanes[l].fixed_rate = 0;
-    end
-    lanes[0].fixed_tenant = 1;
+    quiet_lanes(1);
     r        = '0;
     r.kind   = RptEntry;
     r.tenant = tenant_t'(1);
@@ -1209,11 +1214,7 @@ module tb_imd_report;
     draining = 1'b1;
     quantum = host.cfg[t].rpt_quantum;
     host.cfg[t].rpt_quantum = 8'd1;
-    for (int unsigned l = 0; l < NumL; l++) begin
-      lanes[l].fixed      = 1'b1;
-      lanes[l].fixed_rate = 0;
-    end
-    lanes[0].fixed_tenant = t;
+    quiet_lanes(t);
     for (int unsigned i = 0; i < 4; i++) begin
       r        = '0;
       r.kind   = RptEntry;
@@ -1272,11 +1273,7 @@ module tb_imd_report;
     drain_and_check({name, ", before"});
     draining   = 1'b1;
     cfg_before = host.cfg[t];
-    for (int unsigned l = 0; l < NumL; l++) begin
-      lanes[l].fixed      = 1'b1;
-      lanes[l].fixed_rate = 0;
-    end
-    lanes[0].fixed_tenant   = t;
+    quiet_lanes(t);
     host.frozen[t]          = 1'b1;
     host.cfg[t].rpt_quantum = 8'd1;
 
@@ -1353,11 +1350,7 @@ module tb_imd_report;
     drain_and_check({name, ", before"});
     draining   = 1'b1;
     cfg_before = host.cfg[t];
-    for (int unsigned l = 0; l < NumL; l++) begin
-      lanes[l].fixed      = 1'b1;
-      lanes[l].fixed_rate = 0;
-    end
-    lanes[0].fixed_tenant   = t;
+    quiet_lanes(t);
     host.frozen[t]          = 1'b1;
     host.cfg[t].ring_log2   = 4'd4;
     host.cfg[t].rpt_quantum = 8'd4;
