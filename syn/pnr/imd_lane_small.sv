@@ -1,9 +1,9 @@
-// Matcher lane at the reduced configuration with four contexts, for layout.
+// Matcher lane at the reduced configuration with two contexts, for layout.
 module imd_lane_small
   import imd_pkg::*;
 #(
     parameter imd_cfg_t Cfg = ImdCfgSmall,
-    parameter int unsigned NumCtx = CandPerLane  // fills every request slot
+    parameter int unsigned NumCtx = 2
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -12,6 +12,8 @@ module imd_lane_small
     input  logic       [Cfg.NumTenants-1:0] tenant_drop_i,
     input  logic       [Cfg.NumTenants-1:0] tenant_stop_i,
     input  logic       [Cfg.NumTenants-1:0] tenant_reset_i,
+    input  logic       [Cfg.NumTenants-1:0] tenant_credit_i,
+    input  logic       [Cfg.NumTenants-1:0] tenant_debt_i,
     input  logic                            disp_valid_i,
     input  dispatch_t                       disp_i,
     input  logic                            disp_stale_i,
@@ -30,6 +32,7 @@ module imd_lane_small
     input  logic                            rel_ready_i,
     output logic                            rpt_valid_o,
     output lane_rpt_t                       rpt_o,
+    output logic                            rpt_more_o,
     input  logic                            rpt_take_i,
     output logic                            fstate_valid_o,
     output fstate_t                         fstate_o,
@@ -61,6 +64,8 @@ module imd_lane_small
       .tenant_drop_i     (tenant_drop_i),
       .tenant_stop_i     (tenant_stop_i),
       .tenant_reset_i    (tenant_reset_i),
+      .tenant_credit_i   (tenant_credit_i),
+      .tenant_debt_i     (tenant_debt_i),
       .disp_valid_i      (disp_valid_i),
       .disp_i            (disp_i),
       .disp_stale_i      (disp_stale_i),
@@ -79,6 +84,7 @@ module imd_lane_small
       .rel_ready_i       (rel_ready_i),
       .rpt_valid_o       (rpt_valid_o),
       .rpt_o             (rpt_o),
+      .rpt_more_o        (rpt_more_o),
       .rpt_take_i        (rpt_take_i),
       .fstate_valid_o    (fstate_valid_o),
       .fstate_o          (fstate_o),
