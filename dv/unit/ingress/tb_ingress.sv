@@ -51,6 +51,7 @@ interface ingress_if;
   logic                             bridge_rel_valid;
   bridge_rel_t                      bridge_rel;
   logic                             bridge_rel_ready;
+  logic        [ Cfg.NumTenants-1:0] tenant_draining;
   logic        [              31:0] bad_tenant_count;
   logic                             seg_count_valid;
   tenant_t                          seg_count_tenant;
@@ -1022,6 +1023,7 @@ package tb_ingress_pkg;
       vif.bridge_take = 0;
       vif.bridge_rel_valid = 0;
       vif.bridge_rel = '0;
+      vif.tenant_draining = '0;
       for (int l = 0; l < NumLanes; l++) begin
         vif.fetch_valid[l] = 0;
         vif.fetch_req[l]   = '0;
@@ -1151,6 +1153,7 @@ module tb_ingress;
       .bridge_rel_valid_i (vif.bridge_rel_valid),
       .bridge_rel_i       (vif.bridge_rel),
       .bridge_rel_ready_o (vif.bridge_rel_ready),
+      .tenant_draining_i  (vif.tenant_draining),
       .bad_tenant_count_o (vif.bad_tenant_count),
       .seg_count_valid_o  (vif.seg_count_valid),
       .seg_count_tenant_o (vif.seg_count_tenant)
