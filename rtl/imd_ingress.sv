@@ -661,8 +661,9 @@ module imd_ingress
   // A tenant's piece records are taken in stream order, the bridge record
   // included. The last beat of a later segment of the tenant waits in the
   // stage while a segment awaits its bridge decision, and on through the
-  // ask, grant and take. A beat taken in the header cycle reaches the stage
-  // in the ask cycle, so the bit is kept one cycle more for it.
+  // ask, and through the grant and take if the record is granted. A beat
+  // taken in the header cycle reaches the stage in the ask cycle, so the bit
+  // is kept one cycle more for it.
   logic [NumTenants-1:0] bridge_pend_q;  // a segment awaits its bridge decision
   logic                  bridge_pend_set;
   logic                  bridge_pend_clear;
@@ -680,7 +681,7 @@ module imd_ingress
                              || (pend_done_q && (pend_done_tidx_q == beat_tidx));
   assign order_hold        = beat_valid_q
                              && ((beat_last_q && !drop && pend_stage)
-                                 || (bridge_ask_next_i && !bridge_ask_i)
+                                 || bridge_grant_q
                                  || bridge_port_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
