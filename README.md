@@ -101,7 +101,6 @@ of CI are in `doc/ci.rst`.
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
 | throughput on text that matches often | `matcher_throughput` and `top_throughput_random` (long set, not run on this tree) fail: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, the AXI write bandwidth, so the contexts wait on it. The target of 14 is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
-| bridge records beside later segments | `top_bridge_pieces` fails: ingress takes a later segment's piece records at its last beat, before the flow store asks for the bridge piece record of a migrating segment ahead of it, so at a tenant's last free piece record the migrating segment stays on its old image and the later one is accepted. The test expects the opposite, and the interface fixes neither order, so the test has to decide from the outcome or the order has to be stated and enforced |
 | unit budgets | five unit runs miss their port budgets by 2.2 to 9.1 ps on paths from a register to an output port, which meet in the linked run (`doc/implementation.rst`) |
 | layouts | `imd_dma` is the only unit with a layout of this tree (`doc/layout.rst`). The other units have no layout on this tree's budgets, `imd_rulemem_small` stops in global routing with 22 overflows in three runs, and `imd_top` is far past what the flow can route here as a whole |
 | gate-level simulation | `make gls` was not run on this tree's RTL |
