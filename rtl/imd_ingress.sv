@@ -663,7 +663,8 @@ module imd_ingress
   // stage while a segment awaits its bridge decision, and on through the
   // ask, and through the grant and take if the record is granted. A beat
   // taken in the header cycle reaches the stage in the ask cycle, so the bit
-  // is kept one cycle more for it.
+  // is kept one cycle more for it. The hold does not wait for the beat
+  // checks, which would put them on TREADY, so a refused last beat waits too.
   logic [NumTenants-1:0] bridge_pend_q;  // a segment awaits its bridge decision
   logic                  bridge_pend_set;
   logic                  bridge_pend_clear;
@@ -680,7 +681,7 @@ module imd_ingress
   assign pend_stage        = bridge_pend_q[beat_tidx]
                              || (pend_done_q && (pend_done_tidx_q == beat_tidx));
   assign order_hold        = beat_valid_q
-                             && ((beat_last_q && !drop && pend_stage)
+                             && ((beat_last_q && pend_stage)
                                  || bridge_grant_q
                                  || bridge_port_q);
 
