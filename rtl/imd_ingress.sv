@@ -665,6 +665,9 @@ module imd_ingress
   // taken in the header cycle reaches the stage in the ask cycle, so the bit
   // is kept one cycle more for it. The hold does not wait for the beat
   // checks, which would put them on TREADY, so a refused last beat waits too.
+  // The stage's own bit is registered as the beat enters the stage, because
+  // the tenant decode behind a lookup by the stage's tenant is far too slow
+  // for TREADY.
   logic [NumTenants-1:0] bridge_pend_q;  // a segment awaits its bridge decision
   logic                  bridge_pend_set;
   logic                  bridge_pend_clear;
@@ -673,6 +676,8 @@ module imd_ingress
   logic                  pend_done_q;  // header of an awaiting segment taken last cycle
   tenant_idx_t           pend_done_tidx_q;
   logic                  pend_stage;
+  tenant_idx_t           stage_tidx_next;  // tenant of the stage beat next cycle
+  logic                  stage_pend_q;  // the stage beat's tenant awaits a decision
 
   assign bridge_pend_set   = piece_take && (bytes_next >= off_t'(BridgeMin))
                              && tenant_draining_i[beat_tidx];
@@ -680,8 +685,10 @@ module imd_ingress
   assign bridge_pend_clear = hdr_valid_o && hdr_ready_i && hdr_bridge_pend;
   assign pend_stage        = bridge_pend_q[beat_tidx]
                              || (pend_done_q && (pend_done_tidx_q == beat_tidx));
+  assign stage_tidx_next   = order_hold ? beat_tidx
+                             : tenant_idx_t'(in_seg_q ? in_tenant_q : s_seg_req_i.tuser.tenant);
   assign order_hold        = beat_valid_q
-                             && ((beat_last_q && pend_stage)
+                             && ((beat_last_q && stage_pend_q)
                                  || bridge_grant_q
                                  || bridge_port_q);
 
@@ -690,9 +697,13 @@ module imd_ingress
       bridge_pend_q    <= '0;
       pend_done_q      <= 1'b0;
       pend_done_tidx_q <= '0;
+      stage_pend_q     <= 1'b0;
     end else begin
       pend_done_q      <= bridge_pend_clear;
       pend_done_tidx_q <= hdr_tidx;
+      stage_pend_q     <= bridge_pend_q[stage_tidx_next]
+                          || (bridge_pend_set && (beat_tidx == stage_tidx_next))
+                          || (bridge_pend_clear && (hdr_tidx == stage_tidx_next));
       for (int unsigned t = 0; t < NumTenants; t++) begin
         if (bridge_pend_set && (32'(beat_tidx) == t)) begin
           bridge_pend_q[t] <= 1'b1;
@@ -861,6 +872,9 @@ module imd_ingress
   bridge_pend_no_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_take |-> !bridge_pend_q[beat_tidx] && !(pend_done_q && (pend_done_tidx_q == beat_tidx)));
+  stage_pend_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_q |-> (stage_pend_q == pend_stage));
   bridge_pend_not_again :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pend_done_q |-> !bridge_pend_q[pend_done_tidx_q]);
