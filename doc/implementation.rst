@@ -125,8 +125,10 @@ Synthesis results
 -----------------
 
 The figures below come from ``make -j3 synth`` on this tree. A first run
-synthesized every unit and linked the block, ``make synth-budget`` wrote the
-budgets from its link, and a second run timed every unit against them.
+synthesized the units whose sources had changed, kept the netlists of the
+others (built from the same sources), and linked the block. ``make
+synth-budget`` wrote the budgets from that link, and a second run timed
+every unit against them.
 
 .. list-table::
    :header-rows: 1
@@ -134,18 +136,20 @@ budgets from its link, and a second run timed every unit against them.
    * - Figure
      - Result
    * - leaf cells of the linked block
-     - 3,085,884, of which 596 are macros
+     - 3,086,587, of which 596 are macros
    * - worst setup slack, whole block
      - +164.1 ps, no failing endpoint
    * - worst path between units
      - context phase of a lane to the scheduler's lane choice, +164.1 ps
    * - next paths between units
-     - tenant reset output of the image unit to the credit registers of the report path (+224.3 ps), and to the drop counts of the output walkers (+244.8 ps)
+     - scheduler's next-piece RAM to the piece pool counts of ingress (+187.7 ps), and tenant reset output of the image unit to the credit registers of the report path (+223.8 ps)
 
 Six unit runs meet their budgets and five miss them by 2.2 to 9.1 ps, each
-on paths from a register to an output port through at most six gates. The
-same paths meet in the link. Rounding an output budget down to 10 ps alone
-can take up to 10 ps, but the misses were not examined further.
+on paths from a register to an output port through at most six gates. Every
+output bit that misses drives no load outside its unit (its budget file
+gives a load of 0.0 fF). Such a bit has no slack in the link, so its budget
+is its own arrival rounded down to 10 ps, and the unit's run then exceeds it
+by less than one step. No loaded output and no input misses.
 
 .. list-table::
    :header-rows: 1
@@ -165,27 +169,27 @@ can take up to 10 ps, but the misses were not examined further.
    * - ``imd_cpl``
      - 39,072
      - 16,567
-     - +60.1 ps
+     - +60.5 ps
    * - ``imd_regs`` with the counters
      - 281,315
      - 42,578
-     - +199.6 ps
+     - +219.6 ps
    * - ``imd_image``
      - 115,296
      - 14,849
-     - +107.7 ps
+     - +107.0 ps
    * - ``imd_flowctx``
-     - 47,258
-     - 88,643
+     - 47,409
+     - 88,644
      - -7.8 ps
    * - ``imd_segbuf``
      - 89,297
      - 36,727
-     - +177.5 ps
+     - +163.4 ps
    * - ``imd_ingress``
-     - 81,496
-     - 13,450
-     - +124.5 ps
+     - 82,048
+     - 13,545
+     - +84.8 ps
    * - ``imd_dma``
      - 4,443
      - 670
@@ -221,32 +225,32 @@ path.
      - ``m_cpl_req_o``
      - ``tenant_rgen_i``
      - 18
-     - +60.1 ps
+     - +60.5 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``tenant_cfg_i``
      - 1
-     - +140.1 ps
+     - +86.5 ps
    * - ``imd_ingress``
      - ``s_seg_rsp_o``
      - ``bridge_ask_next_i``
      - 1
-     - +224.2 ps
+     - +212.1 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``tenant_stop_i``
      - 1
-     - +313.3 ps
+     - +216.1 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``global_cfg_i``
      - 1
-     - +404.3 ps
+     - +377.9 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``alloc_valid_i``
      - 1
-     - +671.1 ps
+     - +570.8 ps
 
 ``make synth-core`` on this tree gives a worst setup slack of +181.8 ps for
 the rule memory with both crossbars and lane 0, with the lane's report
