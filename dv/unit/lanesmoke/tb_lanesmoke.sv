@@ -896,22 +896,25 @@ module tb_lanesmoke
       fail("malformed: pulse for a stopped tenant");
   endtask
 
-  // Tenant 1 held in stall mode for a while, tenant 3 keeps reporting.
-  // Tenant 1 takes at most half the contexts, because a held tenant keeps
-  // its own and tenant 3 needs some left.
-  task automatic t_stall();
+  // 400-byte pieces of tenants 1 and 3 on one image of ab, ba and a
+  task automatic two_tenant_pieces(int pieces1, int pieces3);
     image_builder image = new();
-    int first_job = jobs.size();
-    int held_from;
-    int count1;
-    int count3;
-    int held_pieces = (NumCtx >= 8) ? 4 : NumCtx / 2;
     image.add_str("ab", 1);
     image.add_str("ba", 2);
     image.add_str("a", 3);
     image.build(mem, 1500);
-    for (int i = 0; i < held_pieces; i++) add_whole(image, 1, random_text(400, "ab"), 1500, 0);
-    for (int i = 0; i < 4; i++) add_whole(image, 3, random_text(400, "ab"), 1500, 0);
+    for (int i = 0; i < pieces1; i++) add_whole(image, 1, random_text(400, "ab"), 1500, 0);
+    for (int i = 0; i < pieces3; i++) add_whole(image, 3, random_text(400, "ab"), 1500, 0);
+  endtask
+
+  // Tenant 1 held in stall mode for a while, tenant 3 keeps reporting.
+  // Tenant 1 takes at most half the contexts, because a held tenant keeps
+  // its own and tenant 3 needs some left.
+  task automatic t_stall();
+    int first_job = jobs.size();
+    int count1;
+    int count3;
+    two_tenant_pieces((NumCtx >= 8) ? 4 : NumCtx / 2, 4);
     fork
       run_jobs(first_job, 200000);
       begin
@@ -935,17 +938,11 @@ module tb_lanesmoke
   // reaches the offers two cycles after the input, and an offer is granted
   // two cycles later.
   task automatic t_debt();
-    image_builder image = new();
     int first_job = jobs.size();
     longint grants1;
     longint grants3;
     int pieces = (NumCtx >= 8) ? 4 : NumCtx / 2;
-    image.add_str("ab", 1);
-    image.add_str("ba", 2);
-    image.add_str("a", 3);
-    image.build(mem, 1500);
-    for (int i = 0; i < pieces; i++) add_whole(image, 1, random_text(400, "ab"), 1500, 0);
-    for (int i = 0; i < pieces; i++) add_whole(image, 3, random_text(400, "ab"), 1500, 0);
+    two_tenant_pieces(pieces, pieces);
     fork
       run_jobs(first_job, 200000);
       begin
