@@ -169,8 +169,10 @@ print_groups $failing_groups $path_limit
 # on the other side of its net, the drivers of an input and the loads of an
 # output. A bit with no timed pin on either side (a constant, or a block
 # port wired straight through) takes the delays that the SDC gives the
-# block's own ports (port_max). The reset is set false here, so it has no
-# budget and keeps the delays of each unit SDC.
+# block's own ports (port_max), and so does an output whose driver reaches
+# no timed load in the block, because no load then limits it and its own
+# arrival would be a budget that only its unit's netlist meets. The reset is
+# set false here, so it has no budget and keeps the delays of each unit SDC.
 #
 # A unit alone drives no load and sees ideal input edges, which would make it
 # faster than in the block. Each input bit therefore also carries the worst
@@ -248,7 +250,9 @@ foreach unit_cell $units {
       set other [expr {$direction eq "input" ? "output" : "input"}]
       lassign [leaf_timing [outer_leaves $pin] $other] arrival slack
     }
-    if {$arrival ne {}} {
+    if {$arrival ne {} && $direction eq "output" && $slack eq {}} {
+      set time [expr {$budget_period - $::port_max}]
+    } elseif {$arrival ne {}} {
       set time [expr {$arrival + ($slack eq {} ? 0.0 : max(0.0, $slack) / 2.0)}]
     } elseif {$direction eq "input"} {
       set time $::port_max
