@@ -59,15 +59,19 @@ endif
 # The rule memory holds 16 fakeram7_256x256 (33.25 by 84 um), four to a
 # bank. Each bank takes one channel of 30 um for the about 2,100 signal
 # pins of its macros, and the two halves of a bank stand above and below a
-# strip of 40 um that holds the crossbar. The core leaves 11 um beside the
-# 398 by 208 um array for the port logic, and the die a further 5 um for
-# pin access, because the macros block M1 to M4.
+# strip of 60 um that holds the crossbar. The core leaves 11 um beside the
+# 398 by 228 um array for the port logic, and the die a further 5 um for
+# pin access, because the macros block M1 to M4. The crossbar joins the read
+# data of all four channels, much of it over the lower row between the two
+# middle channels on M6 alone, so the strip is wider than the crossbar's
+# cells need and the global router keeps less reserve on M4 and M6.
 ifeq ($(IMD_TOP),imd_rulemem_small)
-export DIE_AREA          = 0 0 430 240
-export CORE_AREA         = 5 5 425 235
+export DIE_AREA          = 0 0 430 260
+export CORE_AREA         = 5 5 425 255
 export IMD_MACRO_COLUMNS = 8
 export IMD_MACRO_CHANNEL = 30
-export IMD_MACRO_STRIP   = 40
+export IMD_MACRO_STRIP   = 60
+export FASTROUTE_TCL     = $(IMD_ROOT)/syn/pnr/imd_rulemem_small_fastroute.tcl
 endif
 
 # The completion unit holds eight fakeregfile_128x64 (8.36 by 33.6 um), six
