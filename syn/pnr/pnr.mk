@@ -18,7 +18,7 @@ PNR_FLOW   = nice $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/p
              NUM_CORES=$(PNR_CORES)
 PNR_FINAL  = $(PNR_BUILD)/results/asap7/$(1)/base/6_final.odb
 PNR_BUDGET = syn/synth/budget/$(patsubst %_small,%,$(1)).tcl
-PNR_INPUTS = $(RTL_FULL) $(PNR_RTL) $(wildcard syn/pnr/$(1).sv) syn/pnr/config.mk syn/pnr/constraint.sdc syn/pnr/cts_ports.tcl \
+PNR_INPUTS = $(RTL_FULL) $(PNR_RTL) $(wildcard syn/pnr/$(1).sv syn/pnr/$(1)_fastroute.tcl) syn/pnr/config.mk syn/pnr/constraint.sdc syn/pnr/cts_ports.tcl \
              syn/pnr/macros.tcl syn/pnr/clock_pin.tcl \
              syn/synth/budget.tcl $(wildcard $(call PNR_BUDGET,$(1)))
 PNR_STAMP  = $(PNR_BUILD)/$(1).inputs
