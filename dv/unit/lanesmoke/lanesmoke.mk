@@ -9,5 +9,5 @@ $(eval $(call vtest,lanesmoke_small,tb_lanesmoke,$(LANESMOKE_SRC),+define+IMD_SM
 $(eval $(call vtest,lanesmoke_full,tb_lanesmoke,$(LANESMOKE_SRC),,7,+test=all))
 $(eval $(call vtest,lanesmoke_full_fast,tb_lanesmoke,$(LANESMOKE_SRC),,3,+test=all +fast))
 
-# Four contexts, as in the lane's layout wrapper
+# Four contexts, fewer than the request slots of the full lane
 $(eval $(call vtest,lanesmoke_ctx4,tb_lanesmoke,$(LANESMOKE_SRC),+define+IMD_SMALL -GLaneCtx=4,2,+test=all))

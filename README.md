@@ -119,7 +119,7 @@ of CI are in `doc/ci.rst`.
 | performance backlogs | the performance tests count the blocks and piece records that the design returns 8 cycles late, a margin of the testbench and not a bound of the specification |
 | RAM macro models | the models in `dv/macros/` hold the read data until the next read and leave it on a write, which the Liberty files do not specify |
 | write responses before WLAST | the DMA keeps the length of each write burst in a queue whose room it asserts rather than checks, so a slave that answered B before the last W beat, which AXI4 forbids, would lose the framing of W |
-| lane at four contexts | the layout wrapper `imd_lane_small` indexes four-entry arrays with the four-bit context number, which Verilator reports as 62 width warnings that `make lint` does not see |
+| lane at two contexts | the layout wrapper `imd_lane_small` sets two contexts, which no bench runs (`lanesmoke_ctx4` runs four), and indexes two-entry arrays with the four-bit context number, which Verilator reports as 62 width warnings that `make lint` does not see |
 
 `dv/known_failures.txt` lists every test that fails today with its reason.
 Those tests run in their set and are reported, but do not fail it.
