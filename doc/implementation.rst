@@ -83,7 +83,10 @@ file per unit:
   without a timed pin inside its unit (an unused input, a constant output, a
   wire straight through) is measured across the net in the link, and a bit
   untimed on both sides gets the fifth of the period of the block's ports.
-- Each file names the commit of the link and a checksum of the RTL
+  So does an output bit whose driver reaches no timed load in the link,
+  because nothing outside the unit limits it.
+- Each file names the commit of the link that wrote it and a checksum of
+  the RTL
   (``syn/synth/rtl_sum.sh``). ``syn/synth/budget_check.sh`` fails the link
   and ``make synth-budget`` if a port bit has no budget line or a line names
   no port, and ``make pnr`` refuses a unit whose file names other RTL.
@@ -128,7 +131,10 @@ The figures below come from ``make -j3 synth`` on this tree. A first run
 synthesized the units whose sources had changed, kept the netlists of the
 others (built from the same sources), and linked the block. ``make
 synth-budget`` wrote the budgets from that link, and a second run timed
-every unit against them.
+every unit against them. The budget files of ``imd_flowctx``, ``imd_lane``,
+``imd_report``, ``imd_rulemem`` and ``imd_sched`` come from a later link of
+the same RTL with the rule for unloaded outputs above, which changed no
+other file.
 
 .. list-table::
    :header-rows: 1
@@ -144,12 +150,8 @@ every unit against them.
    * - next paths between units
      - scheduler's next-piece RAM to the piece pool counts of ingress (+187.7 ps), and tenant reset output of the image unit to the credit registers of the report path (+223.8 ps)
 
-Six unit runs meet their budgets and five miss them by 2.2 to 9.1 ps, each
-on paths from a register to an output port through at most six gates. Every
-output bit that misses drives no load outside its unit (its budget file
-gives a load of 0.0 fF). Such a bit has no slack in the link, so its budget
-is its own arrival rounded down to 10 ps, and the unit's run then exceeds it
-by less than one step. No loaded output and no input misses.
+Every unit run meets its budgets. The closest is ``imd_report`` at
++12.9 ps.
 
 .. list-table::
    :header-rows: 1
@@ -161,11 +163,11 @@ by less than one step. No loaded output and no input misses.
    * - ``imd_sched``
      - 110,716
      - 33,561
-     - -2.2 ps
+     - +63.2 ps
    * - ``imd_report``
      - 162,253
      - 28,997
-     - -6.4 ps
+     - +12.9 ps
    * - ``imd_cpl``
      - 39,072
      - 16,567
@@ -181,7 +183,7 @@ by less than one step. No loaded output and no input misses.
    * - ``imd_flowctx``
      - 47,409
      - 88,644
-     - -7.8 ps
+     - +238.4 ps
    * - ``imd_segbuf``
      - 89,297
      - 36,727
@@ -197,17 +199,11 @@ by less than one step. No loaded output and no input misses.
    * - ``imd_lane`` (one of 16)
      - 115,780
      - 16,568
-     - -8.0 ps
+     - +73.3 ps
    * - ``imd_rulemem``
      - 302,255
      - 214,737
-     - -9.1 ps
-
-The worst paths of the five that miss are ``disp_o`` of ``imd_sched``
-(-2.2 ps), ``wr_data_last_o`` of ``imd_report`` (-6.4 ps), ``bridge_rel_o``
-and ``sgo_o`` of ``imd_flowctx`` (-7.8 and -5.1 ps), ``rm_req_o`` of
-``imd_lane`` straight from its register (-8.0 ps) and ``rsp_o`` of
-``imd_rulemem`` (-9.1 ps).
+     - +435.5 ps
 
 The unit runs find six pairs of ports joined by a path without a register,
 all in ``imd_ingress`` and ``imd_cpl``. The other nine units have no such

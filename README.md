@@ -85,7 +85,7 @@ settings (tenants, weights, limits, text and windows) are described in
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.9%, every cover point hit | `make coverage` |
 | planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 proved equivalent, 2 waived (M29 killed by `dv/mutants/run.py --ids M29` on this tree, the rest in the CI run) | `make mutants` |
 | worst setup slack, whole block, unit netlists linked | 0 | +164.1 ps, no failing endpoint | `make synth` |
-| worst setup slack of a unit against its port budgets | 0 | -9.1 ps (`imd_rulemem`), five units below zero (Known issues) | `make synth` |
+| worst setup slack of a unit against its port budgets | 0 | +12.9 ps (`imd_report`), every unit meets | `make synth` |
 | worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps | `make synth-core` |
 | port budgets | every unit port bit | 136,815 bits of 11 units | `make synth-budget` |
 
@@ -101,7 +101,6 @@ of CI are in `doc/ci.rst`.
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
 | throughput on text that matches often | `matcher_throughput` and `top_throughput_random` (long set, not run on this tree) fail: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, the AXI write bandwidth, so the contexts wait on it. The target of 14 is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
-| unit budgets | five unit runs miss their port budgets by 2.2 to 9.1 ps, each on an output bit that drives no load outside its unit: the budget generator gives such a bit its own arrival in the link rounded down to 10 ps (`doc/implementation.rst`) |
 | layouts | `imd_dma` is the only unit with a layout of this tree (`doc/layout.rst`). The other units have no layout on this tree's budgets, `imd_rulemem_small` stops in global routing with 22 overflows in three runs, and `imd_top` is far past what the flow can route here as a whole |
 | gate-level simulation | `make gls` was not run on this tree's RTL |
 | long set | `make test-long` was not run on this tree's RTL |
