@@ -71,12 +71,20 @@ export IMD_MACRO_STRIP   = 40
 endif
 
 # The completion unit holds eight fakeregfile_128x64 (8.36 by 33.6 um), six
-# of the record table and two of the drop counts, in one row of four pairs
-# with 10 um channels, in the middle of a core sized by utilization, so that
-# its logic lies around the row on every side.
+# of the record table and two of the drop counts, in two rows of two pairs
+# with 10 um channels and a strip of 10 um between the rows. One row of
+# eight is 118.9 um wide, more than the core of about 116 um at 40%
+# utilization. The repair aims 20 ps past zero for setup and hold, and
+# 20% inside the slew and capacitance limits, so that the small changes
+# of detailed routing keep both corners clean.
 ifeq ($(IMD_TOP),imd_cpl_small)
-export IMD_MACRO_COLUMNS = 8
-export IMD_MACRO_CHANNEL = 10
+export IMD_MACRO_COLUMNS  = 4
+export IMD_MACRO_CHANNEL  = 10
+export IMD_MACRO_STRIP    = 10
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+export SLEW_MARGIN        = 20
+export CAP_MARGIN         = 20
 endif
 
 # The flow store at the reduced configuration holds three fakeram7_2048x39
