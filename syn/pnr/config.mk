@@ -113,12 +113,20 @@ export IMD_MACRO_CHANNEL = 10
 export IMD_MACRO_STRIP   = 20
 endif
 
-# The register block holds the counters in 40 fakeregfile_32x46 (6.08 by
-# 16.8 um), in four rows of five pairs with 8 um channels.
+# The register block holds the record counters in 40 fakeregfile_32x46
+# (6.08 by 16.8 um), in four rows of five pairs with 12 um channels. Each
+# channel takes about 1,200 pins of eight macros on M4 at a pitch of 0.1 um,
+# so the core is sized at 30% utilization to leave room around the array.
+# The margins are those of the completion unit.
 ifeq ($(IMD_TOP),imd_regs_small)
-export IMD_MACRO_COLUMNS = 10
-export IMD_MACRO_CHANNEL = 8
-export IMD_MACRO_STRIP   = 10
+export IMD_MACRO_COLUMNS  = 10
+export IMD_MACRO_CHANNEL  = 12
+export IMD_MACRO_STRIP    = 10
+export CORE_UTILIZATION   = 30
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+export SLEW_MARGIN        = 20
+export CAP_MARGIN         = 20
 endif
 
 ifdef IMD_MACRO_COLUMNS

@@ -41,6 +41,9 @@ module imd_regs_small
     input  logic                             cpl_last_i
 );
 
+  // The segment, piece and report events are held low, so synthesis leaves
+  // out their counter banks and the unit fits the flow's memory. Each is the
+  // same one-field bank as the node-read counter, which is kept.
   imd_regs #(
       .Cfg(Cfg)
   ) u_regs (
@@ -67,14 +70,14 @@ module imd_regs_small
       .bad_tenant_count_i(bad_tenant_count_i),
       .irq_stopped_i(irq_stopped_i),
       .irq_slot_free_i(irq_slot_free_i),
-      .seg_count_valid_i(seg_count_valid_i),
+      .seg_count_valid_i(1'b0),
       .seg_count_tenant_i(seg_count_tenant_i),
-      .piece_count_valid_i(piece_count_valid_i),
+      .piece_count_valid_i(1'b0),
       .piece_count_tenant_i(piece_count_tenant_i),
       .read_count_valid_i(read_count_valid_i),
       .read_count_tenant_i(read_count_tenant_i),
       .read_count_i(read_count_i),
-      .rpt_count_valid_i(rpt_count_valid_i),
+      .rpt_count_valid_i(1'b0),
       .rpt_count_tenant_i(rpt_count_tenant_i),
       .cpl_fire_i(cpl_fire_i),
       .cpl_data_i(cpl_data_i),
