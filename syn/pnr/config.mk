@@ -74,17 +74,11 @@ endif
 # of the record table and two of the drop counts, in two rows of two pairs
 # with 10 um channels and a strip of 10 um between the rows. One row of
 # eight is 118.9 um wide, more than the core of about 116 um at 40%
-# utilization. The repair aims 20 ps past zero for setup and hold, and
-# 20% inside the slew and capacitance limits, so that the small changes
-# of detailed routing keep both corners clean.
+# utilization.
 ifeq ($(IMD_TOP),imd_cpl_small)
-export IMD_MACRO_COLUMNS  = 4
-export IMD_MACRO_CHANNEL  = 10
-export IMD_MACRO_STRIP    = 10
-export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN  = 20
-export SLEW_MARGIN        = 20
-export CAP_MARGIN         = 20
+export IMD_MACRO_COLUMNS = 4
+export IMD_MACRO_CHANNEL = 10
+export IMD_MACRO_STRIP   = 10
 endif
 
 # The flow store at the reduced configuration holds three fakeram7_2048x39
@@ -117,12 +111,17 @@ endif
 # (6.08 by 16.8 um), in four rows of five pairs with 12 um channels. Each
 # channel takes about 1,200 pins of eight macros on M4 at a pitch of 0.1 um,
 # so the core is sized at 30% utilization to leave room around the array.
-# The margins are those of the completion unit.
 ifeq ($(IMD_TOP),imd_regs_small)
-export IMD_MACRO_COLUMNS  = 10
-export IMD_MACRO_CHANNEL  = 12
-export IMD_MACRO_STRIP    = 10
-export CORE_UTILIZATION   = 30
+export IMD_MACRO_COLUMNS = 10
+export IMD_MACRO_CHANNEL = 12
+export IMD_MACRO_STRIP   = 10
+export CORE_UTILIZATION  = 30
+endif
+
+# The repair of the completion unit and the register block aims 20 ps past
+# zero for setup and hold, and 20% inside the slew and capacitance limits,
+# so that the small changes of detailed routing keep both corners clean.
+ifneq ($(filter $(IMD_TOP),imd_cpl_small imd_regs_small),)
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN  = 20
 export SLEW_MARGIN        = 20
