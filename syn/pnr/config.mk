@@ -75,12 +75,14 @@ export FASTROUTE_TCL     = $(IMD_ROOT)/syn/pnr/imd_rulemem_small_fastroute.tcl
 endif
 
 # The completion unit holds eight fakeregfile_128x64 (8.36 by 33.6 um), six
-# of the record table and two of the drop counts, in one row of four pairs
-# with 10 um channels, in the middle of a core sized by utilization, so that
-# its logic lies around the row on every side.
+# of the record table and two of the drop counts, in two rows of two pairs
+# with 10 um channels and a strip of 10 um between the rows. One row of
+# eight is 118.9 um wide, more than the core of about 116 um at 40%
+# utilization.
 ifeq ($(IMD_TOP),imd_cpl_small)
-export IMD_MACRO_COLUMNS = 8
+export IMD_MACRO_COLUMNS = 4
 export IMD_MACRO_CHANNEL = 10
+export IMD_MACRO_STRIP   = 10
 endif
 
 # The flow store at the reduced configuration holds three fakeram7_2048x39
@@ -109,12 +111,25 @@ export IMD_MACRO_CHANNEL = 10
 export IMD_MACRO_STRIP   = 20
 endif
 
-# The register block holds the counters in 40 fakeregfile_32x46 (6.08 by
-# 16.8 um), in four rows of five pairs with 8 um channels.
+# The register block holds the record counters in 40 fakeregfile_32x46
+# (6.08 by 16.8 um), in four rows of five pairs with 12 um channels. Each
+# channel takes about 1,200 pins of eight macros on M4 at a pitch of 0.1 um,
+# so the core is sized at 30% utilization to leave room around the array.
 ifeq ($(IMD_TOP),imd_regs_small)
 export IMD_MACRO_COLUMNS = 10
-export IMD_MACRO_CHANNEL = 8
+export IMD_MACRO_CHANNEL = 12
 export IMD_MACRO_STRIP   = 10
+export CORE_UTILIZATION  = 30
+endif
+
+# The repair of the completion unit and the register block aims 20 ps past
+# zero for setup and hold, and 20% inside the slew and capacitance limits,
+# so that the small changes of detailed routing keep both corners clean.
+ifneq ($(filter $(IMD_TOP),imd_cpl_small imd_regs_small),)
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+export SLEW_MARGIN        = 20
+export CAP_MARGIN         = 20
 endif
 
 ifdef IMD_MACRO_COLUMNS
