@@ -49,6 +49,14 @@ ifeq ($(IMD_TOP),imd_sched_small)
 export SETUP_SLACK_MARGIN = 40
 endif
 
+# The report path repairs hold to 20 ps past zero at either corner and slew
+# to 20% below the limit. The repair sees estimated parasitics and the check
+# extracted ones, which at BC are worth up to about 16 ps of hold on this unit.
+ifeq ($(IMD_TOP),imd_report_small)
+export HOLD_SLACK_MARGIN = 20
+export SLEW_MARGIN       = 20
+endif
+
 # MACRO FLOORPLANS
 # Units with RAM macros place them with syn/pnr/macros.tcl in columns of
 # two whose pin edges face a channel, and put the clock pin at the middle of
