@@ -49,9 +49,10 @@ ifeq ($(IMD_TOP),imd_sched_small)
 export SETUP_SLACK_MARGIN = 40
 endif
 
-# The report path repairs hold to 20 ps past zero at either corner and slew
-# to 20% below the limit. The repair sees estimated parasitics and the check
-# extracted ones, which at BC are worth up to about 16 ps of hold on this unit.
+# The flow repairs on estimated parasitics up to global routing and the check
+# reads extracted ones after detailed routing, so the report path's hold
+# repair aims 20 ps past zero at either corner and its slew repair 20% below
+# the limit.
 ifeq ($(IMD_TOP),imd_report_small)
 export HOLD_SLACK_MARGIN = 20
 export SLEW_MARGIN       = 20
