@@ -49,6 +49,15 @@ ifeq ($(IMD_TOP),imd_sched_small)
 export SETUP_SLACK_MARGIN = 40
 endif
 
+# The flow repairs on estimated parasitics up to global routing and the check
+# reads extracted ones after detailed routing, so the report path's hold
+# repair aims 20 ps past zero at either corner and its slew repair 20% below
+# the limit.
+ifeq ($(IMD_TOP),imd_report_small)
+export HOLD_SLACK_MARGIN = 20
+export SLEW_MARGIN       = 20
+endif
+
 # MACRO FLOORPLANS
 # Units with RAM macros place them with syn/pnr/macros.tcl in columns of
 # two whose pin edges face a channel, and put the clock pin at the middle of
