@@ -87,6 +87,14 @@ export IMD_MACRO_COLUMNS = 4
 export IMD_MACRO_CHANNEL = 15
 endif
 
+# Ingress holds the cutter's block ring of 512 entries in four
+# fakeregfile_128x64 (8.36 by 33.6 um), in one row of two pairs with 10 um
+# channels, in the middle of a core sized by utilization.
+ifeq ($(IMD_TOP),imd_ingress_small)
+export IMD_MACRO_COLUMNS = 4
+export IMD_MACRO_CHANNEL = 10
+endif
+
 # The segment buffer holds its eight banks in fakeram7_64x256 (33.25 by
 # 46.8 um), in two rows of two pairs with 20 um channels and a strip of
 # 30 um for the lane fetch ports between the rows.
