@@ -8,10 +8,21 @@ flow can route on these machines. ``make pnr PNR_UNITS="..."`` lays out the
 listed units one after the other and checks each with ``syn/pnr/check.sh``.
 A unit that is too large at full size is built at the reduced configuration
 (``ImdCfgSmall``) through its wrapper ``syn/pnr/imd_<unit>_small.sv``, which
-sets nothing but ``Cfg``. RAM wrappers over 4,096 bits become fakeram and
+sets ``Cfg`` and keeps every port of the unit, so that the unit's budget
+file applies whole. RAM wrappers over 4,096 bits become fakeram and
 fakeregfile macros with a 2 um halo, as in ``make synth``. About 60,000 cells
 take 18 GB in the flow, so a unit over about 45,000 cells at full size is
-laid out reduced.
+laid out reduced. Two wrappers leave out more than the configuration does:
+
+- The lane's wrapper sets two contexts, the fewest its index widths allow,
+  because with four it has 73,462 cells in the flow. The request slots past
+  the second are then never filled and synthesize to constants. The layout
+  leaves out those two slots, the other ten contexts, and the 18 register
+  file macros of the full lane, whose two RAMs are flops at this size.
+- The register block's wrapper holds the segment, piece and report count
+  events low, so synthesis leaves out those three counter banks, about half
+  of the unit's cells in their eight-row flop copies. The node-read counter,
+  whose bank has the same parameters, is laid out.
 
 Constraints
 -----------
@@ -96,12 +107,12 @@ automatic macro placer took over 20 minutes on the rule memory.
    * - ``imd_rulemem_small``
      - 16 fakeram7_256x256, four per bank
      - 8 by 2, one channel per bank
-     - 30 um, 40 um for the crossbar
-     - 430 by 240 um
+     - 30 um, 60 um for the crossbar
+     - 430 by 260 um
    * - ``imd_cpl_small``
      - 8 fakeregfile_128x64
-     - 8 by 1
-     - 10 um
+     - 4 by 2
+     - 10 um, 10 um
      - 40% utilization
    * - ``imd_flowctx_small``
      - 3 fakeram7_2048x39
@@ -118,15 +129,28 @@ automatic macro placer took over 20 minutes on the rule memory.
      - 6 by 2
      - 10 um, 20 um for dispatch
      - 40% utilization
+   * - ``imd_ingress_small``
+     - 4 fakeregfile_128x64
+     - 4 by 1
+     - 10 um
+     - 40% utilization
    * - ``imd_regs_small``
      - 40 fakeregfile_32x46
      - 10 by 4
-     - 8 um, 10 um
-     - 40% utilization
+     - 12 um, 10 um
+     - 30% utilization
 
-The rule memory has a die of its own. Its array is 398 by 208 um, the core
+The rule memory has a die of its own. Its array is 398 by 228 um, the core
 leaves 11 um around it for the port logic, and the die a further 5 um for pin
-access, because the macros block M1 to M4.
+access, because the macros block M1 to M4. M6 is then the only horizontal
+layer over the macros, and much of the bank read data that the crossbar
+joins crosses the lower row between the two middle channels on it. The strip
+is therefore wider than the crossbar's cells need, and the unit has its own
+global-routing script (``syn/pnr/imd_rulemem_small_fastroute.tcl``), which
+keeps a reserve of 0.15 on M4 and 0.10 on M6 and the platform's 0.25 on the
+other layers. The platform sets its layer adjustment in its own
+``FASTROUTE_TCL``, which the flow reads instead of
+``ROUTING_LAYER_ADJUSTMENT``.
 
 Checks
 ------
@@ -156,18 +180,18 @@ BC and on one without the limit, and failed on both.
 Results
 -------
 
-Every row below was laid out from the RTL of the commit given, with the
-layout scripts and constraints described here, and passes
-``syn/pnr/check.sh``. Cells are
-counted after routing, with the clock tree, buffers and hold cells, and
-without fillers and tap cells.
+Every row below was laid out from the RTL and port budgets of the commit
+given, which equal this tree's, with the layout scripts and constraints
+described here, and passes ``syn/pnr/check.sh``. Cells are counted after
+routing, with the clock tree, buffers and hold cells, and without fillers
+and tap cells.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Size
-     - RTL commit
+     - Commit
      - Cells
      - Setup slack WC / BC
      - Hold slack WC / BC
@@ -176,72 +200,83 @@ without fillers and tap cells.
      - Make target
    * - ``imd_dma``
      - full
-     - b9fa941
+     - a0ac512
      - 6,049
      - +190.2 / +272.8 ps
      - +32.3 / +18.9 ps
      - 0
      - 155.8 / 72.5 ps
      - ``make pnr PNR_UNITS=imd_dma``
+   * - ``imd_image``
+     - reduced
+     - fcf6d91
+     - 24,179
+     - +285.3 / +392.0 ps
+     - +12.6 / +15.3 ps
+     - 0
+     - 187.2 / 102.2 ps
+     - ``make pnr PNR_UNITS=imd_image_small``
 
-Every signal net of ``imd_dma`` is routed and joins all its pins, and no
-slew, capacitance or fanout limit is violated at either corner. All 1,790
-port delays refer to one flop. The run took 12 minutes on three threads
-beside other jobs, with a peak of 2.6 GB.
-
-The rule memory at the reduced configuration (22,397 cells with its 16
-macros after synthesis) reached a clock tree of 528 to 669 ps at WC, with its
-ports on a flop at 569 ps. The clock-tree stage found no setup violation and
-fixed 612 hold endpoints with 1,123 buffers, the worst of them on paths from
-the RAM outputs into the response registers of the crossbar. These figures
-come from a run on commit dcb76ab, whose RTL of the rule memory equals this
-tree's, with the layout scripts of their development. Its global routing reported overflow from the bank read data over
-the lower macro row, and the run was not completed, so it has no row.
-
-A second run on commit fb874ad, whose rule-memory RTL equals this tree's,
-with the earlier budgets, stopped in global routing with 22 overflows left after the
-30 congestion iterations (6 on M4 and 14 on M6, the rest on M2), at 29.5% of
-the routing resource. Global routing took 84 minutes on four threads, with a
-peak of 2.0 GB. Resumed from the same clock tree with 10 congestion
-iterations and the overflow allowed (``-allow_congestion``), global routing
-ended with 547 overflows, too many for the detailed router, and the run was
-stopped.
-
-A third run on commit 825e305, whose rule-memory RTL and layout scripts
-equal this tree's and whose budgets are the earlier ones, set
-``ROUTING_LAYER_ADJUSTMENT`` to 0.40 in a copy of ``config.mk``. The asap7
-platform sets its layer adjustment (0.25) in its own ``FASTROUTE_TCL``,
-which the flow reads instead of that variable, so the run repeated the
-second one: 22 overflows after the 30 congestion iterations, in 124 minutes
-on three threads with a peak of 2.0 GB. A change of the adjustment needs a
-``FASTROUTE_TCL`` of the project's own, which has not been tried.
-
-The report path at the reduced configuration (``imd_report_small``, 34,876
-cells and 4 macros after routing) was laid out once, on the RTL of commit
-1bb350a, before the collection tiers, and fails the check. Every net is routed with no router DRC violation, and setup
-meets at both corners (+54.7 ps WC, +363.4 ps BC), as does hold at WC
-(+23.9 ps). Hold at BC misses by 16.2 ps (total -823.2 ps), and six nets
-exceed the 320 ps slew limit at both corners. Its tree reached 246 to 269 ps
-at WC and 137 to 169 ps at BC, with the port reference at 253.0 and
-138.8 ps. The run took 76 minutes on two threads beside other jobs, with a
-peak of 11.1 GB. The paths that miss hold were not examined.
+In both, every signal net is routed and joins all its pins, no slew,
+capacitance or fanout limit is violated at either corner, and every port
+delay refers to one flop (1,790 in ``imd_dma``, 3,608 in ``imd_image``). The
+image unit has no macros and 21,836 cells after the flow's synthesis. Its
+tree reaches 177.6 to 194.4 ps at WC and 97.3 to 108.1 ps at BC. The DMA
+took 11 minutes with a peak of 2.3 GB and the image unit 49 minutes with a
+peak of 7.7 GB, each on two threads beside other jobs.
 
 Units without a layout
 ----------------------
 
-The other units have no layout that passes the check on the constraints
-above:
+The other units have no layout on this tree's budgets that passes the
+check. Cell counts below are those of the flow's own synthesis.
 
-- ``imd_sched`` and ``imd_segbuf`` have not been laid out with their
-  registered ready inputs.
-- ``imd_lane`` at its reduced configuration of four contexts
-  (``syn/pnr/imd_lane_small.sv``) synthesizes to 72,394 cells, past the
-  about 60,000 cells that take 18 GB, so it was not started.
-- ``imd_regs`` with the counters synthesizes to 62,179 cells and 40 macros
-  even at the reduced configuration, and was not started.
-- ``imd_cpl_small`` (41,995 cells), ``imd_flowctx_small`` (29,120 cells),
-  ``imd_ingress_small`` (34,402 cells)
-  and ``imd_image_small`` have wrappers, and the first two their floorplans,
-  but were not laid out on these constraints.
+- ``imd_rulemem_small`` (16 macros) was last run on commit 9eb0038, with
+  this tree's rule-memory RTL and layout scripts and budgets that differ
+  only on 60 response outputs that drive no timed load. Global routing ended
+  without overflow after 7 congestion iterations, in 13 minutes on two
+  threads with a peak of 2.4 GB. After global routing every path between
+  registers met (+373.2 ps at WC), as did hold (+31.1 ps at WC, +5.7 ps at
+  BC), and setup missed (-121.6 ps at WC, -39.8 ps at BC) only on 20 of
+  those outputs, whose budgets of 80 and 90 ps were below the
+  clock-to-output of their flops. Their budgets are now 1,770 ps. The 5,249
+  flops saw the clock at 401.8 to 531.7 ps at WC and 261.8 to 345.4 ps at
+  BC. Detailed routing reached 12.0 GB a tenth of the way through its first
+  iteration and was stopped for memory, so the run has no check.
+- ``imd_flowctx_small`` (29,753 cells and 3 macros) was laid out on commit
+  c17b4de, with this tree's RTL and budgets. Its tree reached 379 to 516 ps
+  at WC, with its ports on a flop at 411 ps. The clock-tree stage found no
+  setup violation and fixed 181 hold endpoints with 255 buffers. Global
+  routing ended without overflow at 6.2% of the routing resource, with
+  +60.4 ps of setup and +1.6 ps of hold slack at WC. The detailed router
+  left 7,010 violations after its first pass of 21 minutes, with a peak of
+  13.7 GB, and the run was stopped for memory in its second pass, so it has
+  no check.
+- ``imd_sched_small`` (about 53,000 cells and 12 macros) has not been laid
+  out. Its budget file gives 19 input bits a transition above the 320 ps
+  slew limit (bits 0 to 6 of the record number in ``sp_i``, and six bits
+  each of ``tenant_reset_i`` and ``tenant_stop_i``), because the budgets take
+  the transitions of the linked netlist, which is not buffered. The first
+  load of each such input then violates the limit at both corners whatever
+  the layout.
+- ``imd_lane_small`` with two contexts (50,842 cells) and
+  ``imd_regs_small`` (47,529 cells and 40 macros) have not been laid out,
+  because a run of their size needs most of the machine's memory.
+- ``imd_cpl_small`` (22,727 cells and 8 macros) reached detailed routing on
+  the budgets of commit 4758a71, with +39.4 ps setup and +20.5 ps hold after
+  global routing and no overflow, and was stopped for memory. It has not
+  been laid out on this tree's budgets.
+- ``imd_report_small`` (33,322 cells) was laid out once on the RTL of
+  commit 1bb350a, before the collection tiers, and missed hold at BC by
+  16.2 ps with six nets over the slew limit. Its block of ``config.mk`` now
+  repairs hold to 20 ps past zero and slew to 20% inside the limit, because
+  the flow repairs against parasitics estimated up to global routing while
+  the check reads the extracted ones. It has not been laid out on this tree.
+- ``imd_segbuf_small`` (41,166 cells and 8 macros) and
+  ``imd_ingress_small`` (37,696 cells and 4 macros) have their floorplans
+  but have not been laid out on these constraints.
 
-The cell counts in this list are those of the flow's own synthesis.
+Detailed routing takes the most memory of the flow, and it grows with the
+die: 2.3 GB for ``imd_dma``, about 8 GB for ``imd_cpl_small``, 13.7 GB for
+``imd_flowctx_small`` and over 12 GB a tenth of the way into the rule
+memory's first iteration, all on two or three threads.

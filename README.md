@@ -57,7 +57,7 @@ The ports, formats, registers and ordering rules are specified in
 ## Measured results
 
 Every figure below was measured on this tree's RTL: by a CI run of commit
-269075f, whose RTL equals this tree's (`make test` runs each test named), by
+e472e45, whose RTL equals this tree's (`make test` runs each test named), by
 `make synth`, or by the layout run named. Each top-level performance test and its
 settings (tenants, weights, limits, text and windows) are described in
 `dv/top/tests.rst`. Timing is at the slow corner, 2.222 ns.
@@ -83,10 +83,11 @@ settings (tenants, weights, limits, text and windows) are described in
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` |
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.9%, every cover point hit | `make coverage` |
-| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 proved equivalent, 2 waived (M29 killed by `dv/mutants/run.py --ids M29` on this tree, the rest in the CI run) | `make mutants` |
+| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, whole block, unit netlists linked | 0 | +164.1 ps, no failing endpoint | `make synth` |
 | worst setup slack of a unit against its port budgets | 0 | +12.9 ps (`imd_report`), every unit meets | `make synth` |
 | worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps | `make synth-core` |
+| gate-level simulation of the reduced block, `top_single` and reset from X | pass | both pass | `make gls` |
 | port budgets | every unit port bit | 136,815 bits of 11 units | `make synth-budget` |
 
 The synthesis figures of every unit, the paths from an input port straight
@@ -101,8 +102,7 @@ of CI are in `doc/ci.rst`.
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
 | throughput on text that matches often | `matcher_throughput` and `top_throughput_random` (long set, not run on this tree) fail: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, the AXI write bandwidth, so the contexts wait on it. The target of 14 is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
-| layouts | `imd_dma` is the only unit with a layout of this tree (`doc/layout.rst`). The other units have no layout on this tree's budgets, `imd_rulemem_small` stops in global routing with 22 overflows in three runs, and `imd_top` is far past what the flow can route here as a whole |
-| gate-level simulation | `make gls` was not run on this tree's RTL |
+| layouts | only `imd_dma` and `imd_image` have a layout of this tree. The rule memory routes globally without overflow but its detailed routing needs more memory than a run beside others leaves, the scheduler's budgets give 19 inputs transitions over the slew limit, and the other units were not laid out on this tree's budgets (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
 | long set | `make test-long` was not run on this tree's RTL |
 | segments across a tenant reset | for a segment whose first beat comes before a tenant reset and whose header is taken after it, the interface does not settle the other refusals, a stop cleared by the reset, `open` with `close`, or the flow's offset and state after it, and the model and `top_tenant_reset_offers` read these cases their own way |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane (`make test-report_unit`) |
@@ -185,6 +185,7 @@ without a layout are in `doc/layout.rst`.
 | Unit | Size | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
 | `imd_dma` | full | 6,049 | +190.2 / +272.8 ps | +32.3 / +18.9 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
+| `imd_image` | reduced | 24,179 | +285.3 / +392.0 ps | +12.6 / +15.3 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
 
 ## Repository contents
 
