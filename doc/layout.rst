@@ -268,10 +268,11 @@ check. Cell counts below are those of the flow's own synthesis.
   been laid out on this tree's budgets.
 - ``imd_report_small`` (33,322 cells) was laid out once on the RTL of
   commit 1bb350a, before the collection tiers, and missed hold at BC by
-  16.2 ps with six nets over the slew limit. Its block of ``config.mk`` now
-  repairs hold to 20 ps past zero and slew to 20% inside the limit, because
-  the flow repairs against parasitics estimated up to global routing while
-  the check reads the extracted ones. It has not been laid out on this tree.
+  16.2 ps with six nets over the slew limit. The repair margins of
+  ``config.mk`` now take its hold repair to 20 ps past zero and its slew
+  repair to 20% inside the limit, because the flow repairs against
+  parasitics estimated up to global routing while the check reads the
+  extracted ones. It has not been laid out on this tree.
 - ``imd_segbuf_small`` (41,166 cells and 8 macros) and
   ``imd_ingress_small`` (37,696 cells and 4 macros) have their floorplans
   but have not been laid out on these constraints.

@@ -49,15 +49,6 @@ ifeq ($(IMD_TOP),imd_sched_small)
 export SETUP_SLACK_MARGIN = 40
 endif
 
-# The flow repairs on estimated parasitics up to global routing and the check
-# reads extracted ones after detailed routing, so the report path's hold
-# repair aims 20 ps past zero at either corner and its slew repair 20% below
-# the limit.
-ifeq ($(IMD_TOP),imd_report_small)
-export HOLD_SLACK_MARGIN = 20
-export SLEW_MARGIN       = 20
-endif
-
 # MACRO FLOORPLANS
 # Units with RAM macros place them with syn/pnr/macros.tcl in columns of
 # two whose pin edges face a channel, and put the clock pin at the middle of
@@ -139,13 +130,18 @@ export IMD_MACRO_STRIP   = 10
 export CORE_UTILIZATION  = 30
 endif
 
-# The repair of the completion unit and the register block aims 20 ps past
-# zero for setup and hold, and 20% inside the slew and capacitance limits,
-# so that the small changes of detailed routing keep both corners clean.
+# REPAIR MARGINS
+# The flow repairs on parasitics estimated up to global routing, and the
+# check reads the extracted ones after detailed routing. The report path,
+# the completion unit and the register block therefore repair hold to 20 ps
+# past zero at either corner and slew to 20% inside the limit, and the last
+# two also setup to 20 ps and capacitance to 20%.
+ifneq ($(filter $(IMD_TOP),imd_report_small imd_cpl_small imd_regs_small),)
+export HOLD_SLACK_MARGIN = 20
+export SLEW_MARGIN       = 20
+endif
 ifneq ($(filter $(IMD_TOP),imd_cpl_small imd_regs_small),)
 export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN  = 20
-export SLEW_MARGIN        = 20
 export CAP_MARGIN         = 20
 endif
 
