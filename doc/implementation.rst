@@ -78,7 +78,10 @@ file per unit:
   the earliest output figure of its instances.
 - Inputs are rounded up and outputs down to 10 ps.
 - An input bit also carries the worst transition at its loads, and an output
-  bit the pin capacitance that it drives outside the unit.
+  bit the pin capacitance that it drives outside the unit. The linked
+  netlist is not buffered, so the transition is capped at 256 ps, the
+  library limit of 320 ps less the 20% slew margin that every layout
+  repairs to.
 - Every unit port bit but the clock and the reset gets a budget. A bit
   without a timed pin inside its unit (an unused input, a constant output, a
   wire straight through) is measured across the net in the link, and a bit

@@ -255,10 +255,10 @@ check. Cell counts below are those of the flow's own synthesis.
 - ``imd_sched_small`` (about 53,000 cells and 12 macros) has not been laid
   out. Its budget file gives 19 input bits a transition above the 320 ps
   slew limit (bits 0 to 6 of the record number in ``sp_i``, and six bits
-  each of ``tenant_reset_i`` and ``tenant_stop_i``), because the budgets take
-  the transitions of the linked netlist, which is not buffered. The first
-  load of each such input then violates the limit at both corners whatever
-  the layout.
+  each of ``tenant_reset_i`` and ``tenant_stop_i``), because the budget files
+  of this tree were written before the budget rule capped the transitions
+  of the unbuffered linked netlist. The first load of each such input then
+  violates the limit at both corners whatever the layout.
 - ``imd_lane_small`` with two contexts (50,842 cells) and
   ``imd_regs_small`` (47,529 cells and 40 macros) have not been laid out,
   because a run of their size needs most of the machine's memory.
@@ -269,10 +269,10 @@ check. Cell counts below are those of the flow's own synthesis.
 - ``imd_report_small`` (33,322 cells) was laid out once on the RTL of
   commit 1bb350a, before the collection tiers, and missed hold at BC by
   16.2 ps with six nets over the slew limit. The repair margins of
-  ``config.mk`` now take its hold repair to 20 ps past zero and its slew
-  repair to 20% inside the limit, because the flow repairs against
-  parasitics estimated up to global routing while the check reads the
-  extracted ones. It has not been laid out on this tree.
+  ``config.mk`` now take its hold repair to 20 ps past zero and, as for
+  every unit, its slew repair to 20% inside the limit, because the flow
+  repairs against parasitics estimated up to global routing while the check
+  reads the extracted ones. It has not been laid out on this tree.
 - ``imd_segbuf_small`` (41,166 cells and 8 macros) and
   ``imd_ingress_small`` (37,696 cells and 4 macros) have their floorplans
   but have not been laid out on these constraints.

@@ -131,14 +131,15 @@ export CORE_UTILIZATION  = 30
 endif
 
 # REPAIR MARGINS
-# The flow repairs on parasitics estimated up to global routing, and the
-# check reads the extracted ones after detailed routing. The report path,
-# the completion unit and the register block therefore repair hold to 20 ps
-# past zero at either corner and slew to 20% inside the limit, and the last
-# two also setup to 20 ps and capacitance to 20%.
+# Every unit repairs slew to 20% inside the limit, which is the transition
+# that the port budgets give each unit input. The flow repairs on parasitics
+# estimated up to global routing, and the check reads the extracted ones
+# after detailed routing. The report path, the completion unit and the
+# register block therefore also repair hold to 20 ps past zero at either
+# corner, and the last two setup to 20 ps and capacitance to 20%.
+export SLEW_MARGIN = 20
 ifneq ($(filter $(IMD_TOP),imd_report_small imd_cpl_small imd_regs_small),)
 export HOLD_SLACK_MARGIN = 20
-export SLEW_MARGIN       = 20
 endif
 ifneq ($(filter $(IMD_TOP),imd_cpl_small imd_regs_small),)
 export SETUP_SLACK_MARGIN = 20

@@ -178,7 +178,13 @@ print_groups $failing_groups $path_limit
 # faster than in the block. Each input bit therefore also carries the worst
 # transition at its loads, and each output bit the pin capacitance that it
 # drives outside the unit, both the largest of the unit's instances.
+#
+# The linked netlist is not buffered, so a net of high fanout shows
+# transitions of up to 900 ps, past the library limit of 320 ps that no
+# layout can meet at its input. In the block the driver's layout repairs the
+# net to SLEW_MARGIN inside that limit, so the transition is capped there.
 set budget_step 10.0
+set budget_slew_cap 256.0
 set budget_period [get_property [get_clocks clk] period]
 if {![info exists ::port_max]} {
   puts "Error: $::env(IMD_SDC) sets no port_max"
@@ -271,6 +277,7 @@ foreach unit_cell $units {
           }
         }
       }
+      set extra [expr {min($extra, $budget_slew_cap)}]
     } else {
       set loaded [expr {$inner ne "NULL" && $inner ne "" ? $inner : [get_nets -quiet -of_objects $pin]}]
       if {$loaded ne ""} {
