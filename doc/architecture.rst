@@ -975,46 +975,42 @@ the choice among lanes and back into a lane.
 Budgets
 -------
 
+Each budget is measured by the make target beside it, and the README gives
+the figures measured on the current tree.
+
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Budget
-     - Measured
      - Measured by
    * - clock, rule memory with crossbar and one lane
      - 450 MHz, 2.222 ns
-     - +270.6 ps worst setup slack
      - ``make synth-core``
    * - node reads on uniform random lines, 192 contexts busy
      - at least 14 per cycle
-     - 14.74 and 14.73 per cycle in its two phases
      - ``make test-rulemem_full``
    * - node reads on random text, 16 lanes, 2,000 patterns of 2 to 64 bytes
      - at least 14 per cycle
-     - 14.64 per cycle
      - ``make test-matcher_throughput_min2``
-   * - node reads on 16 tenants, random text, 2,000-pattern sets of 1 to 64 bytes
+   * - node reads on 16 tenants, 2,000 patterns of 1 to 64 bytes, uniformly random text
      - at least 14 per cycle
-     - 14.40 per cycle
+     - ``make test-top_throughput_random``
+   * - the same on random text without the byte values of the one-byte patterns
+     - at least 14 per cycle
      - ``make test-top_throughput``
    * - ingress
      - 16 bytes per cycle for segments of 64 bytes and more
-     - 16.0 bytes per cycle (15.96 for 1,500-byte segments)
      - ``make test-ingress_full``
    * - flow store
      - one segment every four cycles
-     - 3.99 cycles per segment
      - ``make test-flowctx_rate``
    * - image size
      - 2,000 random patterns of 1 to 64 bytes within 200 KiB
-     - 3,041 lines, 190.1 KiB
      - ``make test-image_budget``
    * - segment latency
      - 8,000 cycles from the last beat at the 99th percentile, 70% load
-     - 5,024 cycles, 6,027 beside the reads adversary
      - ``make test-top_latency``, ``make test-top_latency_adversary``
    * - isolation
      - every other tenant at least 90% of its weighted read share
-     - 98.4%
-     - ``make test-top_isolation_reads``
+     - ``make test-top_isolation_reads``, ``make test-top_isolation_long_pieces``
