@@ -480,6 +480,15 @@ Front end
   is its turn, so a count enters the update in the cycle ingress sees it
   taken. No port of the buffer takes a transfer in the first cycle after
   reset.
+- Each admission unit keeps per tenant the units held and the units it
+  counts in the shared pool, and the pool as the sum of the latter. A grant,
+  a return or a limits write of a tenant replaces the tenant's term with its
+  units above the floor in force, the grant before the return before the
+  write when they meet. The register block sends the tenant of a limits
+  write in the cycle after the write, which is the first cycle with the new
+  floor. A grant is judged against the pool less the tenant's own term, so
+  the tenant's own floor counts at once and only the other tenants see the
+  move a cycle late. The terms add 3 x 64 x 11 = 2,112 flops at full size.
 - A segment's pieces leave ingress only after all its chunks are written and
   its block counts set, because a lane may release a block as soon as it has
   a piece. The header leaves at the earliest with the last count, and the

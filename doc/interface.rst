@@ -262,6 +262,16 @@ floor and a cap for each, and the global registers size the shared pools.
   with ``StNoBuffer``. The record of a bridge piece is taken later, by the
   flow store, and only for a segment that migrates (see Flows).
 
+The shared pool of a kind counts, for every tenant, the units it holds above
+its current floor. A floor written while the tenant holds units moves them
+between its floor and the pool. A raised floor gives pool units back, and a
+lowered one charges the units above the new floor to the pool, which can stay
+over its size until they return. With cycle A the access phase of the write,
+the tenant's own admissions use the new floor from cycle A + 1. The other
+tenants' admissions see the moved units one cycle later, so an admission of
+another tenant judged in cycle A + 1 (for a beat taken in cycle A) still
+counts the written tenant's units above its old floor.
+
 A tenant's piece records are taken in stream order, and the record of a
 bridge piece counts at its segment's place in the stream. We keep that order
 while the tenant's old image drains:
@@ -1695,10 +1705,11 @@ A write takes effect at the end of its access phase, cycle A. Ingress checks
 a beat in the cycle after it takes it, so a segment whose first beat is taken
 in cycle A or later meets the new enable bits of ``RegCtrl`` and ``RegTCtrl``
 at its first-beat checks, and every admission for a beat taken in cycle A or
-later uses the new floors, caps and shared pools. The piece record of a bridge
-piece is admitted against the limits of the first cycle after the flow store
-takes the segment's header, and ``RegTFlowMax`` is compared as it stands in
-the second.
+later uses the new floors, caps and shared pools, apart from the one-cycle
+delay of the pool for other tenants given in Segments and refusals. The piece
+record of a bridge piece is admitted against the limits of the first cycle
+after the flow store takes the segment's header, and ``RegTFlowMax`` is
+compared as it stands in the second.
 
 Counters
 ~~~~~~~~

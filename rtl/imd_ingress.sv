@@ -11,6 +11,8 @@ module imd_ingress
     input logic init_done_i,  // every other unit's sweep has ended
     input global_cfg_t global_cfg_i,
     input tenant_cfg_t tenant_cfg_i[Cfg.NumTenants],
+    input logic limits_write_i,  // limits of limits_tenant_i written in the cycle before
+    input tenant_t limits_tenant_i,
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,  // stopped by a malformed image
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,  // one-cycle pulse
     input logic [Cfg.NumTenants-1:0] tenant_draining_i,  // old image drains, from the flow store
@@ -275,6 +277,7 @@ module imd_ingress
   admit_t                      piece_floor                                             [NumTenants];
   admit_t                      piece_cap                                               [NumTenants];
   tenant_idx_t                 beat_tidx;
+  tenant_idx_t                 limits_tidx;
   logic                        blk_grant;
   logic                        rec_grant;
   logic                        piece_grant;
@@ -299,7 +302,8 @@ module imd_ingress
     end
   end
 
-  assign beat_tidx = tenant_idx_t'(beat_tenant_q);
+  assign beat_tidx   = tenant_idx_t'(beat_tenant_q);
+  assign limits_tidx = tenant_idx_t'(limits_tenant_i);
 
   imd_ingress_admit #(
       .NumTenants(NumTenants),
@@ -311,6 +315,8 @@ module imd_ingress
       .floor_i       (blk_floor),
       .cap_i         (blk_cap),
       .shared_i      (global_cfg_i.blk_shared),
+      .floor_wr_i    (limits_write_i),
+      .floor_tenant_i(limits_tidx),
       .req_tenant_i  (beat_tidx),
       .req_units_i   (1'b1),
       .grant_o       (blk_grant),
@@ -331,6 +337,8 @@ module imd_ingress
       .floor_i       (rec_floor),
       .cap_i         (rec_cap),
       .shared_i      (global_cfg_i.rec_shared),
+      .floor_wr_i    (limits_write_i),
+      .floor_tenant_i(limits_tidx),
       .req_tenant_i  (beat_tidx),
       .req_units_i   (1'b1),
       .grant_o       (rec_grant),
@@ -351,6 +359,8 @@ module imd_ingress
       .floor_i       (piece_floor),
       .cap_i         (piece_cap),
       .shared_i      (global_cfg_i.piece_shared),
+      .floor_wr_i    (limits_write_i),
+      .floor_tenant_i(limits_tidx),
       .req_tenant_i  (piece_req_tenant),
       .req_units_i   (piece_req_units),
       .grant_o       (piece_grant),
@@ -831,7 +841,8 @@ module imd_ingress
   );
 
   logic unused;
-  assign unused = ^{rel_count, rel_head.tenant, bridge_ask_tenant_i, blk_probe_unused, rec_probe_unused};
+  assign unused = ^{rel_count, rel_head.tenant, bridge_ask_tenant_i, limits_tenant_i, blk_probe_unused,
+                    rec_probe_unused};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -14,6 +14,8 @@ module imd_regs
   output global_cfg_t global_cfg_o,
   output tenant_cfg_t tenant_cfg_o [Cfg.NumTenants],
   output logic [Cfg.NumTenants-1:0] tail_write_o,  // RegTRingTail written in the cycle before
+  output logic        limits_write_o,  // a limits register of limits_tenant_o written in the cycle before
+  output tenant_t     limits_tenant_o,
   output logic        cmd_valid_o,
   output cmd_t        cmd_o,
   input  logic        cmd_ready_i,
@@ -565,6 +567,28 @@ module imd_regs
     assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_q.ring_log2 >= 4'(RingLog2Min));
 `endif
   end
+
+  // LIMIT WRITES
+  // Ingress moves the written tenant's units between its floor and the
+  // shared pool in the cycle after the write.
+  logic    limits_write_q;
+  tenant_t limits_tenant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limits_write_q  <= 1'b0;
+      limits_tenant_q <= '0;
+    end else begin
+      limits_write_q  <= wr_en && !dec_global_q
+                         && ((dec_offset_q[6:0] == RegTBlkLimits)
+                             || (dec_offset_q[6:0] == RegTRecLimits)
+                             || (dec_offset_q[6:0] == RegTPieceLimits));
+      limits_tenant_q <= tenant_t'(dec_tenant_q);
+    end
+  end
+
+  assign limits_write_o  = limits_write_q;
+  assign limits_tenant_o = limits_tenant_q;
 
   // COUNTERS
   logic load_done;

@@ -34,6 +34,8 @@ module imd_top
   logic [NumTenants-1:0]  tenant_stop;
   logic [NumTenants-1:0]  tenant_reset;
   logic [NumTenants-1:0]  tail_write;
+  logic                   limits_write;  // a tenant's limits written, for the pools
+  tenant_t                limits_tenant;
   rgen_t                  tenant_rgen            [NumTenants];
   logic [NumTenants-1:0]  reset_alias;
   logic [NumTenants-1:0]  tenant_draining;  // old image drains, for ingress
@@ -213,6 +215,8 @@ module imd_top
     .init_done_i         (init_done),
     .global_cfg_i        (global_cfg),
     .tenant_cfg_i        (tenant_cfg),
+    .limits_write_i      (limits_write),
+    .limits_tenant_i     (limits_tenant),
     .tenant_stop_i       (tenant_stop),
     .tenant_reset_i      (tenant_reset),
     .tenant_rgen_o       (tenant_rgen),
@@ -602,6 +606,8 @@ module imd_top
     .global_cfg_o        (global_cfg),
     .tenant_cfg_o        (tenant_cfg),
     .tail_write_o        (tail_write),
+    .limits_write_o      (limits_write),
+    .limits_tenant_o     (limits_tenant),
     .cmd_valid_o         (cmd_valid),
     .cmd_o               (cmd),
     .cmd_ready_i         (cmd_ready),

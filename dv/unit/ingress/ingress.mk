@@ -10,6 +10,8 @@ $(eval $(call vtest,ingress_full,tb_ingress,$(INGRESS_SRC),,3,))
 $(eval $(call vtest,ingress_return_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,4,+mode=return))
 $(eval $(call vtest,ingress_return_full,tb_ingress,$(INGRESS_SRC),,5,+mode=return))
 $(eval $(call vtest,ingress_overload_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,6,+mode=overload))
+$(eval $(call vtest,ingress_floors_small,tb_ingress,$(INGRESS_SRC),+define+IMD_SMALL,7,+mode=floors))
+$(eval $(call vtest,ingress_floors_full,tb_ingress,$(INGRESS_SRC),,8,+mode=floors))
 
 # Extra seed, outside CI
 LONG_TESTS += ingress_small_seed2

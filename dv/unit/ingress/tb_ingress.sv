@@ -8,6 +8,9 @@ interface ingress_if;
   logic                             segbuf_done;
   global_cfg_t                      global_cfg;
   tenant_cfg_t                      tenant_cfg        [Cfg.NumTenants];
+  tenant_cfg_t                      dut_cfg           [Cfg.NumTenants];  // limits one write a cycle
+  logic                             limits_write;
+  tenant_t                          limits_tenant;
   logic        [Cfg.NumTenants-1:0] tenant_stop;
   logic        [Cfg.NumTenants-1:0] tenant_reset;
   logic        [Cfg.NumTenants-1:0] reset_alias;
@@ -74,6 +77,7 @@ package tb_ingress_pkg;
   localparam int unsigned NumLanes = Cfg.NumLanes;
   localparam int unsigned SegLimit = Cfg.MaxSegBytes;
   localparam int Window = 6;  // cycles around a decision where returns race
+  localparam int LimitSlack = 2;  // cycles around a decision where limit writes race
 
   typedef struct {
     int unsigned tenant;
@@ -96,6 +100,12 @@ package tb_ingress_pkg;
     int          delta;
   } res_event_t;
 
+  typedef struct {
+    int unsigned time_;
+    int          floor_;
+    int          cap;
+  } limits_t;
+
   // Per-tenant allotment of one resource, reconstructed from port events
   class res_track;
     string      name;
@@ -104,6 +114,7 @@ package tb_ingress_pkg;
     int         shared;
     int         base   [NumTenants];
     res_event_t events [         $];
+    limits_t    written[NumTenants][$];  // limits as the unit sees them, from the first cycle
 
     function new(string name);
       this.name = name;
@@ -138,24 +149,63 @@ package tb_ingress_pkg;
       end
     endfunction
 
-    function bit rule(ref int held[NumTenants], input int unsigned tenant, input int amount);
+    function void set_limits(int unsigned at, int unsigned tenant, int floor_units, int cap_units);
+      written[tenant].push_back('{at, floor_units, cap_units});
+    endfunction
+
+    // Limits in force in cycle at, or the configured ones before any write
+    function void limits_at(int at, output int floors[NumTenants], output int caps[NumTenants]);
+      foreach (floors[t]) begin
+        floors[t] = floor_[t];
+        caps[t]   = cap[t];
+        for (int i = written[t].size() - 1; i >= 0; i--) begin
+          if (int'(written[t][i].time_) <= at) begin
+            floors[t] = written[t][i].floor_;
+            caps[t]   = written[t][i].cap;
+            break;
+          end
+        end
+      end
+    endfunction
+
+    // The pool is the sum over tenants of the units held above the floor
+    function bit rule(ref int held[NumTenants], input int unsigned tenant, input int amount,
+                      ref int floors[NumTenants], ref int caps[NumTenants]);
       int pool = 0;
       int h = held[tenant];
       int above;
-      foreach (held[t]) pool += (held[t] > floor_[t]) ? held[t] - floor_[t] : 0;
-      above = h + amount - ((h > floor_[tenant]) ? h : floor_[tenant]);
+      foreach (held[t]) pool += (held[t] > floors[t]) ? held[t] - floors[t] : 0;
+      above = h + amount - ((h > floors[tenant]) ? h : floors[tenant]);
       if (above <= 0) return 1;
-      return (h + amount <= cap[tenant]) && (pool + above <= shared);
+      return (h + amount <= caps[tenant]) && (pool + above <= shared);
     endfunction
 
-    // Whether a grant must and may happen at a decision near cycle at
+    // Whether a grant must and may happen at a decision near cycle at. Limits
+    // written near the decision are tried in every order within LimitSlack
+    // cycles, the tenant's own apart from the others'.
     function void bounds(int unsigned at, int unsigned tenant, int amount, output bit must,
                          output bit may);
-      int held[NumTenants];
-      held_at(at, (at > Window) ? at - Window : 0, held);
-      must = rule(held, tenant, amount);
-      held_at(at, at + Window, held);
-      may = rule(held, tenant, amount);
+      int held_must[NumTenants];
+      int held_may[NumTenants];
+      int floors_near[2*LimitSlack+1][NumTenants];
+      int caps_near[2*LimitSlack+1][NumTenants];
+      held_at(at, (at > Window) ? at - Window : 0, held_must);
+      held_at(at, at + Window, held_may);
+      for (int d = 0; d <= 2 * LimitSlack; d++) begin
+        limits_at(int'(at) + d - LimitSlack, floors_near[d], caps_near[d]);
+      end
+      must = 1;
+      may  = 0;
+      for (int own = 0; own <= 2 * LimitSlack; own++) begin
+        for (int other = 0; other <= 2 * LimitSlack; other++) begin
+          int floors[NumTenants] = floors_near[other];
+          int caps[NumTenants] = caps_near[other];
+          floors[tenant] = floors_near[own][tenant];
+          caps[tenant]   = caps_near[own][tenant];
+          must &= rule(held_must, tenant, amount, floors, caps);
+          may  |= rule(held_may, tenant, amount, floors, caps);
+        end
+      end
     endfunction
   endclass
 
@@ -1105,6 +1155,61 @@ module tb_ingress;
     forever #5 vif.clk = ~vif.clk;
   end
 
+  // REGISTER BLOCK STAND-IN
+  // Limits reach the unit as register writes would, one tenant a cycle with
+  // its write strobe in the cycle the new values are seen. The other fields
+  // pass at once.
+  tenant_cfg_t limits_q[NumTenants];
+
+  function automatic bit limits_differ(tenant_cfg_t a, tenant_cfg_t b);
+    return {a.blk_floor, a.blk_cap, a.rec_floor, a.rec_cap, a.piece_floor, a.piece_cap}
+        != {b.blk_floor, b.blk_cap, b.rec_floor, b.rec_cap, b.piece_floor, b.piece_cap};
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      vif.dut_cfg[t]             = vif.tenant_cfg[t];
+      vif.dut_cfg[t].blk_floor   = limits_q[t].blk_floor;
+      vif.dut_cfg[t].blk_cap     = limits_q[t].blk_cap;
+      vif.dut_cfg[t].rec_floor   = limits_q[t].rec_floor;
+      vif.dut_cfg[t].rec_cap     = limits_q[t].rec_cap;
+      vif.dut_cfg[t].piece_floor = limits_q[t].piece_floor;
+      vif.dut_cfg[t].piece_cap   = limits_q[t].piece_cap;
+    end
+  end
+
+  always_ff @(posedge vif.clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      for (int t = 0; t < NumTenants; t++) begin
+        limits_q[t] <= vif.tenant_cfg[t];
+        if (env != null && limits_differ(limits_q[t], vif.tenant_cfg[t])) begin
+          env.blk.set_limits(env.cycle + 1, t, vif.tenant_cfg[t].blk_floor, vif.tenant_cfg[t].blk_cap);
+          env.rec.set_limits(env.cycle + 1, t, vif.tenant_cfg[t].rec_floor, vif.tenant_cfg[t].rec_cap);
+          env.pce.set_limits(env.cycle + 1, t, vif.tenant_cfg[t].piece_floor,
+                             vif.tenant_cfg[t].piece_cap);
+        end
+      end
+      vif.limits_write  <= 1'b0;
+      vif.limits_tenant <= '0;
+    end else begin
+      automatic int pick = -1;
+      for (int t = 0; t < NumTenants; t++) begin
+        if (pick < 0 && limits_differ(limits_q[t], vif.tenant_cfg[t])) pick = t;
+      end
+      vif.limits_write <= (pick >= 0);
+      if (pick >= 0) begin
+        limits_q[pick]    <= vif.tenant_cfg[pick];
+        vif.limits_tenant <= tenant_t'(pick);
+        env.blk.set_limits(env.cycle + 1, pick, vif.tenant_cfg[pick].blk_floor,
+                           vif.tenant_cfg[pick].blk_cap);
+        env.rec.set_limits(env.cycle + 1, pick, vif.tenant_cfg[pick].rec_floor,
+                           vif.tenant_cfg[pick].rec_cap);
+        env.pce.set_limits(env.cycle + 1, pick, vif.tenant_cfg[pick].piece_floor,
+                           vif.tenant_cfg[pick].piece_cap);
+      end
+    end
+  end
+
   imd_ingress #(
       .Cfg(Cfg)
   ) u_ingress (
@@ -1112,7 +1217,9 @@ module tb_ingress;
       .rst_ni             (vif.rst_n),
       .init_done_i        (vif.others_done && vif.segbuf_done),
       .global_cfg_i       (vif.global_cfg),
-      .tenant_cfg_i       (vif.tenant_cfg),
+      .tenant_cfg_i       (vif.dut_cfg),
+      .limits_write_i     (vif.limits_write),
+      .limits_tenant_i    (vif.limits_tenant),
       .tenant_stop_i      (vif.tenant_stop),
       .tenant_reset_i     (vif.tenant_reset),
       .reset_alias_o      (vif.reset_alias),
@@ -1489,6 +1596,73 @@ module tb_ingress;
     if (env.status_by_tenant[0][StOk] == seen0[StOk]) env.fail("the overloaded tenant got nothing through");
   endtask
 
+  // FLOORS MOVED WHILE HELD
+  // Records come back slowly, so every tenant holds units of each kind while
+  // the floors of one tenant after another are rewritten. The floors stay
+  // within the totals beside the shared pools and at or below the caps. Every
+  // decision is checked against the rule with the floors of its cycle.
+  // Tenant 0 holds four records while its record floor moves, and tenant 1
+  // then sends five segments against a pool of three.
+  task automatic floor_pool_case(int unsigned held_floor, int unsigned moved_floor, int unsigned later_floor,
+                                 bit return_first, int unsigned expect_norec);
+    int unsigned norec1;
+    vif.global_cfg.rec_shared = 11'(3);
+    env.rec.shared = 3;
+    vif.tenant_cfg[0].rec_floor = 11'(held_floor);
+    vif.tenant_cfg[0].rec_cap = 11'(8);
+    vif.tenant_cfg[1].rec_floor = 11'(0);
+    vif.tenant_cfg[1].rec_cap = 11'(8);
+    env.rec_delay_max[0] = 1000000;
+    env.rec_delay_max[1] = 1000000;
+    env.run(10);
+    for (int i = 0; i < 4; i++) env.to_send.push_back(env.make_seg(0, 16));
+    env.run(300);
+    vif.tenant_cfg[0].rec_floor = 11'(moved_floor);
+    env.run(10);
+    if (return_first) begin
+      foreach (env.rec_rets[i]) env.rec_rets[i].due = env.cycle;
+      env.run_until_idle(5000);
+      vif.tenant_cfg[0].rec_floor = 11'(later_floor);
+      env.run(10);
+    end
+    norec1 = env.norec_by_tenant[1];
+    for (int i = 0; i < 5; i++) env.to_send.push_back(env.make_seg(1, 16));
+    env.run(300);
+    if (env.norec_by_tenant[1] - norec1 != expect_norec)
+      env.fail($sformatf("tenant 1 refused %0d of five segments without a record, expected %0d",
+                         env.norec_by_tenant[1] - norec1, expect_norec));
+    env.rec_delay_max[0] = 200;
+    env.rec_delay_max[1] = 200;
+    foreach (env.rec_rets[i]) env.rec_rets[i].due = env.cycle;
+    env.run_until_idle(5000);
+    configure();
+    env.run(2 * NumTenants);
+  endtask
+
+  task automatic floor_moves(int unsigned segments);
+    int unsigned writes = 0;
+    int unsigned blk_top = Cfg.NumBlocks / (2 * NumTenants);
+    int unsigned rec_top = 3 * Cfg.NumRecords / (4 * NumTenants);
+    int unsigned piece_top = 7 * Cfg.NumPieces / (8 * NumTenants);
+    foreach (env.rec_delay_max[t]) env.rec_delay_max[t] = 3000;
+    env.valid_pct = 100;
+    for (int unsigned i = 0; i < segments; i++) env.to_send.push_back(env.random_seg(NumTenants - 1));
+    while (env.to_send.size() != 0) begin
+      int unsigned t = $urandom_range(0, NumTenants - 1);
+      vif.tenant_cfg[t].blk_floor = 11'($urandom_range(0, blk_top));
+      vif.tenant_cfg[t].rec_floor = 11'($urandom_range(0, (rec_top < vif.tenant_cfg[t].rec_cap) ?
+                                                      rec_top : vif.tenant_cfg[t].rec_cap));
+      vif.tenant_cfg[t].piece_floor = 11'($urandom_range(0, (piece_top < vif.tenant_cfg[t].piece_cap) ?
+                                                        piece_top : vif.tenant_cfg[t].piece_cap));
+      writes++;
+      env.run($urandom_range(1, 120));
+    end
+    foreach (env.rec_delay_max[t]) env.rec_delay_max[t] = 200;
+    env.run_until_idle(100000);
+    $display("floors rewritten %0d times under traffic", writes);
+    if (writes < 20) env.fail("too few floor writes under traffic");
+  endtask
+
   initial begin
     string mode;
     env = new(vif);
@@ -1511,6 +1685,15 @@ module tb_ingress;
           overload_round(0, 12);
           configure();
           overload_round(1, 12);
+        end
+        "floors": begin
+          // raised while held, then back: the pool of three is whole again
+          floor_pool_case(1, 6, 1, 1, 2);
+          // lowered while held: tenant 0's four records fill the pool
+          floor_pool_case(4, 0, 0, 0, 5);
+          floor_moves(1500);
+          configure();
+          floor_moves(500);
         end
         default: env.fail($sformatf("unknown mode %s", mode));
       endcase
