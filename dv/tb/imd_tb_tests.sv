@@ -1772,6 +1772,7 @@ package imd_tb_tests_pkg;
 `include "dv/top/imd_tb_tests_iso_long.sv"
 `include "dv/top/imd_tb_tests_report_share.sv"
 `include "dv/top/imd_tb_tests_throughput_random.sv"
+`include "dv/top/imd_tb_tests_floor_change.sv"
 
   task automatic run_test(virtual imd_tb_if vif);
     string name;
@@ -1847,6 +1848,7 @@ package imd_tb_tests_pkg;
       "isolation_long": begin test_isolation_long t = new(env); test = t; end
       "report_share": begin test_report_share t = new(env); test = t; end
       "throughput_random": begin test_throughput_random t = new(env); test = t; end
+      "floor_change": begin test_floor_change t = new(env); test = t; end
       "two_images": begin test_two_images t = new(env); test = t; end
       "byte_reads": begin test_byte_reads t = new(env); test = t; end
       "overlap_image": begin test_overlap_image t = new(env); test = t; end
