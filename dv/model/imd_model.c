@@ -44,18 +44,23 @@ typedef struct {
 } slot_t;
 
 typedef struct {
+  int floor;
+  int cap;
+  int held;
+} allot_t;
+
+typedef struct {
   int enable;
   int trunc;
   int flow_max;
-  int rec_floor;
-  int rec_cap;
+  allot_t rec;
+  allot_t piece;  // admitted only while piece admission is on
   int seq;
   int unrec;
   int stopped;
   int gen;
   int rgen;  // resets seen at admission, as stamped on segments
   int open_flows;
-  int rec_held;
   int bridge_refused;  // no piece record for a bridge piece
   int cur_valid;
   int cur_slot;
@@ -94,6 +99,8 @@ static struct {
   int seg_limit;
   int enable;
   int rec_shared;
+  int piece_admit;
+  int piece_shared;
   tenant_t tenant[IMD_MAX_TENANTS];
   flow_t flow[IMD_MAX_FLOWS];
   uint8_t *rm;
@@ -165,9 +172,11 @@ void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_line
   m.epoch_mask = 0xff;
   m.enable = 0;
   m.rec_shared = num_records / 2;
+  m.piece_admit = 0;
+  m.piece_shared = 0;
   for (int i = 0; i < num_tenants; i++) {
-    m.tenant[i].rec_floor = num_records / num_tenants / 4;
-    m.tenant[i].rec_cap = num_records;
+    m.tenant[i].rec.floor = num_records / num_tenants / 4;
+    m.tenant[i].rec.cap = num_records;
     m.tenant[i].flow_max = num_flows;
   }
   m.rm = (uint8_t *)calloc((size_t)rm_lines, LINE_BYTES);
@@ -176,6 +185,21 @@ void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_line
 void imd_model_global(int enable, int rec_shared) {
   m.enable = enable;
   m.rec_shared = rec_shared;
+}
+
+void imd_model_pieces(int enable, int piece_shared) {
+  m.piece_admit = enable;
+  m.piece_shared = piece_shared;
+}
+
+void imd_model_piece_limits(int tenant, int piece_floor, int piece_cap) {
+  m.tenant[tenant].piece.floor = piece_floor;
+  m.tenant[tenant].piece.cap = piece_cap;
+}
+
+void imd_model_piece_return(int tenant, int count) {
+  allot_t *a = &m.tenant[tenant].piece;
+  a->held = a->held > count ? a->held - count : 0;
 }
 
 void imd_model_epoch_width(int width) { m.epoch_mask = (1 << width) - 1; }
@@ -187,8 +211,8 @@ void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_f
   t->enable = enable;
   t->trunc = trunc;
   t->flow_max = flow_max;
-  t->rec_floor = rec_floor;
-  t->rec_cap = rec_cap;
+  t->rec.floor = rec_floor;
+  t->rec.cap = rec_cap;
 }
 
 // IMAGE COMMANDS
@@ -405,26 +429,47 @@ static int walk(const slot_t *slot, uint32_t seg_off, const uint8_t *data, int f
 }
 
 // ADMISSION
-static int take_record(tenant_t *t) {
-  if (t->rec_held < t->rec_floor) {
-    t->rec_held++;
+// The pool is charged with every tenant's units above its floor as the
+// floor stands now, so a floor written while units are held moves them
+// between the floor and the pool.
+static allot_t *allot_of(tenant_t *t, int piece) { return piece ? &t->piece : &t->rec; }
+
+static int take_unit(tenant_t *t, int piece) {
+  allot_t *a = allot_of(t, piece);
+  if (a->held < a->floor) {
+    a->held++;
     return 1;
   }
   int shared = 0;
   for (int i = 0; i < m.num_tenants; i++) {
-    int over = m.tenant[i].rec_held - m.tenant[i].rec_floor;
-    if (over > 0) shared += over;
+    const allot_t *other = allot_of(&m.tenant[i], piece);
+    if (other->held > other->floor) shared += other->held - other->floor;
   }
-  if (t->rec_held < t->rec_cap && shared < m.rec_shared) {
-    t->rec_held++;
+  if (a->held < a->cap && shared < (piece ? m.piece_shared : m.rec_shared)) {
+    a->held++;
     return 1;
   }
   return 0;
 }
 
+static int take_record(tenant_t *t) { return take_unit(t, 0); }
+
+// Scan and state pieces of a segment, all or none. Only segments of one
+// piece are sent while piece admission is on.
+static int take_pieces(tenant_t *t, int len) {
+  int count = (len + PIECE_BYTES - 1) / PIECE_BYTES + (len > STATE_THRESHOLD);
+  for (int k = 0; k < count; k++) {
+    if (!take_unit(t, 1)) {
+      t->piece.held -= k;
+      return 0;
+    }
+  }
+  return 1;
+}
+
 void imd_model_retire(int tenant, int slot, int slot_vld, int old_slot, int old_vld) {
   tenant_t *t = &m.tenant[tenant];
-  if (t->rec_held > 0) t->rec_held--;
+  if (t->rec.held > 0) t->rec.held--;
   if (slot_vld) slot_release(t, slot);
   if (old_vld) slot_release(t, old_slot);
 }
@@ -559,6 +604,7 @@ const imd_outcome_t *imd_model_segment(int tenant, int flow, int open, int close
   }
   o->unrec = t->unrec;
   t->unrec = 0;
+  if (status == IMD_ST_OK && m.piece_admit && !take_pieces(t, len)) status = IMD_ST_NO_BUFFER;
   o->flags = (open ? IMD_FLAG_OPEN : 0) | (close ? IMD_FLAG_CLOSE : 0);
   if (status != IMD_ST_OK) {
     o->status = status;

@@ -102,6 +102,11 @@ void imd_model_init(int num_tenants, int num_flows, int num_records, int rm_line
 void imd_model_global(int enable, int rec_shared);
 void imd_model_tenant(int tenant, int enable, int trunc, int flow_max, int rec_floor, int rec_cap);
 void imd_model_epoch_width(int width);
+// Piece admission by floors, caps and the pool, off after init. The
+// testbench gives back the piece records that the design returns.
+void imd_model_pieces(int enable, int piece_shared);
+void imd_model_piece_limits(int tenant, int piece_floor, int piece_cap);
+void imd_model_piece_return(int tenant, int count);
 // Whether a piece record can be granted for the tenant's next bridge
 // pieces, 1 after init
 void imd_model_bridge_grant(int tenant, int grant);

@@ -191,10 +191,11 @@ $(eval $(call toptest,top_isolation_long_pieces_unequal,top_build_full,72,+TEST=
 $(eval $(call toptest,top_report_share_lanes,top_build_small,73,+TEST=report_share))
 # Throughput on random text without the filter of top_throughput
 $(eval $(call toptest,top_throughput_random,top_build_full,74,+TEST=throughput_random))
-# Record floors raised and lowered while the tenant holds records
+# Floors raised and lowered while the tenant holds records or piece records
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
   dv/top/imd_tb_tests_floor_change.sv
 $(eval $(call toptest,top_floor_change,top_build_small,76,+TEST=floor_change))
+$(eval $(call toptest,top_floor_change_pieces,top_build_small,77,+TEST=floor_change +PIECES))
 
 # LONG SET
 # Outside CI: the extra seeds of the random test, the further forms of each
