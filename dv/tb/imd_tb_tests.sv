@@ -59,6 +59,17 @@ package imd_tb_tests_pkg;
       env.load(t, slot, s, alloc(env.set_lines[s]));
       env.activate(t, slot);
     endtask
+
+    task load_new(int t, int slot, int s);
+      env.load(t, slot, s, alloc(env.set_lines[s]));
+    endtask
+
+    task check_slot(int t, int slot, int state, string what);
+      logic [31:0] data;
+      env.apb.read(env.apb.treg(t, slot ? RegTSlot1 : RegTSlot0), data);
+      if (int'(data[2:0]) != state)
+        tb_error($sformatf("%s: tenant %0d slot %0d state %0d, expected %0d", what, t, slot, data[2:0], state));
+    endtask
   endclass
 
   // SINGLE TENANT, SINGLE FLOW
@@ -1005,13 +1016,6 @@ package imd_tb_tests_pkg;
       super.new(env);
     endfunction
 
-    task check_slot(int t, int slot, int state, string what);
-      logic [31:0] data;
-      env.apb.read(env.apb.treg(t, slot ? RegTSlot1 : RegTSlot0), data);
-      if (int'(data[2:0]) != state)
-        tb_error($sformatf("%s: tenant %0d slot %0d state %0d, expected %0d", what, t, slot, data[2:0], state));
-    endtask
-
     // A drained slot is freed after a pass of the flow store's sweep, so
     // the state is polled up to a bound that covers several passes.
     task wait_slot_free(int t, int slot, string what);
@@ -1037,10 +1041,6 @@ package imd_tb_tests_pkg;
     task quiet_port();
       while (env.seg.pending() > 0) @(posedge env.vif.clk);
       env.idle(100);
-    endtask
-
-    task load_new(int t, int slot, int s);
-      env.load(t, slot, s, alloc(env.set_lines[s]));
     endtask
   endclass
 
@@ -1767,6 +1767,7 @@ package imd_tb_tests_pkg;
 `include "dv/top/imd_tb_tests_odd_fields.sv"
 `include "dv/top/imd_tb_tests_stream.sv"
 `include "dv/top/imd_tb_tests_stream_mixed.sv"
+`include "dv/top/imd_tb_tests_stream_drain.sv"
 `include "dv/top/imd_tb_tests_long_member.sv"
 `include "dv/top/imd_tb_tests_count_exact.sv"
 `include "dv/top/imd_tb_tests_iso_long.sv"
@@ -1842,6 +1843,7 @@ package imd_tb_tests_pkg;
       "image_odd_fields": begin test_image_odd_fields t = new(env); test = t; end
       "stream_rate": begin test_stream_rate t = new(env); test = t; end
       "stream_mixed": begin test_stream_mixed t = new(env); test = t; end
+      "stream_drain": begin test_stream_drain t = new(env); test = t; end
       "long_member": begin test_long_member t = new(env); test = t; end
       "count_exact": begin test_count_exact t = new(env); test = t; end
       "isolation_long": begin test_isolation_long t = new(env); test = t; end

@@ -13,6 +13,7 @@
     longint cycle;
     int beats_wanted;
     int beats_taken;
+    longint first_valid;
     longint first_take;
     longint last_take;
     int valid_low;
@@ -28,6 +29,7 @@
         @(posedge env.vif.clk);
         cycle++;
         if (beats_taken == beats_wanted || !env.vif.rst_n) continue;
+        if (first_valid == 0 && env.vif.seg_req.tvalid) first_valid = cycle;
         if (env.vif.seg_req.tvalid && env.vif.seg_rsp.tready) begin
           if (beats_taken == 0) first_take = cycle;
           beats_taken++;
@@ -38,6 +40,22 @@
         end
       end
     endtask
+
+    // Counts of the next window
+    function void arm(int beats);
+      valid_low = 0;
+      ready_low = 0;
+      beats_taken = 0;
+      first_valid = 0;
+      beats_wanted = beats;
+    endfunction
+
+    // Every beat of the window seen once its sends have ended
+    function bit window_missed(string what);
+      if (beats_taken == beats_wanted) return 0;
+      tb_error($sformatf("%s: %0d of %0d beats seen", what, beats_taken, beats_wanted));
+      return 1;
+    endfunction
 
     // The floors hold every segment of a phase, so no send waits on its
     // budget and the driver keeps TVALID high.
@@ -72,17 +90,11 @@
     task phase(bit full_beats);
       string kind = full_beats ? "64-byte" : "one-beat";
       longint span;
-      valid_low = 0;
-      ready_low = 0;
-      beats_taken = 0;
-      beats_wanted = full_beats ? 4 * Segments : Segments;
+      arm(full_beats ? 4 * Segments : Segments);
       for (int i = 0; i < Segments; i++)
         env.send(env.make(i % 2, 3 + i % 4, 0, 0, full_beats ? 64 : rand_range(0, 16), Alphabet));
       env.wait_done();
-      if (beats_taken != beats_wanted) begin
-        tb_error($sformatf("stream rate: %0d of %0d beats of the %s segments seen", beats_taken, beats_wanted, kind));
-        return;
-      end
+      if (window_missed($sformatf("stream rate, %s segments", kind))) return;
 
       span = last_take - first_take + 1;
       $display("stream rate: %0d %s segments in %0d cycles, %0.2f cycles per segment, TREADY low in %0d cycles",
@@ -96,13 +108,19 @@
                            Segments, span, 4 * (Segments - 1) + 3));
     endtask
 
-    task body();
+    // Flows 3 and 5 of tenant 0 and 4 and 6 of tenant 1 opened, with the
+    // window's watch running
+    task open_flows();
       beats_wanted = 0;
       setup();
       fork
         watch();
       join_none
       for (int f = 3; f <= 6; f++) env.send(env.make(f % 2 == 0, f, 1, 0, 16, Alphabet));
+    endtask
+
+    task body();
+      open_flows();
       env.wait_done();
       phase(1);
       phase(0);

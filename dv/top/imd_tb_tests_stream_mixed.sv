@@ -71,16 +71,10 @@
       draw();
       bound = ready_low_bound();
       foreach (lengths[i]) beats += lengths[i] / 16;
-      valid_low = 0;
-      ready_low = 0;
-      beats_taken = 0;
-      beats_wanted = beats;
+      arm(beats);
       foreach (lengths[i]) env.send(env.make(i % 2, 3 + i % 4, 0, 0, lengths[i], Alphabet));
       env.wait_done();
-      if (beats_taken != beats_wanted) begin
-        tb_error($sformatf("stream mixed: %0d of %0d beats seen", beats_taken, beats_wanted));
-        return;
-      end
+      if (window_missed("stream mixed")) return;
 
       span = last_take - first_take + 1;
       rate = 16.0 * beats / span;
@@ -94,12 +88,7 @@
     endtask
 
     task body();
-      beats_wanted = 0;
-      setup();
-      fork
-        watch();
-      join_none
-      for (int f = 3; f <= 6; f++) env.send(env.make(f % 2 == 0, f, 1, 0, 16, Alphabet));
+      open_flows();
       env.wait_done();
       mixed_phase();
       env.idle(20);

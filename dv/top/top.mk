@@ -178,6 +178,11 @@ $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD
 # Whole-beat segments of 64 to 1,536 bytes at full rate
 $(eval $(call toptest,top_stream_mixed,top_build_small,75,+TEST=stream_mixed))
 $(eval $(call toptest,top_stream_mixed_full,top_build_full,75,+TEST=stream_mixed))
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_stream_drain.sv
+# 64-byte segments at full rate while the tenant's old image drains
+$(eval $(call toptest,top_stream_drain,top_build_small,76,+TEST=stream_drain))
+$(eval $(call toptest,top_stream_drain_full,top_build_full,76,+TEST=stream_drain))
 $(eval $(call toptest,top_long_member,top_build_small,72,+TEST=long_member))
 $(eval $(call toptest,top_count_exact,top_build_small,73,+TEST=count_exact))
 $(eval $(call toptest,top_count_exact_trunc,top_build_small,74,+TEST=count_exact +TRUNC))
