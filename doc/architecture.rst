@@ -483,8 +483,8 @@ Front end
 - Each admission unit keeps per tenant the units held and the units it
   counts in the shared pool, and the pool as the sum of the latter. A grant,
   a return or a limits write of a tenant replaces the tenant's term with its
-  units above the floor in force, the grant before the return before the
-  write when they meet. The register block sends the tenant of a limits
+  units above the floor in force, the grant before the write before the
+  return when they meet. The register block sends the tenant of a limits
   write in the cycle after the write, which is the first cycle with the new
   floor. A grant is judged against the pool less the tenant's own term, so
   the tenant's own floor counts at once and only the other tenants see the

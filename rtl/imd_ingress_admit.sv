@@ -71,45 +71,48 @@ module imd_ingress_admit #(
                      || ((held_after <= sum_t'(cap_i[req_tenant_i])) && (pool_need <= pool_room));
 
   // TERMS
-  // Each touched tenant's term is replaced once, the grant before the return
-  // before the floor write. Both outcomes of the grant are prepared ahead of
-  // it, so the grant only selects.
+  // Each touched tenant's term is replaced once, the grant before the floor
+  // write before the return when they meet. A return alone only steps the
+  // term down while it is not zero, which is exact because the term has the
+  // current floor outside the cycle of a write. Both outcomes of the grant
+  // are prepared ahead of it, so the grant only selects.
   logic                    taken;
-  logic                    ret_same;
+  logic                    ret_same;  // the return is the requester's
+  logic                    ret_step;  // the return leaves the pool
   logic                    floor_same_req;
   logic                    floor_same_ret;
-  sum_t                    ret_held;
-  logic       [CountW-1:0] ret_above;
+  sum_t                    floor_held;  // after this cycle's return
   logic       [CountW-1:0] floor_above;
-  pool_sum_t               ret_delta;
-  pool_sum_t               floor_delta;
-  pool_sum_t               delta_keep;  // returns and floor writes without a take
-  pool_sum_t               delta_take;  // the same for tenants other than the taker
+  logic                    floor_keep;  // the write's term is replaced without a take
+  logic                    floor_take;  // the same beside a take of another tenant
   logic       [CountW-1:0] above_take_next;
-  logic       [CountW-1:0] pool_take;
-  pool_sum_t               pool_base_take;  // pool_others with the other tenants' changes
   logic       [CountW-1:0] pool_take_next;
   logic       [CountW-1:0] pool_keep_next;
   logic       [CountW-1:0] held_take_next;
 
   assign taken = take_i && grant_o;
   assign ret_same = ret_valid_i && (req_tenant_i == ret_tenant_i);
+  assign ret_step = ret_valid_i && (above_q[ret_tenant_i] != '0);
   assign floor_same_req = (floor_tenant_i == req_tenant_i);
   assign floor_same_ret = ret_valid_i && (floor_tenant_i == ret_tenant_i);
-  assign ret_held = sum_t'(held_q[ret_tenant_i]) - sum_t'(1);
-  assign ret_above = above_floor(ret_held, sum_t'(floor_i[ret_tenant_i]));
-  assign floor_above = above_floor(sum_t'(held_q[floor_tenant_i]), sum_t'(floor_i[floor_tenant_i]));
-  assign ret_delta = ret_valid_i ? pool_sum_t'(ret_above) - pool_sum_t'(above_q[ret_tenant_i]) : '0;
-  assign floor_delta = (floor_wr_i && !floor_same_ret)
-                     ? pool_sum_t'(floor_above) - pool_sum_t'(above_q[floor_tenant_i]) : '0;
-  assign delta_keep = ret_delta + floor_delta;
-  assign delta_take = (ret_same ? '0 : ret_delta) + (floor_same_req ? '0 : floor_delta);
+  assign floor_held = sum_t'(held_q[floor_tenant_i]) - sum_t'(floor_same_ret);
+  assign floor_above = above_floor(floor_held, sum_t'(floor_i[floor_tenant_i]));
+  assign floor_keep = floor_wr_i;
+  assign floor_take = floor_wr_i && !floor_same_req;
 
+  // Each new pool is one sum of its terms, so synthesis can add them in one
+  // carry-save tree rather than a chain of adders.
   assign above_take_next = above_after - CountW'(ret_same && (held_after > floor_sel));
-  assign pool_take = pool_others + above_after;
-  assign pool_base_take = pool_sum_t'(pool_others) + delta_take;
-  assign pool_take_next = CountW'(pool_base_take + pool_sum_t'(above_take_next));
-  assign pool_keep_next = CountW'(pool_sum_t'(pool_q) + delta_keep);
+  assign pool_take_next = pool_others + above_take_next
+                        + (floor_take ? floor_above : '0)
+                        - (floor_take ? above_q[floor_tenant_i] : '0)
+                        + CountW'(floor_take && floor_same_ret && ret_step)
+                        - CountW'(ret_step && !ret_same);
+  assign pool_keep_next = pool_q
+                        + (floor_keep ? floor_above : '0)
+                        - (floor_keep ? above_q[floor_tenant_i] : '0)
+                        + CountW'(floor_keep && floor_same_ret && ret_step)
+                        - CountW'(ret_step);
   assign held_take_next = CountW'(held_after) - CountW'(ret_same);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,11 +127,13 @@ module imd_ingress_admit #(
         if (taken && (32'(req_tenant_i) == t)) begin
           held_q[t]  <= held_take_next;
           above_q[t] <= above_take_next;
-        end else if (ret_valid_i && (32'(ret_tenant_i) == t)) begin
-          held_q[t]  <= CountW'(ret_held);
-          above_q[t] <= ret_above;
-        end else if (floor_wr_i && (32'(floor_tenant_i) == t)) begin
-          above_q[t] <= floor_above;
+        end else begin
+          held_q[t] <= held_q[t] - CountW'(ret_valid_i && (32'(ret_tenant_i) == t));
+          if (floor_wr_i && (32'(floor_tenant_i) == t)) begin
+            above_q[t] <= floor_above;
+          end else if (ret_step && (32'(ret_tenant_i) == t)) begin
+            above_q[t] <= above_q[t] - 1'b1;
+          end
         end
       end
       pool_q <= taken ? pool_take_next : pool_keep_next;
@@ -139,14 +144,18 @@ module imd_ingress_admit #(
   // For one unit the rule reduces to held < floor, or held < cap with
   // pool - above + held - floor below the shared size. The part without the
   // pool is prepared from flops. Both outcomes of this cycle's take are
-  // judged in parallel and the take selects. Returns of this cycle are left
-  // out, which can only refuse early, and floor writes of other tenants are
-  // seen a cycle late, as by the grant.
+  // judged in parallel and the take selects. After a take the pool is
+  // compared through the grant's own sum pool_need, which keeps the probe one
+  // compare behind the grant. Returns of this cycle are left out, which can
+  // only refuse early, and floor writes of other tenants are seen a cycle
+  // late, as by the grant.
   sum_t      probe_held;
   sum_t      probe_floor;
   sum_t      probe_cap;
   logic      probe_same;
+  logic      take_above;  // the take ends above the requester's floor
   room_t     probe_room;  // shared + floor - (held - above), negative on a lowered floor
+  room_t     probe_room_above;  // probe_room + floor of the requester
   logic      probe_keep;
   logic      probe_take;
 
@@ -154,16 +163,20 @@ module imd_ingress_admit #(
   assign probe_floor = sum_t'(floor_i[probe_tenant_i]);
   assign probe_cap = sum_t'(cap_i[probe_tenant_i]);
   assign probe_same = (req_tenant_i == probe_tenant_i);
+  assign take_above = (held_after > floor_sel);
   assign probe_room = room_t'({1'b0, shared_i}) + room_t'({1'b0, probe_floor})
                     - room_t'({1'b0, probe_held}) + room_t'({1'b0, above_q[probe_tenant_i]});
+  assign probe_room_above = probe_room + room_t'({1'b0, floor_sel});
 
   assign probe_keep = (probe_held < probe_floor)
                    || ((probe_held < probe_cap) && (room_t'({1'b0, pool_q}) < probe_room));
   assign probe_take = probe_same
                     ? ((held_after < probe_floor)
-                       || ((held_after < probe_cap) && (pool_sum_t'(pool_take) < pool_sum_t'(shared_i))))
+                       || ((held_after < probe_cap) && (pool_need < pool_room)))
                     : ((probe_held < probe_floor)
-                       || ((probe_held < probe_cap) && (room_t'({1'b0, pool_take}) < probe_room)));
+                       || ((probe_held < probe_cap)
+                           && (take_above ? (room_t'({1'b0, pool_need}) < probe_room_above)
+                                          : (room_t'({1'b0, pool_others}) < probe_room))));
   assign probe_o = taken ? probe_take : probe_keep;
 
   // ASSERTIONS
