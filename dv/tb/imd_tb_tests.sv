@@ -1770,6 +1770,7 @@ package imd_tb_tests_pkg;
 `include "dv/top/imd_tb_tests_long_member.sv"
 `include "dv/top/imd_tb_tests_count_exact.sv"
 `include "dv/top/imd_tb_tests_iso_long.sv"
+`include "dv/top/imd_tb_tests_iso_feed.sv"
 `include "dv/top/imd_tb_tests_report_share.sv"
 `include "dv/top/imd_tb_tests_throughput_random.sv"
 
@@ -1845,6 +1846,7 @@ package imd_tb_tests_pkg;
       "long_member": begin test_long_member t = new(env); test = t; end
       "count_exact": begin test_count_exact t = new(env); test = t; end
       "isolation_long": begin test_isolation_long t = new(env); test = t; end
+      "isolation_long_feed": begin test_isolation_long_feed t = new(env); test = t; end
       "report_share": begin test_report_share t = new(env); test = t; end
       "throughput_random": begin test_throughput_random t = new(env); test = t; end
       "two_images": begin test_two_images t = new(env); test = t; end

@@ -36,6 +36,8 @@
     localparam int AdvIds = 6;
     localparam int VictimFlows = 4;
     longint offered[64];
+    int ring_log2 = 12;
+    bit whole_caps;               // caps at the whole total instead of the floor plus the pool
 
     function new(imd_env env);
       super.new(env);
@@ -85,13 +87,13 @@
         c.ctx_max = 2 * pool_ctx * weight[t] / sum;
         if (c.ctx_max > 255) c.ctx_max = 255;
         c.blk_floor = floors[0];
-        c.blk_cap = floors[0] + pools[0];
+        c.blk_cap = whole_caps ? totals[0] : floors[0] + pools[0];
         c.rec_floor = floors[1];
-        c.rec_cap = floors[1] + pools[1];
+        c.rec_cap = whole_caps ? totals[1] : floors[1] + pools[1];
         c.piece_floor = floors[2];
-        c.piece_cap = floors[2] + pools[2];
+        c.piece_cap = whole_caps ? totals[2] : floors[2] + pools[2];
         c.flow_max = t == adv ? 2 * AdvInFlight : VictimFlows;
-        c.ring_log2 = 12;
+        c.ring_log2 = ring_log2;
         c.ring_en = t != adv;
         env.tenant_setup(t, c);
         $display("perf: tenant %0d weight %0d contexts %0d to %0d, floors %0d, %0d and %0d", t, weight[t], c.ctx_min,
@@ -120,15 +122,19 @@
       end
     endtask
 
-    // Each segment of the adversary opens and closes a flow of its own, and
-    // a new one follows whenever a record leaves.
+    // Each segment of the adversary opens and closes a flow of its own.
+    function imd_segment adversary_segment(int n);
+      imd_segment s = new(adv, AdvFlowBase + n % (ImdCfg.NumFlows - AdvFlowBase), 1, 1);
+      repeat (rand_range(200, 300)) s.data.push_back("a");
+      return s;
+    endfunction
+
+    // A new segment of the adversary follows whenever a record leaves.
     task adversary_backlog();
       for (int n = 0; !stop; n++) begin
-        imd_segment s = new(adv, AdvFlowBase + n % (ImdCfg.NumFlows - AdvFlowBase), 1, 1);
         while (env.sb.expected[adv].size() >= AdvInFlight && !stop) @(posedge env.vif.clk);
         if (stop) break;
-        repeat (rand_range(200, 300)) s.data.push_back("a");
-        env.send(s);
+        env.send(adversary_segment(n));
       end
     endtask
 
@@ -150,6 +156,13 @@
       end
     endtask
 
+    virtual task feed();
+      fork
+        adversary_backlog();
+        victim_backlog();
+      join_none
+    endtask
+
     task body();
       int window = 20000;
       void'($value$plusargs("WINDOW=%d", window));
@@ -167,10 +180,7 @@
         imd_model_tenant(t, 1, 0, t == adv ? 2 * AdvInFlight : VictimFlows, 1 << 20, 1 << 20);
       end
 
-      fork
-        adversary_backlog();
-        victim_backlog();
-      join_none
+      feed();
       env.idle(4000);
       sample(cyc_start, rm_start, cnt_start, bytes_start);
       env.idle(window);

@@ -182,11 +182,16 @@ $(eval $(call toptest,top_long_member,top_build_small,72,+TEST=long_member))
 $(eval $(call toptest,top_count_exact,top_build_small,73,+TEST=count_exact))
 $(eval $(call toptest,top_count_exact_trunc,top_build_small,74,+TEST=count_exact +TRUNC))
 $(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
-  dv/top/imd_tb_tests_iso_long.sv dv/top/imd_tb_tests_report_share.sv dv/top/imd_tb_tests_throughput_random.sv
+  dv/top/imd_tb_tests_iso_long.sv dv/top/imd_tb_tests_iso_feed.sv dv/top/imd_tb_tests_report_share.sv \
+  dv/top/imd_tb_tests_throughput_random.sv
 # Isolation beside an adversary whose pieces read about 40 list lines per
 # byte and hold their contexts for tens of thousands of cycles
 $(eval $(call toptest,top_isolation_long_pieces,top_build_full,71,+TEST=isolation_long))
 $(eval $(call toptest,top_isolation_long_pieces_unequal,top_build_full,72,+TEST=isolation_long +UNEQUAL))
+# The same tenants fed by one thread at the stream, which holds at most
+# three segments and serves the adversary first while it is short of 128
+$(eval $(call toptest,top_isolation_long_feed,top_build_full,76,+TEST=isolation_long_feed))
+$(eval $(call toptest,top_isolation_long_feed_unequal,top_build_full,77,+TEST=isolation_long_feed +UNEQUAL))
 # Report shares of three tenants whose contexts share every lane
 $(eval $(call toptest,top_report_share_lanes,top_build_small,73,+TEST=report_share))
 # Throughput on random text without the filter of top_throughput
@@ -203,7 +208,7 @@ LONG_TESTS += top_throughput_short
 LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_matches_unequal \
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
-LONG_TESTS += top_isolation_long_pieces_unequal top_throughput_random
+LONG_TESTS += top_isolation_long_pieces_unequal top_isolation_long_feed_unequal top_throughput_random
 LONG_TESTS += top_stream_mixed_full
 # Three swaps with random traffic, a run of several minutes. Swaps with
 # flows stopped inside patterns, drains, migrating segments and epochs that
