@@ -729,6 +729,15 @@ age, but it is masked from the offers, and so is not counted when older
 contexts block younger ones on the same bank half. The round rule is
 unchanged by the hold.
 
+A refill clips the credit of a tenant whose held contexts have charged in
+the last 64 cycles at eight quanta instead of two. A tenant whose queue runs
+empty while its contexts read therefore keeps the credit it could not use.
+It ends no round while it has credit and competes, so the rounds, which each
+add a quantum to every tenant, come at the pace of the reads of the tenants
+that compete. A tenant that waits at its maximum with long pieces takes a
+quantum in every round without competing, and the hold keeps its reads
+within eight quanta of those quanta, plus the reads not yet charged.
+
 A tenant with long pieces therefore cannot read past its share by holding
 contexts. Its contexts stay held while they wait, so it can still take up
 to its maximum of the pool, and the other tenants get the reads their own
@@ -740,7 +749,8 @@ backlogged (a piece queued, its contexts below its maximum) and ready (also
 in credit, with a context free in the pool and a ready lane), the
 dispatches to other tenants while it was ready, its dispatches in debt, and
 its reads charged while its deficit was negative or while another tenant
-was backlogged, for example ``make test-top_isolation_reads_own
+was backlogged, the cycles its reads were held and the credit it lost at the
+clip, for example ``make test-top_isolation_reads_own
 VRUN_FLAGS='+verilator+rand+reset+2 +SCHED_TRACE=2000 +TRACE=2000'``.
 
 Back end

@@ -538,9 +538,9 @@ and is kept across a tenant reset.
 - A tenant competes in the round while it is not stopped, has a queued piece
   and is below its maximum or below its minimum, and a context is free on a
   ready lane. A tenant held back only by the reservation still competes.
-- A tenant with a deficit of zero or more is active while it competes, or
-  while it holds a context and one of its charges was counted in the last
-  64 cycles.
+- A tenant reads while it holds a context and one of its charges was
+  counted in the last 64 cycles. A tenant with a deficit of zero or more is
+  active while it competes or reads.
 - While any tenant is active, a tenant that is not stopped and whose
   deficit is below minus eight quanta is in debt hold. Its contexts keep
   their age and their place but offer no node read, so its pieces pause
@@ -553,25 +553,32 @@ and is kept across a tenant reset.
   competing tenant has a negative deficit. In the next cycle every tenant's
   deficit gains its quantum (``RegTReadQuantum``, where 0 acts as 1) and is
   then clipped. Two rounds never end in adjacent cycles.
-- The clip is two quanta for a tenant with a queued piece or a held context,
-  and one quantum for an idle tenant. An idle tenant therefore keeps at most
-  one quantum of credit, and it keeps its debt, which it repays in later
-  rounds. A tenant that waits at its maximum loses the credit above the clip.
-  A debt stops growing at 2^23 reads.
+- The clip is eight quanta for a tenant that reads, two quanta for another
+  tenant with a queued piece or a held context, and one quantum for an idle
+  tenant. An idle tenant therefore keeps at most one quantum of credit, and
+  it keeps its debt, which it repays in later rounds. A tenant whose queue
+  runs empty while its contexts read keeps its credit up to the clip. A
+  debt stops growing at 2^23 reads.
 
 Over many rounds a tenant that always has work gets node reads in proportion
-to its quantum among the tenants that have work. A tenant keeps reading
-into debt until it is eight quanta behind, plus the reads in flight and up
-to 31 uncharged reads per context it holds, and then waits for the others,
-whatever the length of its pieces. The hold is that deep because the
-charges trail the reads, and a shallower hold would pause tenants that are
-not ahead of their share. The tenant's contexts stay held while it waits,
-so a tenant at its maximum still narrows the pool for the others. The hold
-does not fill idle cycles. While an active tenant cannot use all the reads
-of the lanes, the tenants in debt hold still wait and reads go unused. A
-quantum smaller than the reads of one piece (about 600 for a 512-byte
-piece) is legal, but when only tenants in debt have work the pool then
-idles for the rounds they need to repay.
+to its quantum among the tenants that have work. Every tenant gains its
+quantum in every round, so over any interval the reads per quantum of two
+tenants differ by the change of the difference of their deficits, each in
+quanta of its own weight, plus the credit each lost at the clip. A tenant
+keeps reading into debt until it is eight quanta behind, plus the reads in
+flight and up to 31 uncharged reads per context it holds, and then waits for
+the others, whatever the length of its pieces. A tenant that reads loses
+credit at the clip only when it has more than seven quanta of credit at the
+end of a round. The hold is that deep because the charges trail the reads,
+and a shallower hold would pause tenants that are not ahead of their share.
+The tenant's contexts stay held while it waits, so a tenant at its maximum
+still narrows the pool for the others, and it takes its quantum in every
+round although it does not compete. The hold does not fill idle cycles.
+While an active tenant cannot use all the reads of the lanes, the tenants in
+debt hold still wait and reads go unused. A quantum smaller than the reads
+of one piece (about 600 for a 512-byte piece) is legal, but when only
+tenants in debt have work the pool then idles for the rounds they need to
+repay.
 
 Dispatch order
 ~~~~~~~~~~~~~~

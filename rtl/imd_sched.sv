@@ -58,6 +58,7 @@ module imd_sched
   // deficit trails the reads by up to 31 per held context, so a hold at one
   // quantum would pause tenants that are not ahead of their share.
   localparam int unsigned HoldQuanta = 3;
+  localparam int unsigned ReadClipQuanta = 3;  // credit kept by a tenant whose contexts read
   // The reservation sum is two cycles old when it is used. One dispatch
   // and two releases can happen in that time, so lending keeps two contexts
   // in hand to stay inside every minimum.
@@ -482,10 +483,12 @@ module imd_sched
 
   // DEFICITS
   // Signed per-tenant read credit. A charge takes its reads off, and a refill
-  // adds one quantum and clips the credit to two quanta for a tenant with
-  // queued pieces or held contexts, to one quantum for an idle tenant. The
-  // wider clip keeps a backlogged tenant whose queue ran empty for a moment
-  // from losing its turn.
+  // adds one quantum and clips the credit to eight quanta for a tenant whose
+  // held contexts were charged in the last ReadIdle cycles, to two quanta
+  // for another tenant with queued pieces or held contexts, and to one
+  // quantum for an idle tenant. A tenant whose queue runs empty while its
+  // contexts still read keeps the credit it has not been able to use, so
+  // rounds do not come faster than its reads.
   typedef logic signed [DefW-1:0] deficit_t;
   typedef logic signed [DefW+1:0] deficit_sum_t;
 
@@ -496,12 +499,19 @@ module imd_sched
   logic                      charge_q;
   logic     [   TenIdxW-1:0] charge_tenant_q;
   logic     [           8:0] charge_reads_q;
-  logic     [NumTenants-1:0] busy;
+  logic     [NumTenants-1:0] reading;
+  deficit_sum_t              quantum         [NumTenants];
+  deficit_sum_t              clip            [NumTenants];
+  logic [$clog2(ReadIdle)-1:0] idle_q        [NumTenants];
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      credit[t] = !deficit_q[t][DefW-1];
-      busy[t]   = (count_q[t] != '0) || (held_q[t] != '0);
+      credit[t]  = !deficit_q[t][DefW-1];
+      reading[t] = (held_q[t] != '0) && (idle_q[t] != '0);
+      quantum[t] = (tenant_cfg_i[t].read_quantum == '0) ? deficit_sum_t'(1)
+                 : deficit_sum_t'({1'b0, tenant_cfg_i[t].read_quantum});
+      clip[t]    = reading[t] ? (quantum[t] <<< ReadClipQuanta)
+                 : ((count_q[t] != '0) || (held_q[t] != '0)) ? (quantum[t] <<< 1) : quantum[t];
     end
   end
 
@@ -512,19 +522,14 @@ module imd_sched
       end
     end else begin
       for (int unsigned t = 0; t < NumTenants; t++) begin
-        deficit_sum_t quantum;
-        deficit_sum_t clip;
         deficit_sum_t sum;
         logic         charged;
-        quantum = (tenant_cfg_i[t].read_quantum == '0) ? deficit_sum_t'(1)
-                : deficit_sum_t'({1'b0, tenant_cfg_i[t].read_quantum});
-        clip = busy[t] ? (quantum <<< 1) : quantum;
         charged = charge_q && (charge_tenant_q == TenIdxW'(t));
         sum     = deficit_sum_t'(deficit_q[t])
                 - (charged ? deficit_sum_t'({1'b0, charge_reads_q}) : '0)
-                + (refill_q ? quantum : '0);
-        if (refill_q && (sum > clip)) begin
-          sum = clip;
+                + (refill_q ? quantum[t] : '0);
+        if (refill_q && (sum > clip[t])) begin
+          sum = clip[t];
         end
         if (sum < DebtLimit) begin
           sum = DebtLimit;
@@ -566,16 +571,12 @@ module imd_sched
   // would clip its credit while it waits for a context it is owed.
   logic [     NumTenants-1:0] active;
   logic [     NumTenants-1:0] deep_debt;
-  logic [$clog2(ReadIdle)-1:0] idle_q [NumTenants];
   logic [     NumTenants-1:0] debt_q;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      deficit_sum_t quantum;
-      quantum = (tenant_cfg_i[t].read_quantum == '0) ? deficit_sum_t'(1)
-              : deficit_sum_t'({1'b0, tenant_cfg_i[t].read_quantum});
-      active[t]    = credit[t] && (want[t] || ((held_q[t] != '0) && (idle_q[t] != '0)));
-      deep_debt[t] = (deficit_sum_t'(deficit_q[t]) + (quantum <<< HoldQuanta)) < 0;
+      active[t]    = credit[t] && (want[t] || reading[t]);
+      deep_debt[t] = (deficit_sum_t'(deficit_q[t]) + (quantum[t] <<< HoldQuanta)) < 0;
     end
   end
 
@@ -1115,6 +1116,8 @@ module imd_sched
   longint                       trace_reads_ready  [NumTenants];
   longint                       trace_reads_debt   [NumTenants];
   longint                       trace_held         [NumTenants];
+  longint                       trace_hold         [NumTenants];
+  longint                       trace_clipped      [NumTenants];
   longint                       trace_refills;
   longint                       trace_pool_full;
   logic        [NumTenants-1:0] trace_backlogged;
@@ -1149,6 +1152,8 @@ module imd_sched
         trace_reads_ready[t]   <= 0;
         trace_reads_debt[t]    <= 0;
         trace_held[t]          <= 0;
+        trace_hold[t]          <= 0;
+        trace_clipped[t]       <= 0;
       end
     end else if (trace_every != 0) begin
       trace_cycle <= trace_cycle + 1;
@@ -1165,6 +1170,15 @@ module imd_sched
         trace_ready[t] <= trace_ready[t] + longint'(trace_is_ready[t]);
         trace_passed[t]  <= trace_passed[t] + longint'(trace_is_ready[t] && deq_valid && (deq_tenant != TenIdxW'(t)));
         trace_held[t] <= trace_held[t] + longint'(held_q[t]);
+        trace_hold[t] <= trace_hold[t] + longint'(debt_q[t]);
+        if (refill_q) begin
+          longint credit_after;
+          credit_after = longint'(deficit_q[t]) + longint'(quantum[t])
+                       - (charged_here ? longint'(charge_reads_q) : 0);
+          if (credit_after > longint'(clip[t])) begin
+            trace_clipped[t] <= trace_clipped[t] + credit_after - longint'(clip[t]);
+          end
+        end
         if (deq_valid && (deq_tenant == TenIdxW'(t))) begin
           trace_deq[t]           <= trace_deq[t] + 1;
           trace_deq_debt[t]      <= trace_deq_debt[t] + longint'(!credit[t]);
@@ -1193,6 +1207,8 @@ module imd_sched
             $display("sched trace:   tenant %0d reads in debt %0d held %0.1f deficit %0d", t,
                      trace_reads_debt[t], real'(trace_held[t]) / real'(trace_cycle + 1),
                      deficit_q[t]);
+            $display("sched trace:   tenant %0d cycles in read hold %0d, credit lost at the clip %0d", t,
+                     trace_hold[t], trace_clipped[t]);
           end
         end
       end

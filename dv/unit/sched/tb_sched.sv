@@ -44,6 +44,8 @@ package tb_sched_pkg;
   localparam int unsigned RateInterval = 128;
   localparam int unsigned LendMargin = 2;
   localparam longint     DebtLimit  = -(64'sd1 <<< 23);
+  localparam int unsigned ReadIdle   = 64;  // cycles after a charge in which a tenant still reads
+  localparam longint     ReadClip   = 8;   // clip in quanta of a tenant that holds contexts and reads
 
   typedef int unsigned hold_vec_t [NumTenants];
 
@@ -187,6 +189,7 @@ package tb_sched_pkg;
     bit          refill_q;
     bit          charge_q;
     int unsigned charge_tenant_q;
+    int unsigned idle [NumTenants];
     int unsigned charge_reads_q;
     int unsigned reserved_part_q;
     int unsigned reserved_q;
@@ -214,6 +217,7 @@ package tb_sched_pkg;
         first_q[t] = 0;
         after_q[t] = 0;
         clipped[t] = 0;
+        idle[t] = 0;
       end
       refill_q = 0;
       charge_q = 0;
@@ -296,7 +300,8 @@ package tb_sched_pkg;
       reserved_part_q = reserved_now(r);
       foreach (deficit[t]) begin
         longint q = quantum_of(r.cfg[t]);
-        longint clip = (count[t] != 0 || held[t] != 0) ? 2 * q : q;
+        longint clip = (held[t] != 0 && idle[t] != 0) ? ReadClip * q
+                       : (count[t] != 0 || held[t] != 0) ? 2 * q : q;
         longint sum = deficit[t];
         if (charge_q && charge_tenant_q == t) sum -= charge_reads_q;
         if (refill_q) begin
@@ -313,6 +318,10 @@ package tb_sched_pkg;
         deficit[t] = sum;
       end
       if (refill_q) n_refills++;
+      foreach (idle[t]) begin
+        if (charge_q && charge_tenant_q == t) idle[t] = ReadIdle - 1;
+        else if (idle[t] != 0) idle[t]--;
+      end
       charge_q = r.chg_tenant >= 0 && r.chg_reads != 0;
       charge_tenant_q = (r.chg_tenant >= 0) ? r.chg_tenant : 0;
       charge_reads_q = r.chg_reads;
