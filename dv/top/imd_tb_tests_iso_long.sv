@@ -165,7 +165,9 @@
 
     task body();
       int window = 20000;
+      int trace_every = 0;
       void'($value$plusargs("WINDOW=%d", window));
+      void'($value$plusargs("TRACE=%d", trace_every));
       bench_up();
       env.watchdog_cycles = 400000;
       setup_long();
@@ -181,6 +183,9 @@
       end
 
       feed();
+      if (trace_every > 0) fork
+        trace(trace_every);
+      join_none
       env.idle(4000);
       sample(cyc_start, rm_start, cnt_start, bytes_start);
       env.idle(window);
