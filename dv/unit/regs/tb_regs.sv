@@ -30,6 +30,8 @@ module tb_regs;
   global_cfg_t global_cfg;
   tenant_cfg_t tenant_cfg[NumTenants];
   logic [NumTenants-1:0] tail_write;
+  logic limits_write;
+  tenant_t limits_tenant;
   logic cmd_valid;
   cmd_t cmd;
   logic cmd_ready;
@@ -63,6 +65,8 @@ module tb_regs;
       .global_cfg_o       (global_cfg),
       .tenant_cfg_o       (tenant_cfg),
       .tail_write_o       (tail_write),
+      .limits_write_o     (limits_write),
+      .limits_tenant_o    (limits_tenant),
       .cmd_valid_o        (cmd_valid),
       .cmd_o              (cmd),
       .cmd_ready_i        (cmd_ready),
@@ -546,6 +550,14 @@ module tb_regs;
   int tail_writes;
   int tail_writes_no_strobe;
   int tail_writes_same;
+  apb_xfer_t burst_list[$];
+  int limits_writes[3];  // block, record, piece
+  int limits_runs;  // limits writes two cycles after one to another tenant
+  int limits_refused;
+  int limits_writes_no_strobe;
+  int tenant_writes_other;
+  longint last_limits_cycle;
+  int last_limits_tenant;
 
   task automatic drive_idle_inputs();
     apb_req          = '0;
@@ -657,6 +669,85 @@ module tb_regs;
       tail_writes_same++;
     end
     return expected;
+  endfunction
+
+  // LIMITS WRITE STROBE
+  // A write access to RegTBlkLimits, RegTRecLimits or RegTPieceLimits of a
+  // tenant is flagged with that tenant one cycle after its access phase, the
+  // first cycle of the new floor. Returns the tenant, or -1 for no flag.
+  function automatic int limits_kind(logic [15:0] offset);
+    unique case (offset)
+      16'(RegTBlkLimits): return 0;
+      16'(RegTRecLimits): return 1;
+      16'(RegTPieceLimits): return 2;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Also for tenants at or above NumTenants
+  function automatic int limits_kind_at(logic [15:0] addr);
+    if (addr < RegTenantBase || addr >= RegCntBase) return -1;
+    return limits_kind(16'((addr - RegTenantBase) % RegTenantStride));
+  endfunction
+
+  function automatic int expected_limits_write(apb_xfer_t access_xfer, bit access_ok,
+                                               longint cycle);
+    reg_def_t d;
+    int t;
+    int kind;
+    if (access_xfer == null || !access_xfer.write) return -1;
+    if (!access_ok) begin
+      if (limits_kind_at(access_xfer.addr) >= 0) limits_refused++;
+      return -1;
+    end
+    d = model.lookup(access_xfer.addr, t);
+    if (d == null || t < 0 || d.counter) return -1;
+    kind = limits_kind(d.offset);
+    if (kind < 0) begin
+      if (d.access == AccRW) tenant_writes_other++;
+      return -1;
+    end
+    limits_writes[kind]++;
+    if (access_xfer.strb == '0) limits_writes_no_strobe++;
+    if (cycle == last_limits_cycle + 2 && t != last_limits_tenant) limits_runs++;
+    last_limits_cycle  = cycle;
+    last_limits_tenant = t;
+    return t;
+  endfunction
+
+  // Writes to the limits registers of several tenants in a row, one transfer
+  // every two cycles, mixed with other per-tenant writes, limits reads,
+  // shared-pool writes and tenants beyond the configured count
+  function automatic void build_limits_burst();
+    logic [15:0] others[$];
+    int tenant;
+    int length;
+    int slot_end;
+    tenant   = $urandom_range(0, NumTenants - 1);
+    length   = $urandom_range(3, 10);
+    slot_end = (RegCntBase - RegTenantBase) / RegTenantStride;
+    foreach (model.tdefs[a]) begin
+      if (model.tdefs[a].access == AccRW && limits_kind(a) < 0) others.push_back(a);
+    end
+    for (int i = 0; i < length; i++) begin
+      apb_xfer_t x = new();
+      int pick;
+      int slot;
+      logic [15:0] offset;
+      pick = $urandom_range(0, 19);
+      if (NumTenants > 1) tenant = (tenant + $urandom_range(1, NumTenants - 1)) % NumTenants;
+      slot   = (pick == 19) ? $urandom_range(NumTenants, slot_end - 1) : tenant;
+      offset = 16'(RegTBlkLimits + 4 * $urandom_range(0, 2));
+      if (pick >= 14 && pick < 17) offset = others[$urandom_range(0, others.size()-1)];
+      x.addr = RegTenantBase + 16'(slot * RegTenantStride) + offset;
+      if (pick == 17) x.addr = RegBlkShared + 16'(4 * $urandom_range(0, 2));
+      x.write  = (pick != 18);
+      x.data   = $urandom();
+      x.strb   = ($urandom_range(0, 5) == 0) ? 4'($urandom_range(0, 15)) : 4'hF;
+      x.gap    = 0;
+      x.is_cmd = 0;
+      burst_list.push_back(x);
+    end
   endfunction
 
   // MODEL STEP
@@ -922,11 +1013,13 @@ module tb_regs;
     irq_slot_free_prev = 0;
     cmd_fire_prev      = 0;
     for (int c = 0; c < 4; c++) cnt_valid_prev[c] = 0;
-    cpl_fire_prev    = 0;
-    cpl_beat         = 0;
-    stop_before      = '0;
-    carry_mode       = 0;
-    stop_focus_until = 0;
+    cpl_fire_prev      = 0;
+    cpl_beat           = 0;
+    stop_before        = '0;
+    carry_mode         = 0;
+    stop_focus_until   = 0;
+    last_limits_cycle  = -8;
+    last_limits_tenant = -1;
     for (int b = 0; b < 4; b++) irq_collisions[b] = 0;
     first_access_after_reset = 0;
     sweep_mode               = 1;
@@ -954,7 +1047,7 @@ module tb_regs;
         )) begin
           @(negedge clk);
           if (irq !== 1'b0 || cmd_valid !== 1'b0 || apb_rsp.pready !== 1'b0 ||
-              tail_write !== '0) begin
+              tail_write !== '0 || limits_write !== 1'b0) begin
             fail("outputs not idle in reset");
           end
         end
@@ -986,6 +1079,15 @@ module tb_regs;
           expected = expected_tail_write(access_xfer, access_ok);
           if (tail_write !== expected) begin
             fail($sformatf("tail_write_o 0x%0h, expected 0x%0h", tail_write, expected));
+          end
+        end
+        begin
+          int limits_expected;
+          limits_expected = expected_limits_write(access_xfer, access_ok, cycle);
+          if (limits_write !== (limits_expected >= 0)) begin
+            fail($sformatf("limits_write_o %0b, expected %0b", limits_write, limits_expected >= 0));
+          end else if (limits_expected >= 0 && limits_tenant !== tenant_t'(limits_expected)) begin
+            fail($sformatf("limits_tenant_o %0d, expected %0d", limits_tenant, limits_expected));
           end
         end
         model_step(access_xfer, access_ok);
@@ -1150,7 +1252,9 @@ module tb_regs;
             sweeps_done++;
           end
         end else begin
-          cur = random_xfer(model);
+          if (burst_list.size() == 0 && $urandom_range(0, 39) == 0) build_limits_burst();
+          if (burst_list.size() != 0) cur = burst_list.pop_front();
+          else cur = random_xfer(model);
         end
         phase = 1;
         begin
@@ -1178,7 +1282,16 @@ module tb_regs;
              model.counters[CarryTenant][hdr.addr("IMD_CNT_BYTES")/8]);
     $display("regs: %0d tail writes, %0d without byte strobes, %0d with the value unchanged",
              tail_writes, tail_writes_no_strobe, tail_writes_same);
+    $display("regs: limits writes %0d %0d %0d, %0d without byte strobes, %0d refused",
+             limits_writes[0], limits_writes[1], limits_writes[2], limits_writes_no_strobe,
+             limits_refused);
+    $display("regs: %0d limits writes two cycles after another tenant's, %0d other tenant writes",
+             limits_runs, tenant_writes_other);
     if (first_access_after_reset != 3) fail("not every reset was applied");
+    if (limits_writes[0] < 100 || limits_writes[1] < 100 || limits_writes[2] < 100 ||
+        limits_runs < 100 || limits_refused < 10 || tenant_writes_other < 100) begin
+      fail("too few limits writes to check the limits write strobe");
+    end
     if (tail_writes < 100 || tail_writes_no_strobe == 0 || tail_writes_same == 0) begin
       fail("too few tail writes to check the tail write strobe");
     end
