@@ -113,7 +113,7 @@ What passes between units
      - pin events, segment counts per slot
    * - flow store
      - ingress
-     - bridge piece record request and take, block 0 of a segment that does not migrate (``bridge_rel_t``), draining bit per tenant
+     - bridge piece record request and take, block 0 of a segment that does not migrate (``bridge_rel_t``)
 
 Scan loop
 ---------
@@ -563,14 +563,13 @@ Front end
   segment runs on the old image, and its flow tries again with its next
   segment. Each such header costs the stream two cycles, and only while its
   tenant has a draining image.
-- The bridge record keeps its segment's place in the stream. The flow store
-  sends its draining flops to ingress, and a segment of 64 bytes or more that
-  takes piece records while its tenant drains sets a bit of that tenant,
-  which only its own header clears (a flag rides with it through the segment
-  and header queues). The last beat of the tenant's next segment is held in
-  the processing stage, with TREADY low, until the header is taken and the
-  bridge record is asked for and taken, so no later segment of the tenant
-  takes piece records ahead of the bridge record.
+- The bridge record does not keep its segment's place in the stream.
+  Ingress takes a segment's piece records at its last beat and can run
+  ahead of the flow store, so later segments of the same tenant or of
+  others can take the last piece records before the bridge record is asked
+  for. The segment then runs on the old image as above. Holding the stream
+  to keep the order would cost a draining tenant's segments more than the
+  two cycles above.
 - Every signal from the flow store to ingress leaves a flop, or a decode of
   flops, and so does every signal from ingress to the flow store except the
   header valid (see below). No path therefore runs from one unit through the
@@ -604,9 +603,7 @@ Front end
 - A few paths still run from an input of ingress to one of its outputs, and
   none of them returns to the unit it came from within the cycle:
 
-  - The hold (``bridge_ask_next``) reaches TREADY through one gate, beside
-    the hold of a last beat for the bridge order, which comes from flops of
-    ingress. Taking
+  - The hold (``bridge_ask_next``) reaches TREADY through one gate. Taking
     it from a flop of ingress would need the flow store to know one cycle
     earlier that a header asks for a bridge record.
   - The beat checks reach ``alloc_take`` from the tenant configuration, the

@@ -169,9 +169,9 @@ still uncut in cycle t, so the segments that follow a long one can see TREADY
 low while it is cut. TREADY can also drop when the segment buffer's write port
 or the piece channel is busy. For each segment of 64 bytes or more of a tenant
 with a draining image, TREADY can be low for two cycles while the flow store
-asks for the piece record of a bridge piece, and after a segment's last beat
-it can be held low by the order of piece records (see Segments and
-refusals). TREADY never waits on one tenant's allotment of blocks or records.
+asks for the piece record of a bridge piece. A stream of that tenant's
+64-byte segments therefore runs at one segment every six cycles or faster.
+TREADY never waits on one tenant's allotment of blocks or records.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -272,25 +272,15 @@ tenants' admissions see the moved units one cycle later, so an admission of
 another tenant judged in cycle A + 1 (for a beat taken in cycle A) still
 counts the written tenant's units above its old floor.
 
-A tenant's piece records are taken in stream order, and the record of a
-bridge piece counts at its segment's place in the stream. We keep that order
-while the tenant's old image drains:
-
-- A segment of 64 bytes or more that takes piece records at its last beat
-  while the tenant's old slot is draining waits for its bridge decision until
-  the flow store has taken its header.
-- Meanwhile the last beat of a later segment of the same tenant is taken but
-  not processed, and TREADY is low from the next cycle. TREADY stays low
-  until the earlier segment has been cut and its header taken, and then for
-  one more cycle, two while the flow store asks for the bridge record, or
-  three if the record is granted. The held segment then takes its piece records
-  after the bridge record.
-- Beats of other tenants are not held for this beyond waiting behind the
-  held beat in the stream.
-- A segment whose last beat was taken before the cycle in which the old slot
-  became draining does not wait, and neither does a segment of a tenant whose
-  old slot was retired by the drain command. The next segment of the tenant
-  can then take the last piece records ahead of the bridge record.
+The flow store takes the record of a bridge piece in the first cycle after
+it takes the segment's header (see Per-tenant registers), and ingress can run
+ahead of the flow store. The piece records of later segments of the same
+tenant, and of other tenants, can therefore be taken before the bridge
+record, and the order between a bridge record and the piece records of the
+segments behind its segment in the stream is free. A segment that would
+migrate but finds no piece record for its bridge piece runs on the old
+image, and its flow tries again with its next segment of 64 bytes or more
+(see Flows).
 
 The checks become known at different points of the segment, and the first
 refusal found gives the record's status. At the first beat the checks are

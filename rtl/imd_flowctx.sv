@@ -30,7 +30,6 @@ module imd_flowctx
     output logic bridge_rel_valid_o,  // block 0 of a segment that does not migrate
     output bridge_rel_t bridge_rel_o,
     input logic bridge_rel_ready_i,
-    output logic [Cfg.NumTenants-1:0] tenant_draining_o,  // registered
     // to the scheduler
     output logic sp_valid_o,
     output sched_piece_t sp_o,
@@ -628,7 +627,6 @@ module imd_flowctx
   assign bridge_ask_o        = bridge_ask_q;
   assign bridge_ask_tenant_o = a_hdr_q.tenant;
   assign bridge_take_o       = bridge_take_q;
-  assign tenant_draining_o   = draining_q;
 
   // FINAL-STATE RESULTS
   assign sgo_push            = (phase_q == PhHdrWrite) && (b_kind_q == SideFstate) && b_succ_hit;

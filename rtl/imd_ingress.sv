@@ -15,7 +15,6 @@ module imd_ingress
     input tenant_t limits_tenant_i,
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,  // stopped by a malformed image
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,  // one-cycle pulse
-    input logic [Cfg.NumTenants-1:0] tenant_draining_i,  // old image drains, from the flow store
     output rgen_t tenant_rgen_o[Cfg.NumTenants],  // generation of new segments
     output logic [Cfg.NumTenants-1:0] reset_alias_o,  // a reset now would reuse a live generation
     // segment stream
@@ -98,7 +97,6 @@ module imd_ingress
     wr_count_t             wr_mark;   // chunk writes pushed up to its last beat
     logic [SegBlocksW-1:0] n_blocks;
     logic [RingW-1:0]      first;     // ring entry of block 0
-    logic                  bridge_pend;  // awaits its bridge decision
   } seg_entry_t;
 
   typedef struct packed {
@@ -202,15 +200,13 @@ module imd_ingress
   assign wr_data_o  = wrq_out.data;
 
   // STREAM INPUT
-  // TREADY looks only at flops: the queue counts and the hold of the beat in
-  // the processing stage. Two entries are kept free for the beat in the
-  // processing stage and the beat taken this cycle. No beat is taken in the
-  // two cycles the flow store holds the stream for a bridge piece record, so
-  // the processing stage makes no request between the grant and the take.
+  // TREADY looks only at registered queue counts. Two entries are kept free
+  // for the beat in the processing stage and the beat taken this cycle. No
+  // beat is taken in the two cycles the flow store holds the stream for a
+  // bridge piece record, so the processing stage makes no request between
+  // the grant and the take.
   logic              tready;
   logic              beat_take;
-  logic              beat_go;  // the stage beat is processed this cycle
-  logic              order_hold;  // the stage beat waits for a bridge decision
   logic              in_seg_q;
   tenant_t           in_tenant_q;
   logic              beat_valid_q;
@@ -225,10 +221,8 @@ module imd_ingress
                && (32'(ring_used) + 2 <= RingDepth)
                && (32'(segq_count) + 2 <= SegQueueDepth)
                && (32'(wrq_count) + 2 <= WrQueueDepth)
-               && !bridge_ask_next_i
-               && !order_hold;
+               && !bridge_ask_next_i;
   assign beat_take = tready && s_seg_req_i.tvalid;
-  assign beat_go   = beat_valid_q && !order_hold;
 
   always_comb begin
     s_seg_rsp_o        = '0;
@@ -246,7 +240,7 @@ module imd_ingress
       beat_user_q   <= '0;
       beat_tenant_q <= '0;
     end else begin
-      beat_valid_q <= beat_take || order_hold;
+      beat_valid_q <= beat_take;
       if (beat_take) begin
         in_seg_q     <= !s_seg_req_i.tlast;
         beat_first_q <= !in_seg_q;
@@ -450,12 +444,12 @@ module imd_ingress
   assign beat_idx = beat_first_q ? '0 : seg_beat_q;
   assign drop = beat_first_q ? !tenant_ok : seg_drop_q;
   assign rec_vld = beat_first_q ? (rec_grant && rec_avail) : seg_rec_vld_q;
-  assign rec_take = beat_go && beat_first_q && tenant_ok && rec_grant && rec_avail;
+  assign rec_take = beat_valid_q && beat_first_q && tenant_ok && rec_grant && rec_avail;
   assign beat_bytes = 5'($countones(beat_keep_q));
   assign len_next = beat_first_q ? len_t'(beat_bytes) :
       ((32'(seg_len_q) + 32'(beat_bytes) > 32'({LenW{1'b1}})) ? '1 : seg_len_q + len_t'(beat_bytes));
   assign bytes_next = (beat_first_q ? '0 : seg_bytes_q) + off_t'(beat_bytes);
-  assign seg_end = beat_go && beat_last_q && !drop;
+  assign seg_end = beat_valid_q && beat_last_q && !drop;
 
   // Refusals in order of precedence, the first one found stays
   always_comb begin
@@ -486,11 +480,11 @@ module imd_ingress
     end
   end
 
-  assign blk_take       = beat_go && !drop && need_block && (status_out == StOk);
+  assign blk_take       = beat_valid_q && !drop && need_block && (status_out == StOk);
   assign alloc_take_o   = blk_take;
   assign alloc_tenant_o = beat_tenant_q;
   assign beat_block     = (beat_idx[1:0] == 2'd0) ? alloc_block_i : cur_block_q;
-  assign stored         = beat_go && !drop && keep_any && (status_out == StOk);
+  assign stored         = beat_valid_q && !drop && keep_any && (status_out == StOk);
   assign n_blocks_next  = (beat_first_q ? '0 : seg_n_blocks_q) + SegBlocksW'(blk_take);
 
   // Pieces are admitted at the last beat, all of the segment's at once. The
@@ -529,7 +523,7 @@ module imd_ingress
         unrec_q[t] <= '0;
       end
     end else begin
-      if (beat_go) begin
+      if (beat_valid_q) begin
         seg_drop_q     <= drop;
         seg_status_q   <= status_out;
         seg_len_q      <= len_next;
@@ -558,10 +552,10 @@ module imd_ingress
         if (tenant_reset_i[t]) begin
           seq_q[t]  <= '0;
           rgen_q[t] <= rgen_q[t] + 1'b1;
-        end else if (beat_go && beat_first_q && tenant_ok && (32'(beat_tidx) == t)) begin
+        end else if (beat_valid_q && beat_first_q && tenant_ok && (32'(beat_tidx) == t)) begin
           seq_q[t] <= seq_q[t] + 1'b1;
         end
-        if (beat_go && beat_first_q && tenant_ok && (32'(beat_tidx) == t)) begin
+        if (beat_valid_q && beat_first_q && tenant_ok && (32'(beat_tidx) == t)) begin
           if (rec_vld) begin
             unrec_q[t] <= '0;
           end else if (unrec_q[t] != '1) begin
@@ -585,7 +579,7 @@ module imd_ingress
       seg_count_valid_o  <= 1'b0;
       seg_count_tenant_o <= '0;
     end else begin
-      seg_count_valid_o  <= beat_go && beat_first_q && tenant_ok;
+      seg_count_valid_o  <= beat_valid_q && beat_first_q && tenant_ok;
       seg_count_tenant_o <= beat_tenant_q;
     end
   end
@@ -667,63 +661,6 @@ module imd_ingress
     end
   end
 
-  // BRIDGE ORDER
-  // A tenant's piece records are taken in stream order, the bridge record
-  // included. The last beat of a later segment of the tenant waits in the
-  // stage while a segment awaits its bridge decision, and on through the
-  // ask, and through the grant and take if the record is granted. A beat
-  // taken in the header cycle reaches the stage in the ask cycle, so the bit
-  // is kept one cycle more for it. The hold does not wait for the beat
-  // checks, which would put them on TREADY, so a refused last beat waits too.
-  // The stage's own bit is registered as the beat enters the stage, because
-  // the tenant decode behind a lookup by the stage's tenant is far too slow
-  // for TREADY.
-  logic [NumTenants-1:0] bridge_pend_q;  // a segment awaits its bridge decision
-  logic                  bridge_pend_set;
-  logic                  bridge_pend_clear;
-  logic                  hdr_bridge_pend;
-  tenant_idx_t           hdr_tidx;
-  logic                  pend_done_q;  // header of an awaiting segment taken last cycle
-  tenant_idx_t           pend_done_tidx_q;
-  logic                  pend_stage;
-  tenant_idx_t           stage_tidx_next;  // tenant of the stage beat next cycle
-  logic                  stage_pend_q;  // the stage beat's tenant awaits a decision
-
-  assign bridge_pend_set   = piece_take && (bytes_next >= off_t'(BridgeMin))
-                             && tenant_draining_i[beat_tidx];
-  assign hdr_tidx          = tenant_idx_t'(hdr_o.tenant);
-  assign bridge_pend_clear = hdr_valid_o && hdr_ready_i && hdr_bridge_pend;
-  assign pend_stage        = bridge_pend_q[beat_tidx]
-                             || (pend_done_q && (pend_done_tidx_q == beat_tidx));
-  assign stage_tidx_next   = order_hold ? beat_tidx
-                             : tenant_idx_t'(in_seg_q ? in_tenant_q : s_seg_req_i.tuser.tenant);
-  assign order_hold        = beat_valid_q
-                             && ((beat_last_q && stage_pend_q)
-                                 || bridge_grant_q
-                                 || bridge_port_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bridge_pend_q    <= '0;
-      pend_done_q      <= 1'b0;
-      pend_done_tidx_q <= '0;
-      stage_pend_q     <= 1'b0;
-    end else begin
-      pend_done_q      <= bridge_pend_clear;
-      pend_done_tidx_q <= hdr_tidx;
-      stage_pend_q     <= bridge_pend_q[stage_tidx_next]
-                          || (bridge_pend_set && (beat_tidx == stage_tidx_next))
-                          || (bridge_pend_clear && (hdr_tidx == stage_tidx_next));
-      for (int unsigned t = 0; t < NumTenants; t++) begin
-        if (bridge_pend_set && (32'(beat_tidx) == t)) begin
-          bridge_pend_q[t] <= 1'b1;
-        end else if (bridge_pend_clear && (32'(hdr_tidx) == t)) begin
-          bridge_pend_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // SEGMENT RECORD
   status_e status_final;
 
@@ -746,7 +683,6 @@ module imd_ingress
     segq_in.wr_mark      = wr_push_cnt_q + wr_count_t'(wrq_push);
     segq_in.n_blocks     = n_blocks_next;
     segq_in.first        = beat_first_q ? ring_next : seg_first_q;
-    segq_in.bridge_pend  = bridge_pend_set;
   end
 
   assign segq_push = seg_end;
@@ -825,7 +761,6 @@ module imd_ingress
       .seg_hdr_i     (segq_out.hdr),
       .seg_n_blocks_i(segq_out.n_blocks),
       .seg_first_i   (segq_out.first),
-      .seg_bridge_pend_i(segq_out.bridge_pend),
       .seg_pop_o     (segq_pop),
       .ref_valid_o   (cut_ref_valid),
       .ref_block_o   (cut_ref_block),
@@ -834,7 +769,6 @@ module imd_ingress
       .hdr_valid_o   (hdr_valid_o),
       .hdr_o         (hdr_o),
       .hdr_ready_i   (hdr_ready_i),
-      .hdr_bridge_pend_o(hdr_bridge_pend),
       .piece_valid_o (piece_valid_o),
       .piece_o       (piece_o),
       .piece_ready_i (piece_ready_i)
@@ -868,35 +802,12 @@ module imd_ingress
     bridge_ask_i |-> bridge_ask_next_i ##1 bridge_ask_next_i);
   bridge_grant_port_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (bridge_grant_q || bridge_port_q) |-> !beat_go);
+    (bridge_grant_q || bridge_port_q) |-> !beat_valid_q);
   bridge_take_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bridge_take_i |-> bridge_port_q);
   bridge_ask_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bridge_ask_i |-> !bridge_grant_q && !bridge_port_q);
-  bridge_pend_set_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bridge_pend_set |-> !bridge_pend_q[beat_tidx]);
-  bridge_pend_clear_own :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bridge_pend_clear |-> bridge_pend_q[hdr_tidx] && !(bridge_pend_set && (beat_tidx == hdr_tidx)));
-  bridge_pend_no_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    piece_take |-> !bridge_pend_q[beat_tidx] && !(pend_done_q && (pend_done_tidx_q == beat_tidx)));
-  stage_pend_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_valid_q |-> (stage_pend_q == pend_stage));
-  bridge_pend_not_again :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pend_done_q |-> !bridge_pend_q[pend_done_tidx_q]);
-  for (genvar t = 0; t < NumTenants; t++) begin : g_pend_assert
-    bridge_pend_falls_own :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $fell(bridge_pend_q[t]) |-> $past(bridge_pend_clear && (32'(hdr_tidx) == t)));
-  end
-  order_hold_stage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_hold |-> !tready && !beat_take ##1 beat_valid_q && $stable(beat_tenant_q));
   rel_tenant_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bridge_rel_valid_i |-> 32'(bridge_rel_i.tenant) < NumTenants);

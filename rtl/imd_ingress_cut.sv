@@ -18,7 +18,6 @@ module imd_ingress_cut
     input  seg_hdr_t                  seg_hdr_i,
     input  logic     [SegBlocksW-1:0] seg_n_blocks_i,
     input  logic     [     RingW-1:0] seg_first_i,     // ring entry of block 0
-    input  logic                      seg_bridge_pend_i,  // awaits its bridge decision
     output logic                      seg_pop_o,
     // block counts
     output logic                      ref_valid_o,
@@ -29,7 +28,6 @@ module imd_ingress_cut
     output logic                      hdr_valid_o,
     output seg_hdr_t                  hdr_o,
     input  logic                      hdr_ready_i,
-    output logic                      hdr_bridge_pend_o,
     output logic                      piece_valid_o,
     output piece_t                    piece_o,
     input  logic                      piece_ready_i
@@ -278,29 +276,19 @@ module imd_ingress_cut
     logic   last;  // last piece of its segment
   } piece_entry_t;
 
-  typedef struct packed {
-    seg_hdr_t hdr;
-    logic     bridge_pend;
-  } hdr_entry_t;
-
   logic                          hdr_in_ready;
   logic                          piece_in_ready;
   logic [$clog2(OutDepth+1)-1:0] unused_hdr_count;
   logic [$clog2(OutDepth+1)-1:0] unused_piece_count;
   piece_entry_t                  piece_in;
-  hdr_entry_t                    hdr_in;
-  hdr_entry_t                    hdr_head;
   piece_entry_t                  piece_head;
   logic                          piece_head_valid;
   logic [                   1:0] hdr_ahead_q;  // segments with header out, pieces to come
   logic                          hdr_out_done;
   logic                          last_out_done;
 
-  assign hdr_in.hdr         = hdr_data;
-  assign hdr_in.bridge_pend = seg_bridge_pend_i;
-
   imd_fifo #(
-      .data_t(hdr_entry_t),
+      .data_t(seg_hdr_t),
       .Depth (OutDepth)
   ) u_hdr_queue (
       .clk_i      (clk_i),
@@ -308,15 +296,12 @@ module imd_ingress_cut
       .flush_i    (1'b0),
       .in_valid_i (hdr_valid),
       .in_ready_o (hdr_in_ready),
-      .in_data_i  (hdr_in),
+      .in_data_i  (hdr_data),
       .out_valid_o(hdr_valid_o),
       .out_ready_i(hdr_ready_i),
-      .out_data_o (hdr_head),
+      .out_data_o (hdr_o),
       .count_o    (unused_hdr_count)
   );
-
-  assign hdr_o             = hdr_head.hdr;
-  assign hdr_bridge_pend_o = hdr_head.bridge_pend;
 
   assign piece_in.piece = piece_data;
   assign piece_in.last  = (out_state_q == OutScan) && (scan_idx_q + 1'b1 == scan_count);

@@ -38,7 +38,6 @@ module imd_top
   tenant_t                limits_tenant;
   rgen_t                  tenant_rgen            [NumTenants];
   logic [NumTenants-1:0]  reset_alias;
-  logic [NumTenants-1:0]  tenant_draining;  // old image drains, for ingress
   logic [NumTenants-1:0]  tenant_held;
   logic [NumTenants-1:0]  tenant_wait;
   logic [NumTenants-1:0]  tenant_drop;
@@ -258,7 +257,6 @@ module imd_top
     .bridge_rel_valid_i  (bridge_rel_valid),
     .bridge_rel_i        (bridge_rel),
     .bridge_rel_ready_o  (bridge_rel_ready),
-    .tenant_draining_i   (tenant_draining),
     .bad_tenant_count_o  (bad_tenant_count),
     .seg_count_valid_o   (seg_count_valid),
     .seg_count_tenant_o  (seg_count_tenant)
@@ -317,7 +315,6 @@ module imd_top
     .bridge_rel_valid_o (bridge_rel_valid),
     .bridge_rel_o   (bridge_rel),
     .bridge_rel_ready_i (bridge_rel_ready),
-    .tenant_draining_o (tenant_draining),
     .hdr_valid_i    (hdr_valid),
     .hdr_i          (hdr),
     .hdr_ready_o    (hdr_ready),

@@ -13,7 +13,6 @@ module imd_ingress_small
     input tenant_t limits_tenant_i,
     input logic [Cfg.NumTenants-1:0] tenant_stop_i,
     input logic [Cfg.NumTenants-1:0] tenant_reset_i,
-    input logic [Cfg.NumTenants-1:0] tenant_draining_i,
     output rgen_t tenant_rgen_o[Cfg.NumTenants],
     output logic [Cfg.NumTenants-1:0] reset_alias_o,
     input seg_req_t s_seg_req_i,
@@ -109,7 +108,6 @@ module imd_ingress_small
       .bridge_rel_valid_i(bridge_rel_valid_i),
       .bridge_rel_i(bridge_rel_i),
       .bridge_rel_ready_o(bridge_rel_ready_o),
-      .tenant_draining_i(tenant_draining_i),
       .bad_tenant_count_o(bad_tenant_count_o),
       .seg_count_valid_o(seg_count_valid_o),
       .seg_count_tenant_o(seg_count_tenant_o)

@@ -49,7 +49,6 @@ interface flowctx_if;
   logic                              bridge_rel_valid;
   bridge_rel_t                       bridge_rel;
   logic                              bridge_rel_ready;
-  logic        [Cfg.NumTenants-1:0]  tenant_draining;
 endinterface
 
 package tb_flowctx_pkg;
@@ -574,27 +573,8 @@ module tb_flowctx
       .bridge_take_o      (vif.bridge_take),
       .bridge_rel_valid_o (vif.bridge_rel_valid),
       .bridge_rel_o       (vif.bridge_rel),
-      .bridge_rel_ready_i (vif.bridge_rel_ready),
-      .tenant_draining_o  (vif.tenant_draining)
+      .bridge_rel_ready_i (vif.bridge_rel_ready)
   );
-
-  // Draining view for ingress: the slot that is not active drains and is not
-  // retired, one cycle behind the inputs.
-  logic [NumTenants-1:0] drain_model;
-
-  always @(posedge vif.clk) begin
-    for (int unsigned t = 0; t < NumTenants; t++) begin
-      drain_model[t] <= vif.rst_n && vif.cur_valid[t]
-                        && (vif.slot_info[t][!vif.cur_slot[t]].state == SlotDraining)
-                        && !vif.slot_retired[t][!vif.cur_slot[t]];
-    end
-  end
-
-  always @(negedge vif.clk) begin
-    if (vif.rst_n && (e != null) && (vif.tenant_draining != drain_model)) begin
-      e.fail($sformatf("draining view 0x%0h, expected 0x%0h", vif.tenant_draining, drain_model));
-    end
-  end
 
   // MONITORS AND RESPONDERS
   // Sampled at the falling edge, driven for the next rising edge.

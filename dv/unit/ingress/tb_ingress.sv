@@ -54,7 +54,6 @@ interface ingress_if;
   logic                             bridge_rel_valid;
   bridge_rel_t                      bridge_rel;
   logic                             bridge_rel_ready;
-  logic        [ Cfg.NumTenants-1:0] tenant_draining;
   logic        [              31:0] bad_tenant_count;
   logic                             seg_count_valid;
   tenant_t                          seg_count_tenant;
@@ -1073,7 +1072,6 @@ package tb_ingress_pkg;
       vif.bridge_take = 0;
       vif.bridge_rel_valid = 0;
       vif.bridge_rel = '0;
-      vif.tenant_draining = '0;
       for (int l = 0; l < NumLanes; l++) begin
         vif.fetch_valid[l] = 0;
         vif.fetch_req[l]   = '0;
@@ -1260,7 +1258,6 @@ module tb_ingress;
       .bridge_rel_valid_i (vif.bridge_rel_valid),
       .bridge_rel_i       (vif.bridge_rel),
       .bridge_rel_ready_o (vif.bridge_rel_ready),
-      .tenant_draining_i  (vif.tenant_draining),
       .bad_tenant_count_o (vif.bad_tenant_count),
       .seg_count_valid_o  (vif.seg_count_valid),
       .seg_count_tenant_o (vif.seg_count_tenant)
