@@ -337,6 +337,13 @@
       seg(4, 0, 100);
       seg(4, 0, 100);
       seg(2, 0, 100);
+
+      // Send the refused segment only once the flow store has judged flow 2's
+      // header, because a later segment's piece records may pass its bridge
+      // record. With ingress and the lanes idle that header is taken within
+      // b + 6 cycles of its last beat.
+      while (env.seg.pending() > 0) @(posedge env.vif.clk);
+      env.idle(64);
       seg(4, 0, 100, 1);
       // within tenant 1's floors of records and pieces, so nothing of it is refused
       for (int i = 0; i < 12; i++) env.send(env.make(1, 10 + i % 3, i < 3, 0, rand_range(1, 200)));
