@@ -169,8 +169,9 @@ still uncut in cycle t, so the segments that follow a long one can see TREADY
 low while it is cut. TREADY can also drop when the segment buffer's write port
 or the piece channel is busy. For each segment of 64 bytes or more of a tenant
 with a draining image, TREADY can be low for two cycles while the flow store
-asks for the piece record of a bridge piece. A stream of that tenant's
-64-byte segments therefore runs at one segment every six cycles or faster.
+asks for the piece record of a bridge piece. Without the other causes
+above, a stream of that tenant's 64-byte segments therefore runs at one
+segment every six cycles or faster.
 TREADY never waits on one tenant's allotment of blocks or records.
 
 AXI4 master

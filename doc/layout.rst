@@ -181,8 +181,10 @@ Results
 -------
 
 Every row below was laid out from the RTL and port budgets of the commit
-given, which equal this tree's, with the layout scripts and constraints
-described here, and passes ``syn/pnr/check.sh``. Cells are counted after
+given, with the layout scripts and constraints of that commit, and passes
+``syn/pnr/check.sh``. The RTL of this tree differs from theirs in the
+ingress admission units, the register block and the scheduler, so no row is
+a layout of this tree. Cells are counted after
 routing, with the clock tree, buffers and hold cells, and without fillers
 and tap cells.
 
@@ -228,23 +230,19 @@ peak of 7.7 GB, each on two threads beside other jobs.
 Units without a layout
 ----------------------
 
-The other units have no layout on this tree's budgets that passes the
-check. Cell counts below are those of the flow's own synthesis.
+No unit has a layout of this tree's RTL. Cell counts below are those of the
+flow's own synthesis.
 
-- ``imd_rulemem_small`` (16 macros) was last run on commit 9eb0038, with
-  this tree's rule-memory RTL and layout scripts and budgets that differ
-  only on 60 response outputs that drive no timed load. Global routing ended
-  without overflow after 7 congestion iterations, in 13 minutes on two
-  threads with a peak of 2.4 GB. After global routing every path between
-  registers met (+373.2 ps at WC), as did hold (+31.1 ps at WC, +5.7 ps at
-  BC), and setup missed (-121.6 ps at WC, -39.8 ps at BC) only on 20 of
-  those outputs, whose budgets of 80 and 90 ps were below the
-  clock-to-output of their flops. Their budgets are now 1,770 ps. The 5,249
-  flops saw the clock at 401.8 to 531.7 ps at WC and 261.8 to 345.4 ps at
-  BC. Detailed routing reached 12.0 GB a tenth of the way through its first
-  iteration and was stopped for memory, so the run has no check.
+- ``imd_rulemem_small`` (16 macros) was last run on commit a864f4e, on four
+  threads. Global routing ended without overflow in 11 minutes, the stage
+  with its repairs took 29 minutes with a peak of 2.5 GB, and the worst
+  setup slack after it was +28.9 ps at WC.
+  Detailed routing passed 12.4 GB within three minutes of its first
+  iteration and was stopped for memory beside a CI run, so the run has no
+  check. On commit 9eb0038 the 5,249 flops saw the clock at 401.8 to
+  531.7 ps at WC and 261.8 to 345.4 ps at BC.
 - ``imd_flowctx_small`` (29,753 cells and 3 macros) was laid out on commit
-  c17b4de, with this tree's RTL and budgets. Its tree reached 379 to 516 ps
+  c17b4de, with the RTL and budgets of commit e472e45. Its tree reached 379 to 516 ps
   at WC, with its ports on a flop at 411 ps. The clock-tree stage found no
   setup violation and fixed 181 hold endpoints with 255 buffers. Global
   routing ended without overflow at 6.2% of the routing resource, with
@@ -279,5 +277,5 @@ check. Cell counts below are those of the flow's own synthesis.
 
 Detailed routing takes the most memory of the flow, and it grows with the
 die: 2.3 GB for ``imd_dma``, about 8 GB for ``imd_cpl_small``, 13.7 GB for
-``imd_flowctx_small`` and over 12 GB a tenth of the way into the rule
-memory's first iteration, all on two or three threads.
+``imd_flowctx_small`` and over 12 GB early in the rule memory's first
+iteration, on two to four threads.

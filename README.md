@@ -100,7 +100,7 @@ of CI are in `doc/ci.rst`.
 | Issue | Reason |
 | --- | --- |
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
-| throughput on random text | the block gives 7.84 node reads per cycle against the target of 14 with 16 tenants on uniformly random text (`make test-top_throughput_random`, long set), with 0.98 reports per cycle, and `matcher_throughput` fails the same way: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, so the contexts wait on it. The target is met only on text without those byte values |
+| throughput on random text | the block gives 7.90 node reads per cycle against the target of 14 with 16 tenants on uniformly random text (`make test-top_throughput_random`, long set), with 0.98 reports per cycle, and `matcher_throughput` fails the same way: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, so the contexts wait on it. The target is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
 | layouts | only `imd_dma` and `imd_image` have a layout of this tree. The rule memory routes globally without overflow but its detailed routing needs more memory than a run beside others leaves, the scheduler's budgets give 19 inputs transitions over the slew limit, and the other units were not laid out on this tree's budgets (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
 | long set | `make test-long` was not run on this tree's RTL |
