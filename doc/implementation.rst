@@ -130,14 +130,10 @@ below, and the unit results below are against them.
 Synthesis results
 -----------------
 
-The figures below come from ``make -j3 synth`` on this tree. A first run
-synthesized the units whose sources had changed, kept the netlists of the
-others (built from the same sources), and linked the block. ``make
-synth-budget`` wrote the budgets from that link, and a second run timed
-every unit against them. The budget files of ``imd_flowctx``, ``imd_lane``,
-``imd_report``, ``imd_rulemem`` and ``imd_sched`` come from a later link of
-the same RTL with the rule for unloaded outputs above, which changed no
-other file.
+The figures below come from ``make synth`` on this tree's RTL. The unit
+netlists were built first, the block was linked, ``make synth-budget`` wrote
+the budgets from that link, and ``make synth`` then timed every unit
+against them.
 
 .. list-table::
    :header-rows: 1
@@ -145,16 +141,16 @@ other file.
    * - Figure
      - Result
    * - leaf cells of the linked block
-     - 3,086,587, of which 596 are macros
+     - 3,113,466, of which 596 are macros
    * - worst setup slack, whole block
-     - +164.1 ps, no failing endpoint
+     - +41.6 ps, no failing endpoint
    * - worst path between units
-     - context phase of a lane to the scheduler's lane choice, +164.1 ps
+     - scheduler's next-piece RAM to the piece pool count of ingress, +41.6 ps
    * - next paths between units
-     - scheduler's next-piece RAM to the piece pool counts of ingress (+187.7 ps), and tenant reset output of the image unit to the credit registers of the report path (+223.8 ps)
+     - flow store's bridge ask to the bridge grant of ingress (+186.4 ps), and the register block's limits tenant to the record and block pool counts of ingress (+194.6 and +197.2 ps)
 
-Every unit run meets its budgets. The closest is ``imd_report`` at
-+12.9 ps.
+Every unit run meets its budgets. The closest are ``imd_ingress`` at
++10.6 ps and ``imd_sched`` at +11.6 ps.
 
 .. list-table::
    :header-rows: 1
@@ -164,37 +160,37 @@ Every unit run meets its budgets. The closest is ``imd_report`` at
      - Area (um2, with macros)
      - Worst slack against the budgets
    * - ``imd_sched``
-     - 110,716
-     - 33,561
-     - +63.2 ps
+     - 108,602
+     - 33,316
+     - +11.6 ps
    * - ``imd_report``
      - 162,253
      - 28,997
-     - +12.9 ps
+     - +98.6 ps
    * - ``imd_cpl``
      - 39,072
      - 16,567
-     - +60.5 ps
+     - +59.7 ps
    * - ``imd_regs`` with the counters
-     - 281,315
-     - 42,578
-     - +219.6 ps
+     - 282,708
+     - 42,600
+     - +87.1 ps
    * - ``imd_image``
      - 115,296
      - 14,849
-     - +107.0 ps
+     - +94.9 ps
    * - ``imd_flowctx``
-     - 47,409
-     - 88,644
-     - +238.4 ps
+     - 47,258
+     - 88,643
+     - +91.5 ps
    * - ``imd_segbuf``
      - 89,297
      - 36,727
-     - +163.4 ps
+     - +123.9 ps
    * - ``imd_ingress``
-     - 82,048
-     - 13,545
-     - +84.8 ps
+     - 109,799
+     - 16,800
+     - +10.6 ps
    * - ``imd_dma``
      - 4,443
      - 670
@@ -202,7 +198,7 @@ Every unit run meets its budgets. The closest is ``imd_report`` at
    * - ``imd_lane`` (one of 16)
      - 115,780
      - 16,568
-     - +73.3 ps
+     - +93.3 ps
    * - ``imd_rulemem``
      - 302,255
      - 214,737
@@ -224,34 +220,35 @@ path.
      - ``m_cpl_req_o``
      - ``tenant_rgen_i``
      - 18
-     - +60.5 ps
+     - +59.7 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``tenant_cfg_i``
      - 1
-     - +86.5 ps
+     - +141.1 ps
    * - ``imd_ingress``
      - ``s_seg_rsp_o``
      - ``bridge_ask_next_i``
      - 1
-     - +212.1 ps
-   * - ``imd_ingress``
-     - ``alloc_take_o``
-     - ``tenant_stop_i``
-     - 1
-     - +216.1 ps
+     - +236.5 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``global_cfg_i``
      - 1
-     - +377.9 ps
+     - +286.5 ps
+   * - ``imd_ingress``
+     - ``alloc_take_o``
+     - ``tenant_stop_i``
+     - 1
+     - +295.0 ps
    * - ``imd_ingress``
      - ``alloc_take_o``
      - ``alloc_valid_i``
      - 1
-     - +570.8 ps
+     - +603.8 ps
 
-``make synth-core`` on this tree gives a worst setup slack of +181.8 ps for
+``make synth-core`` on commit e472e45, whose rule-memory, crossbar and lane
+RTL equal this tree's, gives a worst setup slack of +181.8 ps for
 the rule memory with both crossbars and lane 0, with the lane's report
 credit and read hold as ports, and no failing endpoint. It took 17 minutes
 beside other jobs.
@@ -289,9 +286,10 @@ once ``GLS_MEMORY_MB`` (8,000) of memory is free. Each run is limited to
 ``GLS_RUN_LIMIT`` (3,600) CPU seconds and four times as many wall-clock
 seconds.
 
-``make -j2 gls`` on commit e472e45, whose RTL equals this tree's, passes
-both checks (``gls_single`` and ``gls_reset``) in 22 minutes with a peak of
-9.2 GB.
+``make -j2 gls`` on commit e472e45 passes both checks (``gls_single`` and
+``gls_reset``) in 22 minutes with a peak of 9.2 GB. It has not been run on
+this tree's RTL, which differs in ingress, the flow store, the register
+block and the scheduler.
 
 The gate-level checks cover the block reset only. Tenant resets are not
 run on the netlist, the scheduler's context monitor is not bound to it, and

@@ -251,12 +251,9 @@ flow's own synthesis.
   13.7 GB, and the run was stopped for memory in its second pass, so it has
   no check.
 - ``imd_sched_small`` (about 53,000 cells and 12 macros) has not been laid
-  out. Its budget file gives 19 input bits a transition above the 320 ps
-  slew limit (bits 0 to 6 of the record number in ``sp_i``, and six bits
-  each of ``tenant_reset_i`` and ``tenant_stop_i``), because the budget files
-  of this tree were written before the budget rule capped the transitions
-  of the unbuffered linked netlist. The first load of each such input then
-  violates the limit at both corners whatever the layout.
+  out. The budget files of commit 9cf8949 gave 19 of its input bits a
+  transition above the 320 ps slew limit, taken from the unbuffered linked
+  netlist, and the budget rule now caps input transitions at 256 ps.
 - ``imd_lane_small`` with two contexts (50,842 cells) and
   ``imd_regs_small`` (47,529 cells and 40 macros) have not been laid out,
   because a run of their size needs most of the machine's memory.

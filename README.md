@@ -84,11 +84,11 @@ settings (tenants, weights, limits, text and windows) are described in
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` |
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.9%, every cover point hit | `make coverage` |
 | planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 proved equivalent, 2 waived | `make mutants` |
-| worst setup slack, whole block, unit netlists linked | 0 | +164.1 ps, no failing endpoint | `make synth` |
-| worst setup slack of a unit against its port budgets | 0 | +12.9 ps (`imd_report`), every unit meets | `make synth` |
-| worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps | `make synth-core` |
-| gate-level simulation of the reduced block, `top_single` and reset from X | pass | both pass | `make gls` |
-| port budgets | every unit port bit | 136,815 bits of 11 units | `make synth-budget` |
+| worst setup slack, whole block, unit netlists linked | 0 | +41.6 ps, no failing endpoint | `make synth` |
+| worst setup slack of a unit against its port budgets | 0 | +10.6 ps (`imd_ingress`), every unit meets | `make synth` |
+| worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps on commit e472e45, whose rule-memory, crossbar and lane RTL equal this tree's | `make synth-core` |
+| gate-level simulation of the reduced block, `top_single` and reset from X | pass | both pass on commit e472e45, not run on this tree's RTL | `make gls` |
+| port budgets | every unit port bit | 136,701 bits of 11 units | `make synth-budget` |
 
 The synthesis figures of every unit, the paths from an input port straight
 to an output port (six, all in `imd_ingress` and `imd_cpl`), the budget
