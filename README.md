@@ -56,25 +56,27 @@ The ports, formats, registers and ordering rules are specified in
 
 ## Measured results
 
-Every figure below was measured on this tree's RTL: by a CI run of commit
-e472e45, whose RTL equals this tree's (`make test` runs each test named), by
-`make synth`, or by the layout run named. Each top-level performance test and its
+Every figure below was measured on this tree's RTL, by the CI run of commit
+ab53386 (`make test` runs each test named) or by `make synth`, except where
+a row names another commit. Each top-level performance test and its
 settings (tenants, weights, limits, text and windows) are described in
 `dv/top/tests.rst`. Timing is at the slow corner, 2.222 ns.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | node reads per cycle, rule-memory bench, uniform random lines, 192 contexts busy | 14 | 14.73 | `make test-rulemem_full` |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, random text without the byte values of its one-byte patterns | 14 | 14.38 (12.74 bytes per cycle) | `make test-top_throughput` |
-| lowest share of weighted node reads beside a reads adversary, 20,000 cycles | 90% | 98.5% | `make test-top_isolation_reads` |
-| the same beside an adversary whose pieces read about 10,000 lines each | 90% | 93.9% | `make test-top_isolation_long_pieces` |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,025 | `make test-top_latency` |
-| reports dropped by a failed and a disabled ring | exact counts | every count exact, 4.89 drops per cycle | `make test-top_ring_fail` |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, random text without the byte values of its one-byte patterns | 14 | 14.41 (12.80 bytes per cycle) | `make test-top_throughput` |
+| lowest share of weighted node reads beside a reads adversary, 20,000 cycles | 90% | 98.3% | `make test-top_isolation_reads` |
+| the same beside an adversary whose pieces read about 10,000 lines each | 90% | 99.3% | `make test-top_isolation_long_pieces` |
+| the same beside that adversary, all tenants fed at the stream with at most three segments waiting | 90% | 97.5% | `make test-top_isolation_long_feed` |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,020 | `make test-top_latency` |
+| reports dropped by a failed and a disabled ring | exact counts | every count exact, 4.41 drops per cycle | `make test-top_ring_fail` |
 | written and dropped counts of a segment of 73,728 reports, stall and truncate mode | exact | 73,728 dropped in the record and in `RegCntDropped` | `make test-top_count_exact`, `make test-top_count_exact_trunc` |
 | record length and flow offset of members of 18,955 and 65,600 bytes | exact, 65,535 when larger | 18,955 and 65,535, next members at offsets 19,218 and 85,138 | `make test-top_long_member` |
 | stream rate, TVALID high, 64-byte and one-beat segments, reduced and full size | one segment per 4 cycles | 4.00 per 64-byte segment with TREADY never low, 3.79 and 3.86 per one-beat segment | `make test-top_stream_rate`, `make test-top_stream_rate_full` |
+| stream rate of a tenant whose old image drains, 64-byte segments, TVALID high | 6 cycles per segment | 5.97, reduced and full size | `make test-top_stream_drain`, `make test-top_stream_drain_full` |
 | TREADY low, whole-beat segments of 64 to 1,536 bytes at full rate | the bound of the interface's cut rule | 48 cycles of 659, bound 48 (14.83 bytes per cycle) | `make test-top_stream_mixed` |
-| read shares of the scheduler alone, four phases of weights | 90% | at least 91.8% | `make test-sched_share` |
+| read shares of the scheduler alone, four phases of weights | 90% | at least 96.0% | `make test-sched_share` |
 | ingress rate, segments of 512 and 1,500 bytes | 16 bytes per cycle | 16.0 and 15.96 | `make test-ingress_full` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
 | reports collected per tenant, three tenants of quanta 32, 16 and 8 on every lane | 90% of the weighted share | at least 98.9% | `make test-top_report_share_lanes` |
@@ -82,8 +84,8 @@ settings (tenants, weights, limits, text and windows) are described in
 | wait of a lane's oldest read, 4 and 16 lanes, against 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` |
-| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.9%, every cover point hit | `make coverage` |
-| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 55 rows, 46 killed, 7 proved equivalent, 2 waived | `make mutants` |
+| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.6%, every cover point hit | `make coverage` |
+| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 54 rows, 45 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, whole block, unit netlists linked | 0 | +41.6 ps, no failing endpoint | `make synth` |
 | worst setup slack of a unit against its port budgets | 0 | +10.6 ps (`imd_ingress`), every unit meets | `make synth` |
 | worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps on commit e472e45, whose rule-memory, crossbar and lane RTL equal this tree's | `make synth-core` |
