@@ -83,42 +83,43 @@ Result
 ------
 
 We ran ``.ci/run`` on a clean clone with an empty ``HOME`` twice. On two
-cores (``taskset -c 0,1``) it ran on commit 1bb350a, which has this tree's
-RTL and one top-level test fewer (``top_image_odd_fields``), while a layout
-and ``make test-long`` ran on the other six cores. On eight cores it ran on
-this tree, with no other job after its first minute. The planted-fault stage runs beside
-``make test``, and its time counts from the start of ``make test``.
+cores (``taskset -c 0,1``) it ran on commit 1bb350a, with one top-level test
+fewer than that commit's successors (``top_image_odd_fields``), while a
+layout and ``make test-long`` ran on the other six cores. On eight cores it
+ran on commit ab53386, whose RTL equals this tree's, beside a synthesis of
+the block and a layout. The planted-fault stage runs beside ``make test``,
+and its time counts from the start of ``make test``.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Two cores
-     - Eight cores
-     - Result
+     - Two cores, 1bb350a
+     - Eight cores, ab53386
+     - Result on ab53386
    * - lint and elaboration
      - 119 s
-     - 93 s
+     - 103 s
      - pass
    * - ``make test``
      - 3,936 s (5,704 CPU s)
-     - 1,146 s (5,255 CPU s)
+     - 1,708 s (7,000 CPU s)
      - pass
    * - ``make coverage``
      - 3 s
-     - 3 s
-     - 98.5% of the lines and 97.8% of the branches, every cover point hit
+     - 4 s
+     - 98.6% of the lines and 97.6% of the branches, every cover point hit
    * - ``make formal``
      - 84 s
-     - 55 s
+     - 58 s
      - pass
    * - ``make mutants``
      - 3,889 s
-     - 947 s
-     - 55 rows, 46 killed, 7 proved equivalent, 2 waived, 0 survivors
+     - 1,388 s
+     - 54 rows, 45 killed, 7 proved equivalent, 2 waived, 0 survivors
    * - whole run
      - 4,147 s (69 minutes 7 seconds)
-     - 1,299 s (21 minutes 39 seconds)
+     - 1,874 s (31 minutes 14 seconds)
      - pass
 
 Outside CI
