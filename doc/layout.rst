@@ -182,9 +182,10 @@ Results
 
 Every row below was laid out from the RTL and port budgets of the commit
 given, with the layout scripts and constraints of that commit, and passes
-``syn/pnr/check.sh``. The RTL of this tree differs from theirs in the
-ingress admission units, the register block and the scheduler, so no row is
-a layout of this tree. Cells are counted after
+``syn/pnr/check.sh``. The DMA row was laid out from this tree's RTL and
+budgets. The RTL of the image row's commit differs from this tree's in
+ingress, the flow store, the register block and the scheduler, so that row
+is not a layout of this tree. Cells are counted after
 routing, with the clock tree, buffers and hold cells, and without fillers
 and tap cells.
 
@@ -202,7 +203,7 @@ and tap cells.
      - Make target
    * - ``imd_dma``
      - full
-     - a0ac512
+     - 7d52da8
      - 6,049
      - +190.2 / +272.8 ps
      - +32.3 / +18.9 ps
@@ -224,14 +225,14 @@ capacitance or fanout limit is violated at either corner, and every port
 delay refers to one flop (1,790 in ``imd_dma``, 3,608 in ``imd_image``). The
 image unit has no macros and 21,836 cells after the flow's synthesis. Its
 tree reaches 177.6 to 194.4 ps at WC and 97.3 to 108.1 ps at BC. The DMA
-took 11 minutes with a peak of 2.3 GB and the image unit 49 minutes with a
-peak of 7.7 GB, each on two threads beside other jobs.
+took 10 minutes on two threads and the image unit 49 minutes with a peak of
+7.7 GB, each beside other jobs.
 
 Units without a layout
 ----------------------
 
-No unit has a layout of this tree's RTL. Cell counts below are those of the
-flow's own synthesis.
+No unit but ``imd_dma`` has a layout of this tree's RTL. Cell counts below
+are those of the flow's own synthesis.
 
 - ``imd_rulemem_small`` (16 macros) was last run on commit a864f4e, on four
   threads. Global routing ended without overflow in 11 minutes, the stage
