@@ -182,10 +182,7 @@ Results
 
 Every row below was laid out from the RTL and port budgets of the commit
 given, with the layout scripts and constraints of that commit, and passes
-``syn/pnr/check.sh``. The DMA row was laid out from this tree's RTL and
-budgets. The RTL of the image row's commit differs from this tree's in
-ingress, the flow store, the register block and the scheduler, so that row
-is not a layout of this tree. Cells are counted after
+``syn/pnr/check.sh``. Both were laid out from this tree's RTL and budgets. Cells are counted after
 routing, with the clock tree, buffers and hold cells, and without fillers
 and tap cells.
 
@@ -212,26 +209,26 @@ and tap cells.
      - ``make pnr PNR_UNITS=imd_dma``
    * - ``imd_image``
      - reduced
-     - fcf6d91
-     - 24,179
-     - +285.3 / +392.0 ps
-     - +12.6 / +15.3 ps
+     - 7d52da8
+     - 24,178
+     - +279.1 / +391.7 ps
+     - +15.8 / +15.1 ps
      - 0
-     - 187.2 / 102.2 ps
+     - 190.5 / 104.8 ps
      - ``make pnr PNR_UNITS=imd_image_small``
 
 In both, every signal net is routed and joins all its pins, no slew,
 capacitance or fanout limit is violated at either corner, and every port
 delay refers to one flop (1,790 in ``imd_dma``, 3,608 in ``imd_image``). The
 image unit has no macros and 21,836 cells after the flow's synthesis. Its
-tree reaches 177.6 to 194.4 ps at WC and 97.3 to 108.1 ps at BC. The DMA
-took 10 minutes on two threads and the image unit 49 minutes with a peak of
-7.7 GB, each beside other jobs.
+tree reaches 181.5 to 201.5 ps at WC and 100.7 to 112.1 ps at BC. The DMA
+took 10 minutes on two threads and the image unit 25 minutes on seven
+threads.
 
 Units without a layout
 ----------------------
 
-No unit but ``imd_dma`` has a layout of this tree's RTL. Cell counts below
+No unit but ``imd_dma`` and ``imd_image`` has a layout of this tree's RTL. Cell counts below
 are those of the flow's own synthesis.
 
 - ``imd_rulemem_small`` (16 macros) was last run on commit a864f4e, on four

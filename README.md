@@ -104,7 +104,7 @@ of CI are in `doc/ci.rst`.
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
 | throughput on random text | the block gives 7.90 node reads per cycle against the target of 14 with 16 tenants on uniformly random text (`make test-top_throughput_random`, long set), with 0.98 reports per cycle, and `matcher_throughput` fails the same way: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, so the contexts wait on it. The target is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
-| layouts | only `imd_dma` has a layout of this tree's RTL and budgets. `imd_image` passed the check on the RTL of commit e472e45, before the changes to the ingress admission, the register block, the flow store's bridge order and the scheduler, and the other units have not been laid out on this tree's budgets. The rule memory routes globally without overflow, but its detailed routing passed 12 GB within minutes on four threads, so it needs the machine to itself (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
+| layouts | only `imd_dma` and `imd_image` have a layout of this tree's RTL and budgets, and the other nine units have not been laid out on them. The rule memory routes globally without overflow, but its detailed routing passed 12 GB within minutes on four threads, so it needs the machine to itself (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
 | long set | `make test-long` was not run on this tree's RTL |
 | segments across a tenant reset | for a segment whose first beat comes before a tenant reset and whose header is taken after it, the interface does not settle the other refusals, a stop cleared by the reset, `open` with `close`, or the flow's offset and state after it, and the model and `top_tenant_reset_offers` read these cases their own way |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane (`make test-report_unit`) |
@@ -182,14 +182,13 @@ comes from the unit's budget file and, after clock-tree synthesis, counts
 from the clock pin of the unit's flop at the median insertion delay
 (`syn/pnr/cts_ports.tcl`), so a port is charged for the skew of the unit's
 tree and not for the tree itself. The method, the floorplans and the units
-without a layout are in `doc/layout.rst`. `imd_dma` was laid out on this
-tree's RTL and budgets (commit 7d52da8), `imd_image` on the RTL of commit
-e472e45.
+without a layout are in `doc/layout.rst`. Both rows were laid out on this
+tree's RTL and budgets (commit 7d52da8).
 
 | Unit | Size | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
 | `imd_dma` | full | 6,049 | +190.2 / +272.8 ps | +32.3 / +18.9 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
-| `imd_image` | reduced | 24,179 | +285.3 / +392.0 ps | +12.6 / +15.3 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
+| `imd_image` | reduced | 24,178 | +279.1 / +391.7 ps | +15.8 / +15.1 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
 
 ## Repository contents
 
