@@ -197,6 +197,9 @@ $(eval $(call toptest,top_isolation_long_pieces_unequal,top_build_full,72,+TEST=
 # three segments and serves the adversary first while it is short of 128
 $(eval $(call toptest,top_isolation_long_feed,top_build_full,76,+TEST=isolation_long_feed))
 $(eval $(call toptest,top_isolation_long_feed_unequal,top_build_full,77,+TEST=isolation_long_feed +UNEQUAL))
+# The unequal feed with the other reading of each of its points at once
+$(eval $(call toptest,top_isolation_long_feed_alternative,top_build_full,77,+TEST=isolation_long_feed +UNEQUAL \
+  +FEED_WAITING=all +FEED_FLIGHT=stream +FEED_MISS=again +FEED_FLOWS=random +FEED_TURN_CYCLE +IDLE_RESET))
 # Report shares of three tenants whose contexts share every lane
 $(eval $(call toptest,top_report_share_lanes,top_build_small,73,+TEST=report_share))
 # Throughput on random text without the filter of top_throughput
@@ -218,7 +221,8 @@ LONG_TESTS += top_throughput_short
 LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_matches_unequal \
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
-LONG_TESTS += top_isolation_long_pieces_unequal top_isolation_long_feed_unequal top_throughput_random
+LONG_TESTS += top_isolation_long_pieces_unequal top_isolation_long_feed_unequal top_isolation_long_feed_alternative \
+  top_throughput_random
 LONG_TESTS += top_stream_mixed_full
 # Three swaps with random traffic, a run of several minutes. Swaps with
 # flows stopped inside patterns, drains, migrating segments and epochs that
