@@ -182,7 +182,8 @@ Results
 
 Every row below was laid out from the RTL and port budgets of the commit
 given, with the layout scripts and constraints of that commit, and passes
-``syn/pnr/check.sh``. Both were laid out from this tree's RTL and budgets. Cells are counted after
+``syn/pnr/check.sh``. Commits 7d52da8 and d135788 have this tree's RTL,
+budgets, scripts and constraints. Cells are counted after
 routing, with the clock tree, buffers and hold cells, and without fillers
 and tap cells.
 
@@ -216,29 +217,64 @@ and tap cells.
      - 0
      - 190.5 / 104.8 ps
      - ``make pnr PNR_UNITS=imd_image_small``
+   * - ``imd_cpl``
+     - reduced
+     - d135788
+     - 24,657
+     - +71.8 / +349.5 ps
+     - +36.0 / +12.8 ps
+     - 0
+     - 259.9 / 141.9 ps
+     - ``make pnr PNR_UNITS=imd_cpl_small``
+   * - ``imd_ingress``
+     - reduced
+     - d135788
+     - 44,202
+     - +39.4 / +299.7 ps
+     - +22.3 / +3.8 ps
+     - 0
+     - 260.7 / 143.0 ps
+     - ``make pnr PNR_UNITS=imd_ingress_small``
 
-In both, every signal net is routed and joins all its pins, no slew,
+In every row, every signal net is routed and joins all its pins, no slew,
 capacitance or fanout limit is violated at either corner, and every port
-delay refers to one flop (1,790 in ``imd_dma``, 3,608 in ``imd_image``). The
-image unit has no macros and 21,836 cells after the flow's synthesis. Its
-tree reaches 181.5 to 201.5 ps at WC and 100.7 to 112.1 ps at BC. The DMA
-took 10 minutes on two threads and the image unit 25 minutes on seven
-threads.
+delay refers to one flop (1,790 in ``imd_dma``, 3,608 in ``imd_image``,
+1,392 in ``imd_cpl``, 5,496 in ``imd_ingress``). The image unit has no macros and 21,836 cells after
+the flow's synthesis. Its tree reaches 181.5 to 201.5 ps at WC and 100.7 to
+112.1 ps at BC. The completion unit's tree reaches 245.4 to 279.4 ps at WC
+and 134.2 to 156.0 ps at BC. The DMA took 10 minutes on two threads, the
+image unit 25 minutes on seven and the completion unit 40 minutes on three,
+of which detailed routing took 25 minutes with a peak of 8.6 GB. The
+ingress unit's tree reaches 248.6 to 271.7 ps at WC and 135.9 to 170.5 ps
+at BC. Its run was stopped for memory in detailed routing and resumed from
+global routing (``PNR_RESUME=1``) on six threads, where detailed routing
+took 25 minutes with a peak of 14.5 GB.
 
 Units without a layout
 ----------------------
 
-No unit but ``imd_dma`` and ``imd_image`` has a layout of this tree's RTL. Cell counts below
-are those of the flow's own synthesis.
+Two units were laid out twice without a layout that passes the check, and
+five have no layout of this tree's RTL. Cell counts below are those of the
+flow's own synthesis unless a run gives its own.
 
-- ``imd_rulemem_small`` (16 macros) was last run on commit a864f4e, on four
-  threads. Global routing ended without overflow in 11 minutes, the stage
-  with its repairs took 29 minutes with a peak of 2.5 GB, and the worst
-  setup slack after it was +28.9 ps at WC.
-  Detailed routing passed 12.4 GB within three minutes of its first
-  iteration and was stopped for memory beside a CI run, so the run has no
-  check. On commit 9eb0038 the 5,249 flops saw the clock at 401.8 to
-  531.7 ps at WC and 261.8 to 345.4 ps at BC.
+- ``imd_rulemem_small`` (16 macros) reached detailed routing twice and never
+  finished it. On this tree (commit d135788, four threads, beside the
+  completion unit's layout until that one ended) global routing ended without overflow, at +10.6 ps setup and
+  +0.2 ps hold slack at WC, 30 minutes after the start. The first iteration
+  of detailed routing took 32 minutes, peaked at 22.4 GB of the machine's
+  24 GB and left 22,728 violations, and the run was then stopped, so it has
+  no check. The run on commit a864f4e was stopped for memory at 12.4 GB
+  early in the same iteration. On commit 9eb0038 the 5,249 flops saw the
+  clock at 401.8 to 531.7 ps at WC and 261.8 to 345.4 ps at BC.
+- ``imd_report_small`` was laid out on this tree (commit d135788, three
+  threads, 58 minutes) with 36,954 cells and 4 macros, 0 router DRC, no
+  limit violation, setup slack +40.8 / +355.2 ps and hold slack +28.4 ps at
+  WC, but -3.7 ps at BC (total -34.9 ps), so it fails the check. The
+  twelve worst endpoints at BC are write-data pins of one register-file
+  macro of the report queue (``u_queue_ram``, row 0, column 1), each driven
+  straight from a flop of ``ram_wdata_q``. Hold slack after global routing
+  was +18.2 ps. Its earlier layout, on
+  the RTL of commit 1bb350a, missed hold at BC by 16.2 ps.
 - ``imd_flowctx_small`` (29,753 cells and 3 macros) was laid out on commit
   c17b4de, with the RTL and budgets of commit e472e45. Its tree reached 379 to 516 ps
   at WC, with its ports on a flop at 411 ps. The clock-tree stage found no
@@ -247,30 +283,18 @@ are those of the flow's own synthesis.
   +60.4 ps of setup and +1.6 ps of hold slack at WC. The detailed router
   left 7,010 violations after its first pass of 21 minutes, with a peak of
   13.7 GB, and the run was stopped for memory in its second pass, so it has
-  no check.
-- ``imd_sched_small`` (about 53,000 cells and 12 macros) has not been laid
-  out. The budget files of commit 9cf8949 gave 19 of its input bits a
-  transition above the 320 ps slew limit, taken from the unbuffered linked
-  netlist, and the budget rule now caps input transitions at 256 ps.
-- ``imd_lane_small`` with two contexts (50,842 cells) and
+  no check. It has not been run on this tree.
+- ``imd_sched_small`` (about 53,000 cells and 12 macros),
+  ``imd_lane_small`` with two contexts (50,842 cells) and
   ``imd_regs_small`` (47,529 cells and 40 macros) have not been laid out,
-  because a run of their size needs most of the machine's memory.
-- ``imd_cpl_small`` (22,727 cells and 8 macros) reached detailed routing on
-  the budgets of commit 4758a71, with +39.4 ps setup and +20.5 ps hold after
-  global routing and no overflow, and was stopped for memory. It has not
-  been laid out on this tree's budgets.
-- ``imd_report_small`` (33,322 cells) was laid out once on the RTL of
-  commit 1bb350a, before the collection tiers, and missed hold at BC by
-  16.2 ps with six nets over the slew limit. The repair margins of
-  ``config.mk`` now take its hold repair to 20 ps past zero and, as for
-  every unit, its slew repair to 20% inside the limit, because the flow
-  repairs against parasitics estimated up to global routing while the check
-  reads the extracted ones. It has not been laid out on this tree.
-- ``imd_segbuf_small`` (41,166 cells and 8 macros) and
-  ``imd_ingress_small`` (37,696 cells and 4 macros) have their floorplans
-  but have not been laid out on these constraints.
+  because a run of their size needs the machine to itself for longer than
+  the other layouts left.
+- ``imd_segbuf_small`` (41,166 cells and 8 macros) has its floorplan but
+  has not been laid out on these constraints.
 
 Detailed routing takes the most memory of the flow, and it grows with the
-die: 2.3 GB for ``imd_dma``, about 8 GB for ``imd_cpl_small``, 13.7 GB for
-``imd_flowctx_small`` and over 12 GB early in the rule memory's first
-iteration, on two to four threads.
+die: 2.3 GB for ``imd_dma`` on two threads, 8.6 GB for ``imd_cpl_small`` on
+three, 12.1 GB for ``imd_report_small`` on three, 14.5 GB for
+``imd_ingress_small`` on six, 13.7 GB for
+``imd_flowctx_small`` and 22.4 GB in the rule memory's first iteration on
+four. Two layouts fit beside each other until both reach detailed routing.

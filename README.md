@@ -104,10 +104,11 @@ of CI are in `doc/ci.rst`.
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
 | throughput on random text | the block gives 7.90 node reads per cycle against the target of 14 with 16 tenants on uniformly random text (`make test-top_throughput_random`, long set), with 0.98 reports per cycle, and `matcher_throughput` fails the same way: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, so the contexts wait on it. The target is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
-| layouts | only `imd_dma` and `imd_image` have a layout of this tree's RTL and budgets, and the other nine units have not been laid out on them. The rule memory routes globally without overflow, but its detailed routing passed 12 GB within minutes on four threads, so it needs the machine to itself (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
+| layouts | `imd_dma`, `imd_image`, `imd_cpl` and `imd_ingress` have layouts of this tree that pass. `imd_report` was laid out twice and misses hold at BC by 3.7 ps on this tree (16.2 ps on an earlier RTL), on the write data of one report-queue macro. `imd_rulemem` reached detailed routing twice and never finished it: on this tree its first iteration left 22,728 violations at a peak of 22.4 GB of the machine's 24 GB, after global routing without overflow at +10.6 ps setup. `imd_flowctx`, `imd_sched`, `imd_lane`, `imd_regs` and `imd_segbuf` have no layout of this tree (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
 | long set | `make test-long` was not run on this tree's RTL |
 | segments across a tenant reset | for a segment whose first beat comes before a tenant reset and whose header is taken after it, the interface does not settle the other refusals, a stop cleared by the reset, `open` with `close`, or the flow's offset and state after it, and the model and `top_tenant_reset_offers` read these cases their own way |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane (`make test-report_unit`) |
+| read isolation, other readings of the long-pieces feed | `top_isolation_long_feed_alternative` (long set), the unequal-weight feed with every other reading of its points at once, gives the tenant of quantum 128 89.3% of its weighted share at seed 77 and 96.2% and 95.4% at seeds 78 and 79. That tenant is offered little text and is seldom refused, so it may be short of work rather than served short. |
 | read hold | a tenant more than eight quanta in debt stops reading while another tenant is active, but keeps its contexts, so a tenant at its maximum still narrows the pool, and reads go unused while the active tenants cannot fill the lanes |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the node reads of their list lines |
 | issued bursts across a tenant reset | a burst counts as issued when the report path commits it, so a burst of before a reset can raise AWVALID after it, and the interface gives no bound on that delay in port cycles |
@@ -182,13 +183,15 @@ comes from the unit's budget file and, after clock-tree synthesis, counts
 from the clock pin of the unit's flop at the median insertion delay
 (`syn/pnr/cts_ports.tcl`), so a port is charged for the skew of the unit's
 tree and not for the tree itself. The method, the floorplans and the units
-without a layout are in `doc/layout.rst`. Both rows were laid out on this
-tree's RTL and budgets (commit 7d52da8).
+without a layout are in `doc/layout.rst`. Every row was laid out on this
+tree's RTL and budgets, and passes `syn/pnr/check.sh` at both corners.
 
 | Unit | Size | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
 | `imd_dma` | full | 6,049 | +190.2 / +272.8 ps | +32.3 / +18.9 ps | 0 | `make pnr PNR_UNITS=imd_dma` |
 | `imd_image` | reduced | 24,178 | +279.1 / +391.7 ps | +15.8 / +15.1 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
+| `imd_cpl` | reduced | 24,657 | +71.8 / +349.5 ps | +36.0 / +12.8 ps | 0 | `make pnr PNR_UNITS=imd_cpl_small` |
+| `imd_ingress` | reduced | 44,202 | +39.4 / +299.7 ps | +22.3 / +3.8 ps | 0 | `make pnr PNR_UNITS=imd_ingress_small` |
 
 ## Repository contents
 
