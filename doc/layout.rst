@@ -239,8 +239,8 @@ and tap cells.
 In every row, every signal net is routed and joins all its pins, no slew,
 capacitance or fanout limit is violated at either corner, and every port
 delay refers to one flop (1,790 in ``imd_dma``, 3,608 in ``imd_image``,
-1,392 in ``imd_cpl``, 5,496 in ``imd_ingress``). The image unit has no macros and 21,836 cells after
-the flow's synthesis. Its tree reaches 181.5 to 201.5 ps at WC and 100.7 to
+1,392 in ``imd_cpl``, 5,496 in ``imd_ingress``). The image unit has no
+macros and 21,836 cells after the flow's synthesis. Its tree reaches 181.5 to 201.5 ps at WC and 100.7 to
 112.1 ps at BC. The completion unit's tree reaches 245.4 to 279.4 ps at WC
 and 134.2 to 156.0 ps at BC. The DMA took 10 minutes on two threads, the
 image unit 25 minutes on seven and the completion unit 40 minutes on three,
@@ -259,8 +259,8 @@ flow's own synthesis unless a run gives its own.
 
 - ``imd_rulemem_small`` (16 macros) reached detailed routing twice and never
   finished it. On this tree (commit d135788, four threads, beside the
-  completion unit's layout until that one ended) global routing ended without overflow, at +10.6 ps setup and
-  +0.2 ps hold slack at WC, 30 minutes after the start. The first iteration
+  completion unit's layout until that one ended) global routing ended
+  without overflow, at +10.6 ps setup and +0.2 ps hold slack at WC, 30 minutes after the start. The first iteration
   of detailed routing took 32 minutes, peaked at 22.4 GB of the machine's
   24 GB and left 22,728 violations, and the run was then stopped, so it has
   no check. The run on commit a864f4e was stopped for memory at 12.4 GB
@@ -273,8 +273,8 @@ flow's own synthesis unless a run gives its own.
   twelve worst endpoints at BC are write-data pins of one register-file
   macro of the report queue (``u_queue_ram``, row 0, column 1), each driven
   straight from a flop of ``ram_wdata_q``. Hold slack after global routing
-  was +18.2 ps. Its earlier layout, on
-  the RTL of commit 1bb350a, missed hold at BC by 16.2 ps.
+  was +18.2 ps, with the hold repair margin of 20 ps in force. Its earlier
+  layout, on the RTL of commit 1bb350a, missed hold at BC by 16.2 ps.
 - ``imd_flowctx_small`` (29,753 cells and 3 macros) was laid out on commit
   c17b4de, with the RTL and budgets of commit e472e45. Its tree reached 379 to 516 ps
   at WC, with its ports on a flop at 411 ps. The clock-tree stage found no
@@ -295,6 +295,5 @@ flow's own synthesis unless a run gives its own.
 Detailed routing takes the most memory of the flow, and it grows with the
 die: 2.3 GB for ``imd_dma`` on two threads, 8.6 GB for ``imd_cpl_small`` on
 three, 12.1 GB for ``imd_report_small`` on three, 14.5 GB for
-``imd_ingress_small`` on six, 13.7 GB for
-``imd_flowctx_small`` and 22.4 GB in the rule memory's first iteration on
+``imd_ingress_small`` on six, 13.7 GB for ``imd_flowctx_small`` and 22.4 GB in the rule memory's first iteration on
 four. Two layouts fit beside each other until both reach detailed routing.

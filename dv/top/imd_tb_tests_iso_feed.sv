@@ -27,6 +27,11 @@
       void'($value$plusargs("FEED_FLOWS=%s", victim_flows));
       turn_per_cycle = $test$plusargs("FEED_TURN_CYCLE");
       idle_reset = $test$plusargs("IDLE_RESET");
+      if (!(count_waiting inside {"queued", "all"}) || !(count_flight inside {"records", "stream"}) ||
+          !(miss inside {"wait", "again"}) || !(pick inside {"random", "order", "rotate"}) ||
+          !(victim_flows inside {"turn", "random"}))
+        $fatal(1, "isolation: unknown feed plusarg value (waiting %s, in flight %s, miss %s, pick %s, flows %s)",
+               count_waiting, count_flight, miss, pick, victim_flows);
     endfunction
 
     function int waiting_now();
@@ -40,21 +45,24 @@
       return env.sb.expected[adv].size() - (count_flight == "stream" ? adv_queued.size() : 0);
     endfunction
 
+    function bit takes_turn(int t);
+      return $urandom % Chances < weight[t];
+    endfunction
+
     // The victim that takes the turn, or 0 when none takes it
     function int draw_victim(ref int next);
+      int t;
       if (pick == "order") begin
-        for (int t = 1; t < tenants_used; t++) if ($urandom % Chances < weight[t]) return t;
+        for (t = 1; t < tenants_used; t++) if (takes_turn(t)) return t;
         return 0;
       end
       if (pick == "rotate") begin
-        int t = next;
+        t = next;
         next = next % (tenants_used - 1) + 1;
-        return $urandom % Chances < weight[t] ? t : 0;
+      end else begin
+        t = rand_range(1, tenants_used - 1);
       end
-      begin
-        int t = rand_range(1, tenants_used - 1);
-        return $urandom % Chances < weight[t] ? t : 0;
-      end
+      return takes_turn(t) ? t : 0;
     endfunction
 
     // A turn goes to the adversary while it has fewer than AdvInFlight
@@ -92,7 +100,8 @@
     endtask
 
     // Reset values of the idle tenants' limits from the interface's register
-    // table, with the context minimum written to 0
+    // table, with the context minimum written to 0, and the model's record
+    // limits with them
     task idle_limits();
       int fair[3] = '{ImdCfg.NumBlocks / Tenants, ImdCfg.NumRecords / Tenants, ImdCfg.NumPieces / Tenants};
       int totals[3] = '{ImdCfg.NumBlocks, ImdCfg.NumRecords, ImdCfg.NumPieces};
@@ -101,6 +110,7 @@
       for (int t = tenants_used; t < Tenants; t++) begin
         env.apb.write(env.apb.treg(t, RegTCtxLimits), {16'h0, 8'(2 * ctx_fair), 8'h0});
         foreach (regs[k]) env.apb.write(env.apb.treg(t, 7'(regs[k])), {5'h0, 11'(totals[k]), 5'h0, 11'(fair[k] / 4)});
+        imd_model_tenant(t, 0, 0, 0, fair[1] / 4, totals[1]);
       end
     endtask
 

@@ -108,7 +108,7 @@ of CI are in `doc/ci.rst`.
 | long set | `make test-long` was not run on this tree's RTL |
 | segments across a tenant reset | for a segment whose first beat comes before a tenant reset and whose header is taken after it, the interface does not settle the other refusals, a stop cleared by the reset, `open` with `close`, or the flow's offset and state after it, and the model and `top_tenant_reset_offers` read these cases their own way |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane (`make test-report_unit`) |
-| read isolation, other readings of the long-pieces feed | `top_isolation_long_feed_alternative` (long set), the unequal-weight feed with every other reading of its points at once, gives the tenant of quantum 128 89.3% of its weighted share at seed 77 and 96.2% and 95.4% at seeds 78 and 79. That tenant is offered little text and is seldom refused, so it may be short of work rather than served short. |
+| read isolation, other readings of the long-pieces feed | `top_isolation_long_feed_alternative` (long set), the unequal-weight feed with every other reading of its points at once, gives the tenant of quantum 128 89.3% of its weighted share at seed 77 and 96.2% and 95.4% at seeds 78 and 79. That tenant is offered little text and is seldom refused, so it may be short of work rather than served short |
 | read hold | a tenant more than eight quanta in debt stops reading while another tenant is active, but keeps its contexts, so a tenant at its maximum still narrows the pool, and reads go unused while the active tenants cannot fill the lanes |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the node reads of their list lines |
 | issued bursts across a tenant reset | a burst counts as issued when the report path commits it, so a burst of before a reset can raise AWVALID after it, and the interface gives no bound on that delay in port cycles |
