@@ -59,6 +59,11 @@ module imd_sched
   // quantum would pause tenants that are not ahead of their share.
   localparam int unsigned HoldQuanta = 3;
   localparam int unsigned ReadClipQuanta = 3;  // credit kept by a tenant whose contexts read
+  // A round waits for a reading tenant whose quantum would be clipped, for
+  // up to 2^RoundWaitShift cycles per read of its quantum since the last
+  // round, so a reading tenant is counted as reading at half a line per cycle.
+  localparam int unsigned RoundWaitShift = 1;
+  localparam int unsigned RoundAgeW = 16 + RoundWaitShift;
   // The reservation sum is two cycles old when it is used. One dispatch
   // and two releases can happen in that time, so lending keeps two contexts
   // in hand to stay inside every minimum.
@@ -566,21 +571,41 @@ module imd_sched
   // so tenants in debt that fill the pool read on until a piece ends and a
   // round can follow.
   //
-  // A round ends when every tenant with work below its maximum is in debt.
-  // A tenant held back only by the reservation still counts, because a round
-  // would clip its credit while it waits for a context it is owed.
+  // A round ends when every tenant with work below its maximum is in debt
+  // and no reading tenant would lose credit at the clip, so rounds come at
+  // the pace of the tenants that read and not of a tenant in debt that
+  // competes alone. A tenant held back only by the reservation still counts,
+  // because a round would clip its credit while it waits for a context it
+  // is owed. A reading tenant holds the round back for at most two cycles
+  // per read of its quantum after the last round, so a tenant that reads
+  // slowly slows the rounds but does not stop them.
   logic [     NumTenants-1:0] active;
   logic [     NumTenants-1:0] deep_debt;
   logic [     NumTenants-1:0] debt_q;
+  logic [     NumTenants-1:0] round_wait;
+  logic [     RoundAgeW-1:0] round_age_q;  // cycles since the last round, saturating
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      active[t]    = credit[t] && (want[t] || reading[t]);
-      deep_debt[t] = (deficit_sum_t'(deficit_q[t]) + (quantum[t] <<< HoldQuanta)) < 0;
+      active[t]     = credit[t] && (want[t] || reading[t]);
+      deep_debt[t]  = (deficit_sum_t'(deficit_q[t]) + (quantum[t] <<< HoldQuanta)) < 0;
+      round_wait[t] = reading[t] && !tenant_stop_i[t]
+                   && ((deficit_sum_t'(deficit_q[t]) + quantum[t]) > (quantum[t] <<< ReadClipQuanta))
+                   && (deficit_sum_t'({1'b0, round_age_q}) < (quantum[t] <<< RoundWaitShift));
     end
   end
 
-  assign refill = (want != '0) && ((want & credit) == '0) && !refill_q;
+  assign refill = (want != '0) && ((want & credit) == '0) && (round_wait == '0) && !refill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_age_q <= '0;
+    end else if (refill_q) begin
+      round_age_q <= '0;
+    end else if (round_age_q != '1) begin
+      round_age_q <= round_age_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
