@@ -738,9 +738,13 @@ unchanged by the hold.
 A refill clips the credit of a tenant whose held contexts have charged in
 the last 64 cycles at eight quanta instead of two. A tenant whose queue runs
 empty while its contexts read therefore keeps the credit it could not use.
-It ends no round while it has credit and competes, so the rounds, which each
-add a quantum to every tenant, come at the pace of the reads of the tenants
-that compete. A tenant that waits at its maximum with long pieces takes a
+It ends no round while it has credit and competes, and a round also waits
+while a reading tenant's quantum would take it past its clip. That wait is
+bounded by a 17-bit count of the cycles since the last round, compared per
+tenant with twice its quantum. The rounds, which each add a quantum to every
+tenant, therefore come at the pace of the reads of the tenants that read, and not
+of a tenant in debt that competes alone while the queues of the others are
+empty. A tenant that waits at its maximum with long pieces takes a
 quantum in every round without competing, and the hold keeps its reads
 within eight quanta of those quanta, plus the reads not yet charged.
 

@@ -550,10 +550,14 @@ and is kept across a tenant reset.
   it may still be granted. With no tenant active every hold is released,
   so tenants in debt that fill the pool read on until a piece ends and a
   round can follow.
-- A round ends in any cycle in which at least one tenant competes and every
-  competing tenant has a negative deficit. In the next cycle every tenant's
-  deficit gains its quantum (``RegTReadQuantum``, where 0 acts as 1) and is
-  then clipped. Two rounds never end in adjacent cycles.
+- A tenant waits for its reads while it reads, is not stopped, and its
+  deficit plus its quantum is above eight quanta, in the first 2 × quantum
+  cycles after the deficits gained the quanta of the last round.
+- A round ends in any cycle in which at least one tenant competes, every
+  competing tenant has a negative deficit and no tenant waits for its
+  reads. In the next cycle every tenant's deficit gains its quantum
+  (``RegTReadQuantum``, where 0 acts as 1) and is then clipped. Two rounds
+  never end in adjacent cycles.
 - The clip is eight quanta for a tenant that reads, two quanta for another
   tenant with a queued piece or a held context, and one quantum for an idle
   tenant. An idle tenant therefore keeps at most one quantum of credit, and
@@ -569,8 +573,13 @@ quanta of its own weight, plus the credit each lost at the clip. A tenant
 keeps reading into debt until it is eight quanta behind, plus the reads in
 flight and up to 31 uncharged reads per context it holds, and then waits for
 the others, whatever the length of its pieces. A tenant that reads loses
-credit at the clip only when it has more than seven quanta of credit at the
-end of a round. The hold is that deep because the charges trail the reads,
+no credit at the clip while it spends each quantum within two cycles per
+read of it. It loses credit only in a round that ends when its wait has run
+out, by the amount above eight quanta. The rounds therefore come at the pace
+of the tenants that read, also while a tenant in debt competes alone beside
+tenants whose queues are empty. A tenant that reads more slowly than one
+line per two cycles with that much credit delays every round by up to
+2 × its quantum cycles, and the tenants in debt wait for it. The hold is that deep because the charges trail the reads,
 and a shallower hold would pause tenants that are not ahead of their share.
 The tenant's contexts stay held while it waits, so a tenant at its maximum
 still narrows the pool for the others, and it takes its quantum in every

@@ -198,6 +198,7 @@ package tb_sched_pkg;
     bit          after_q [NumTenants];
     bit          stage_b_q;
     int unsigned n_refills;
+    longint      round_age;      // cycles since the deficits gained the last round's quanta
     int unsigned n_debt_waits;   // cycles a queued tenant waited in debt
     int unsigned n_first;        // dispatches decided by the minimum
     int unsigned n_saturated;    // deficits held at the debt limit
@@ -220,6 +221,7 @@ package tb_sched_pkg;
         idle[t] = 0;
       end
       refill_q = 0;
+      round_age = 0;
       charge_q = 0;
       charge_tenant_q = 0;
       charge_reads_q = 0;
@@ -268,6 +270,7 @@ package tb_sched_pkg;
       bit          below_min [NumTenants];
       bit          any_want = 0;
       bit          any_want_credit = 0;
+      bit          any_wait = 0;
       bit          refill;
       int          pick;
 
@@ -285,8 +288,11 @@ package tb_sched_pkg;
         if (want[t] && deficit[t] >= 0) any_want_credit = 1;
         if (want[t] && deficit[t] < 0) n_debt_waits++;
         if (want[t] && !fit[t]) n_lend_blocked++;
+        if (held[t] != 0 && idle[t] != 0 && !r.stop[t] && deficit[t] + quantum_of(r.cfg[t]) > ReadClip * quantum_of(r.cfg[t])
+            && round_age < 2 * quantum_of(r.cfg[t]))
+          any_wait = 1;
       end
-      refill = any_want && !any_want_credit && !refill_q;
+      refill = any_want && !any_want_credit && !any_wait && !refill_q;
 
       pick = expected_pick();
       if (pick != r.deq) begin
@@ -318,6 +324,7 @@ package tb_sched_pkg;
         deficit[t] = sum;
       end
       if (refill_q) n_refills++;
+      round_age = refill_q ? 0 : round_age + 1;
       foreach (idle[t]) begin
         if (charge_q && charge_tenant_q == t) idle[t] = ReadIdle - 1;
         else if (idle[t] != 0) idle[t]--;
