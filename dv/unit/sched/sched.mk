@@ -9,3 +9,4 @@ $(eval $(call vtest,sched_random_noreads,tb_sched,$(SCHED_TB_SRC),+define+IMD_SM
 $(eval $(call vtest,sched_reserve,tb_sched,$(SCHED_TB_SRC),+define+IMD_SMALL,22,+mode=reserve))
 $(eval $(call vtest,sched_share,tb_sched,$(SCHED_TB_SRC),+define+IMD_SMALL,24,+mode=share))
 $(eval $(call vtest,sched_limits,tb_sched,$(SCHED_TB_SRC),+define+IMD_SMALL,25,+mode=limits +segs=1500))
+$(eval $(call vtest,sched_round,tb_sched,$(SCHED_TB_SRC),+define+IMD_SMALL,26,+mode=round))

@@ -94,9 +94,17 @@ package tb_sched_pkg;
     charge_t     slot;
     bit          rate_mode;     // one read per cycle per context
     bit          no_reads;      // charges carry no reads
+    // A tenant with a pace sends pace_reads[t] reads from each of its
+    // contexts every pace_every[t] cycles, ahead of the other read modes.
+    int unsigned pace_every [NumTenants];
+    int unsigned pace_reads [NumTenants];
 
     function new(int unsigned index);
       this.index = index;
+      foreach (pace_every[t]) begin
+        pace_every[t] = 0;
+        pace_reads[t] = 0;
+      end
       clear();
     endfunction
 
@@ -114,7 +122,8 @@ package tb_sched_pkg;
     endfunction
 
     // Spaced so that all lanes together stay well below one intermediate charge per cycle
-    function int unsigned charge_interval();
+    function int unsigned charge_interval(int unsigned tenant);
+      if (pace_every[tenant] != 0) return pace_every[tenant];
       if (rate_mode) return RateInterval;
       return $urandom_range(2 * TotalCtx, 8 * TotalCtx);
     endfunction
@@ -129,7 +138,7 @@ package tb_sched_pkg;
       lane_ctx_t c;
       c.tenant = tenant;
       c.end_at = (duration == Never) ? Never : now + duration;
-      c.charge_at = now + charge_interval();
+      c.charge_at = now + charge_interval(tenant);
       c.charged_to = now;
       ctxs.push_back(c);
       busy++;
@@ -149,10 +158,10 @@ package tb_sched_pkg;
           ctxs.delete(i);
           i--;
         end else if (now >= ctxs[i].charge_at) begin
-          c.reads = reads_for(ctxs[i], now, 1, 300);
+          c.reads = (pace_every[c.tenant] != 0) ? 9'(pace_reads[c.tenant]) : reads_for(ctxs[i], now, 1, 300);
           c.ctx_free = 1'b0;
           charges.push_back(c);
-          ctxs[i].charge_at = now + charge_interval();
+          ctxs[i].charge_at = now + charge_interval(c.tenant);
           ctxs[i].charged_to = now;
         end
       end
@@ -202,7 +211,9 @@ package tb_sched_pkg;
     int unsigned n_first;        // dispatches decided by the minimum
     int unsigned n_saturated;    // deficits held at the debt limit
     int unsigned n_lend_blocked; // tenant-cycles held back only by the reservation
+    int unsigned n_round_waits;  // cycles a round waited for a reading tenant
     longint      clipped [NumTenants];   // credit lost at the clip
+    longint      round_age;      // cycles since the deficits gained the last round's quanta
 
     function new();
       reset();
@@ -226,6 +237,7 @@ package tb_sched_pkg;
       reserved_part_q = 0;
       reserved_q = 0;
       stage_b_q = 0;
+      round_age = 0;
     endfunction
 
     static function longint quantum_of(tenant_cfg_t c);
@@ -268,6 +280,7 @@ package tb_sched_pkg;
       bit          below_min [NumTenants];
       bit          any_want = 0;
       bit          any_want_credit = 0;
+      bit          round_wait = 0;
       bit          refill;
       int          pick;
 
@@ -286,7 +299,15 @@ package tb_sched_pkg;
         if (want[t] && deficit[t] < 0) n_debt_waits++;
         if (want[t] && !fit[t]) n_lend_blocked++;
       end
-      refill = any_want && !any_want_credit && !refill_q;
+      // A round waits while a reading tenant would lose credit at the clip,
+      // for at most two cycles per read of that tenant's quantum.
+      foreach (held[t]) begin
+        longint q = quantum_of(r.cfg[t]);
+        if (held[t] != 0 && idle[t] != 0 && !r.stop[t] && deficit[t] + q > ReadClip * q && round_age < 2 * q)
+          round_wait = 1;
+      end
+      refill = any_want && !any_want_credit && !round_wait && !refill_q;
+      if (any_want && !any_want_credit && round_wait && !refill_q) n_round_waits++;
 
       pick = expected_pick();
       if (pick != r.deq) begin
@@ -336,6 +357,7 @@ package tb_sched_pkg;
         first_q[t] = r.stop[t] || below_min[t];
         if (r.deq >= 0) after_q[t] = t > r.deq;
       end
+      round_age = refill_q ? 0 : round_age + 1;
       refill_q = refill;
       stage_b_q = r.deq >= 0;
       return err;
@@ -481,6 +503,13 @@ package tb_sched_pkg;
       foreach (lanes[l]) begin
         lanes[l].rate_mode = rate_mode;
         lanes[l].no_reads = no_reads;
+      end
+    endfunction
+
+    function void set_pace(int unsigned tenant, int unsigned every, int unsigned reads);
+      foreach (lanes[l]) begin
+        lanes[l].pace_every[tenant] = every;
+        lanes[l].pace_reads[tenant] = reads;
       end
     endfunction
 
@@ -1731,6 +1760,136 @@ module tb_sched;
     e.check_totals();
   endtask
 
+  // ROUND RULE
+  // Tenant 1 holds two contexts that keep reading, with no queued piece, and
+  // sits near its clip of eight quanta. Tenant 0 has pieces queued, one
+  // context at most, and a debt after every piece, so it competes alone in
+  // debt. The rounds of a window follow from tenant 0's reads, because its
+  // deficit stays between minus its largest piece and one quantum, so it
+  // gains a quantum per round and loses nothing at the clip.
+  localparam int unsigned RoundReader = 1;
+  localparam int unsigned RoundDebtor = 0;
+  localparam int unsigned MaxEndReads = 255;  // reads of a piece's last charge
+  localparam int unsigned RoundLatency = 16;  // cycles from a release to a competing debtor
+
+  task automatic round_cycles(int unsigned n);
+    repeat (n) begin
+      if (offered_of(RoundDebtor) < 4) void'(e.add_segment(RoundDebtor, 1, 0));
+      cycles(1);
+    end
+  endtask
+
+  // Reader's pace in reads per context every 32 cycles, then the window.
+  // With fast set the reader spends its quantum within the wait, and
+  // otherwise the wait runs out in every round.
+  task automatic round_phase(string name, int unsigned reads, bit fast, int unsigned window);
+    longint q_reader = longint'(e.tcfg[RoundReader].read_quantum);
+    longint q_debtor = longint'(e.tcfg[RoundDebtor].read_quantum);
+    longint base_reader;
+    longint base_debtor;
+    longint base_disp;
+    longint base_clip;
+    int unsigned base_rounds;
+    int unsigned base_waits;
+    longint reader_reads;
+    longint debtor_reads;
+    longint pieces;
+    real    reader_quanta;
+    real    debtor_quanta;
+    real    debtor_slack;
+    real    reader_slack;
+    real    lost;
+
+    e.set_pace(RoundReader, 32, reads);
+    round_cycles(window / 4);
+    base_reader = e.charged_reads[RoundReader];
+    base_debtor = e.charged_reads[RoundDebtor];
+    base_disp   = e.dispatched[RoundDebtor];
+    base_clip   = e.ref_model.clipped[RoundReader];
+    base_rounds = e.ref_model.n_refills;
+    base_waits  = e.ref_model.n_round_waits;
+    round_cycles(window);
+
+    reader_reads  = e.charged_reads[RoundReader] - base_reader;
+    debtor_reads  = e.charged_reads[RoundDebtor] - base_debtor;
+    pieces        = e.dispatched[RoundDebtor] - base_disp;
+    reader_quanta = real'(reader_reads) / real'(q_reader);
+    debtor_quanta = real'(debtor_reads) / real'(q_debtor);
+    // The debtor's deficit stays within [-MaxEndReads, q_debtor), so the
+    // rounds of the window are its reads per quantum within this slack.
+    debtor_slack  = real'(MaxEndReads + q_debtor) / real'(q_debtor) + 1.0;
+    // A reader whose rounds wait for it stays within two quanta of its clip.
+    reader_slack  = 2.0;
+    lost = debtor_quanta - reader_quanta - debtor_slack - reader_slack;
+    $display("%s: reader %0d reads (%.1f quanta), debtor %0d reads (%.1f quanta) in %0d pieces, %0d cycles",
+             name, reader_reads, reader_quanta, debtor_reads, debtor_quanta, pieces, window);
+    $display("%s: reference %0d rounds, %0d cycles a round waited, reader lost %0d at the clip",
+             name, e.ref_model.n_refills - base_rounds, e.ref_model.n_round_waits - base_waits,
+             e.ref_model.clipped[RoundReader] - base_clip);
+    e.check(pieces != 0, $sformatf("%s: no piece of the debtor dispatched", name));
+    e.check(e.ref_model.n_round_waits != base_waits, $sformatf("%s: no round waited for the reader", name));
+
+    if (fast) begin
+      // No credit lost at the clip, so the rounds come at the reader's pace
+      e.check(lost <= 0.0,
+              $sformatf("%s: rounds at the debtor's pace, %.1f quanta of the debtor against %.1f of the reader, at least %.1f quanta lost by the reader at the clip",
+                        name, debtor_quanta, reader_quanta, lost));
+      e.check(reader_quanta - debtor_quanta <= debtor_slack + reader_slack,
+              $sformatf("%s: rounds held back, %.1f quanta of the debtor against %.1f of the reader", name,
+                        debtor_quanta, reader_quanta));
+    end else begin
+      // Every round waits out the reader's two cycles per read of its
+      // quantum, and the debtor competes all but RoundLatency and a piece's
+      // duration per piece.
+      real most = real'(window) / real'(2 * q_reader) + 1.0;
+      real least = real'(longint'(window) - pieces * longint'(e.dur_max + RoundLatency))
+                 / real'(2 * q_reader + 4) - 1.0;
+      e.check(debtor_quanta - debtor_slack <= most,
+              $sformatf("%s: %.1f rounds by the debtor's reads, at most %.1f with the reader's wait", name,
+                        debtor_quanta, most));
+      e.check(debtor_quanta + debtor_slack >= least,
+              $sformatf("%s: %.1f rounds by the debtor's reads, at least %.1f once the reader's wait runs out",
+                        name, debtor_quanta, least));
+    end
+  endtask
+
+  task automatic round_test();
+    int unsigned window;
+    if (!$value$plusargs("window=%d", window)) window = 40000;
+    e.set_reads(0, 0);
+    e.limit_only = 0;
+    e.sp_gap_pct = 0;
+    e.sgo_gap_pct = 0;
+    e.charge_gap_pct = 0;
+    e.dur_min = 20;
+    e.dur_max = 60;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      e.tcfg[t] = '0;
+      e.tcfg[t].enable = 1'b1;
+      e.tcfg[t].ctx_max = 8'd2;
+      e.tcfg[t].read_quantum = 16'd256;
+      for (int s = 0; s < 2; s++) begin
+        e.sinfo[t][s] = '0;
+        e.sinfo[t][s].state = SlotActive;
+      end
+    end
+    e.tcfg[RoundDebtor].ctx_max = 8'd1;
+    e.tcfg[RoundDebtor].read_quantum = 16'd64;
+    show_config();
+    e.hold[RoundReader] = 1;
+    apply_reset(4, RoundReader);
+    send(RoundReader, 1, 0);
+    wait_cycles_until_held(RoundReader, 2, 200, "reader");
+
+    round_phase("reader at 2 reads a cycle", 32, 1, window);
+    round_phase("reader at 1 read in 8 cycles", 2, 0, window);
+
+    e.set_pace(RoundReader, 0, 0);
+    end_holds_and_stops();
+    wait_idle(100000);
+    e.check_totals();
+  endtask
+
   initial begin
     string mode;
     int unsigned n_segs;
@@ -1749,6 +1908,7 @@ module tb_sched;
       "reserve": reserve_test();
       "share": share_test();
       "limits": limits_test(n_segs);
+      "round": round_test();
       default: random_test(n_segs);
     endcase
 
