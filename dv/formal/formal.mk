@@ -28,6 +28,6 @@ $(foreach p,$(FORMAL_PROOFS),$(eval formal-$(p): $(BUILD)/formal/$(p)/result))
 
 # SCHEDULER PROOFS
 # The wildcard above runs them under make formal. This target runs them alone.
-SCHED_PROOFS := sched_own sched_order sched_progress sched_bounded
+SCHED_PROOFS := sched_own sched_order sched_progress sched_bounded sched_rounds
 .PHONY: formal-sched
 formal-sched: $(addprefix formal-,$(SCHED_PROOFS))

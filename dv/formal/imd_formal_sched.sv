@@ -260,4 +260,30 @@ module imd_formal_sched
       .read_count_o       ()
   );
 
+  // ROUND PROGRESS
+  // A round ends at the latest in the cycle 2 * QuantumMax + 2 after the
+  // last one, so a competing set that is wholly in debt waits at most
+  // 2 * QuantumMax + 1 cycles. The waiting count starts again whenever a
+  // tenant that competes has credit or none competes.
+  localparam int unsigned QuantumMax = 3;  // two-bit quantum, 0 acts as 1
+  localparam int unsigned RoundBound = 2 * QuantumMax + 1;
+
+  logic       round_pending;
+  logic [3:0] round_due_q;
+
+  assign round_pending = (u_sched.want != '0) && ((u_sched.want & u_sched.credit) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_due_q <= '0;
+    end else if (!round_pending || u_sched.refill) begin
+      round_due_q <= '0;
+    end else if (round_due_q != '1) begin
+      round_due_q <= round_due_q + 1'b1;
+    end
+  end
+
+  round_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(round_due_q) <= RoundBound);
+
 endmodule
