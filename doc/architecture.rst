@@ -724,11 +724,11 @@ final sum, so it is two cycles old when it is used, and lending keeps two
 contexts in hand for that delay.
 
 The deficits decide which queued piece goes next, and they also pace the
-contexts already dispatched. The scheduler keeps a six-bit idle timer per
+contexts already dispatched. The scheduler keeps a nine-bit idle timer per
 tenant, loaded by each charge it counts, and registers one debt bit per
 tenant (``tenant_debt_o``). A bit is set for a tenant more than eight
 quanta in debt while another tenant in credit still competes or has charged
-in the last 64 cycles. The bits go to every lane, where the issue stage registers
+in the last 512 cycles. The bits go to every lane, where the issue stage registers
 its own copy per context from the context's tenant, so the 64-to-1 select
 stays off the offer path. A context in debt hold stays ready and keeps its
 age, but it is masked from the offers, and so is not counted when older
@@ -736,7 +736,7 @@ contexts block younger ones on the same bank half. The round rule is
 unchanged by the hold.
 
 A refill clips the credit of a tenant whose held contexts have charged in
-the last 64 cycles at eight quanta instead of two. A tenant whose queue runs
+the last 512 cycles at eight quanta instead of two. A tenant whose queue runs
 empty while its contexts read therefore keeps the credit it could not use.
 It ends no round while it has credit and competes, and a round also waits
 while a reading tenant's quantum would take it past its clip. That wait is

@@ -540,7 +540,7 @@ and is kept across a tenant reset.
   and is below its maximum or below its minimum, and a context is free on a
   ready lane. A tenant held back only by the reservation still competes.
 - A tenant reads while it holds a context and one of its charges was
-  counted in the last 64 cycles. A tenant with a deficit of zero or more is
+  counted in the last 512 cycles. A tenant with a deficit of zero or more is
   active while it competes or reads.
 - While any tenant is active, a tenant that is not stopped and whose
   deficit is below minus eight quanta is in debt hold. Its contexts keep

@@ -53,7 +53,11 @@ module imd_sched
   localparam int unsigned ResW = $clog2(NumTenants * TotalCtx + 1);
   localparam int unsigned ResParts = 8;
   localparam int unsigned DefW = 24;  // read credit, signed
-  localparam int unsigned ReadIdle = 64;  // cycles without a charge before a tenant counts as idle
+  // Cycles without a charge before a tenant counts as idle. A context
+  // charges every 32 reads, which takes about 440 cycles at its share of the
+  // reads when every context of the pool reads, so a tenant with few
+  // contexts still counts as reading.
+  localparam int unsigned ReadIdle = 512;
   // A tenant's reads are held back at 2^HoldQuanta quanta of debt. The
   // deficit trails the reads by up to 31 per held context, so a hold at one
   // quantum would pause tenants that are not ahead of their share.

@@ -44,7 +44,7 @@ package tb_sched_pkg;
   localparam int unsigned RateInterval = 128;
   localparam int unsigned LendMargin = 2;
   localparam longint     DebtLimit  = -(64'sd1 <<< 23);
-  localparam int unsigned ReadIdle   = 64;  // cycles after a charge in which a tenant still reads
+  localparam int unsigned ReadIdle   = 512;  // cycles after a charge in which a tenant still reads
   localparam longint     ReadClip   = 8;   // clip in quanta of a tenant that holds contexts and reads
 
   typedef int unsigned hold_vec_t [NumTenants];
