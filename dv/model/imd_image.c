@@ -46,6 +46,7 @@ struct imd_image {
   int        fdepth1;    // fdepth1 of the path line being laid out
   int        no_leaves;  // layouts for the count only
   int        no_implicit;
+  int        no_inline;  // every own ID in list lines
   uint32_t   n_lines;
   uint32_t   bitmap_lines;
   uint32_t   path_lines;
@@ -248,7 +249,7 @@ static int leaf_mode(const imd_image_t *image, const node_t *n, uint32_t free)
     return LEAF_NONE;
   free -= fail;
   uint32_t ids = image->patterns[n->pattern].n_ids;
-  if (ids <= IMD_PATH_SLOTS && ids + (n->dict >= 0) <= free)
+  if (!image->no_inline && ids <= IMD_PATH_SLOTS && ids + (n->dict >= 0) <= free)
     return LEAF_IDS;
   return free >= 1 ? LEAF_LIST : LEAF_NONE;
 }
@@ -256,7 +257,7 @@ static int leaf_mode(const imd_image_t *image, const node_t *n, uint32_t free)
 // Own IDs inline in a bitmap node or a leaf
 static uint32_t inline_ids(const imd_image_t *image, const node_t *n)
 {
-  if (n->pattern < 0 || (n->path && n->leaf != LEAF_IDS))
+  if (n->pattern < 0 || image->no_inline || (n->path && n->leaf != LEAF_IDS))
     return 0;
   uint32_t count = image->patterns[n->pattern].n_ids;
   return count < IMD_INLINE_IDS ? count : IMD_INLINE_IDS;
@@ -557,7 +558,7 @@ int imd_image_build(imd_image_t *image)
   for (uint32_t i = 0; i < image->n_patterns; i++) {
     pattern_t *p = &image->patterns[i];
     const node_t *n = &image->nodes[p->node];
-    if (p->target || (n->path && n->leaf != LEAF_IDS))
+    if (p->target || image->no_inline || (n->path && n->leaf != LEAF_IDS))
       p->first_id = 0;
     else
       p->first_id = n->leaf == LEAF_IDS ? p->n_ids : IMD_INLINE_IDS;
@@ -639,6 +640,14 @@ int imd_image_set_layout(imd_image_t *image, int leaves, int implicit)
   return IMD_OK;
 }
 
+int imd_image_set_inline(imd_image_t *image, int on)
+{
+  if (image->built)
+    return IMD_ERR_ARG;
+  image->no_inline = !on;
+  return IMD_OK;
+}
+
 // Two chains of up to 17 states per line, leaves held and never a split for
 // pointers, so the count is a lower bound for that layout
 static uint32_t two_chain_lines(const imd_image_t *image)
@@ -703,6 +712,12 @@ uint32_t imd_image_count(const imd_image_t *image, int what)
     return leaves;
   }
   case IMD_COUNT_TWO_CHAINS: return image->order ? two_chain_lines(image) : 0;
+  case IMD_COUNT_INLINE: {
+    uint32_t ids = 0;
+    for (uint32_t i = 0; i < image->n_nodes; i++)
+      ids += inline_ids(image, &image->nodes[i]);
+    return ids;
+  }
   default:                   return what <= IMD_COUNT_FDEPTH1 ? line_count(image, what) : 0;
   }
 }

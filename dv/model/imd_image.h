@@ -79,6 +79,11 @@ uint32_t     imd_image_nodes(const imd_image_t *image);
 // nodes, or no implicit outputs
 int          imd_image_set_layout(imd_image_t *image, int leaves, int implicit);
 
+// With inline IDs turned off, every pattern keeps all of its IDs in list
+// lines and no node or leaf holds any. The image reports the same matches,
+// and every output that includes a pattern's own IDs reads one more line.
+int          imd_image_set_inline(imd_image_t *image, int on);
+
 enum imd_count {
   IMD_COUNT_BITMAP = 0,
   IMD_COUNT_PATH,
@@ -88,7 +93,8 @@ enum imd_count {
   IMD_COUNT_FAIL_SLOTS,  // slots and links read from the path lines
   IMD_COUNT_ID_RUNS,
   IMD_COUNT_IMPLICIT,    // implicit outputs
-  IMD_COUNT_FDEPTH1      // path lines with fdepth1 set
+  IMD_COUNT_FDEPTH1,     // path lines with fdepth1 set
+  IMD_COUNT_INLINE       // own IDs held inline in node lines
 };
 
 uint32_t     imd_image_count(const imd_image_t *image, int what);

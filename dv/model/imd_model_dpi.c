@@ -53,6 +53,8 @@ int imd_ref_set_new(void) {
 
 int imd_ref_set_paths(int set, int on) { return imd_image_set_paths(sets[set].image, on); }
 
+int imd_ref_set_inline(int set, int on) { return imd_image_set_inline(sets[set].image, on); }
+
 int imd_ref_set_add(int set, int len, int rule) {
   int r = imd_image_add(sets[set].image, stage, len, (uint32_t)rule);
   if (r != IMD_OK) return r;

@@ -60,6 +60,7 @@ package imd_tb_pkg;
   import "DPI-C" function int imd_model_late_segment(int tenant, int flow, int opens, int status, inout int flags);
   import "DPI-C" function void imd_model_bridge_grant(int tenant, int grant);
   import "DPI-C" function int imd_ref_set_paths(int set, int on);
+  import "DPI-C" function int imd_ref_set_inline(int set, int on);
   import "DPI-C" function int imd_ref_naive_count();
   import "DPI-C" function void imd_ref_naive_report(int index, output int rule, output int offset);
   import "DPI-C" function void imd_ref_host_read(longint addr, output bit [127:0] data);

@@ -1772,6 +1772,7 @@ package imd_tb_tests_pkg;
 `include "dv/top/imd_tb_tests_count_exact.sv"
 `include "dv/top/imd_tb_tests_iso_long.sv"
 `include "dv/top/imd_tb_tests_iso_feed.sv"
+`include "dv/top/imd_tb_tests_iso_turns.sv"
 `include "dv/top/imd_tb_tests_report_share.sv"
 `include "dv/top/imd_tb_tests_throughput_random.sv"
 `include "dv/top/imd_tb_tests_floor_change.sv"
@@ -1850,6 +1851,7 @@ package imd_tb_tests_pkg;
       "count_exact": begin test_count_exact t = new(env); test = t; end
       "isolation_long": begin test_isolation_long t = new(env); test = t; end
       "isolation_long_feed": begin test_isolation_long_feed t = new(env); test = t; end
+      "isolation_long_turns": begin test_isolation_long_turns t = new(env); test = t; end
       "report_share": begin test_report_share t = new(env); test = t; end
       "throughput_random": begin test_throughput_random t = new(env); test = t; end
       "floor_change": begin test_floor_change t = new(env); test = t; end

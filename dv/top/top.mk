@@ -200,6 +200,12 @@ $(eval $(call toptest,top_isolation_long_feed_unequal,top_build_full,77,+TEST=is
 # The unequal feed with the other reading of each of its points at once
 $(eval $(call toptest,top_isolation_long_feed_alternative,top_build_full,77,+TEST=isolation_long_feed +UNEQUAL \
   +FEED_WAITING=all +FEED_FLIGHT=stream +FEED_MISS=again +FEED_FLOWS=random +FEED_TURN_CYCLE +IDLE_RESET))
+# The same tenants fed in fixed turns, tenant 0 on every fourth, with a turn
+# not taken passed at once to the next tenant
+$(BUILD)/top_build_small/Vimd_tb_top $(BUILD)/top_build_full/Vimd_tb_top $(BUILD)/top_build_narrow/Vimd_tb_top: \
+  dv/top/imd_tb_tests_iso_turns.sv
+$(eval $(call toptest,top_isolation_long_turns,top_build_full,81,+TEST=isolation_long_turns))
+$(eval $(call toptest,top_isolation_long_turns_unequal,top_build_full,82,+TEST=isolation_long_turns +UNEQUAL))
 # Report shares of three tenants whose contexts share every lane
 $(eval $(call toptest,top_report_share_lanes,top_build_small,73,+TEST=report_share))
 # Throughput on random text without the filter of top_throughput
@@ -222,7 +228,7 @@ LONG_TESTS += top_isolation_reads_unequal top_isolation_matches top_isolation_ma
   top_isolation_reads_own top_isolation_reads_long top_isolation_reads_unequal_long
 LONG_TESTS += top_latency_adversary top_latency_ring_fail
 LONG_TESTS += top_isolation_long_pieces_unequal top_isolation_long_feed_unequal top_isolation_long_feed_alternative \
-  top_throughput_random
+  top_isolation_long_turns_unequal top_throughput_random
 LONG_TESTS += top_stream_mixed_full
 # Three swaps with random traffic, a run of several minutes. Swaps with
 # flows stopped inside patterns, drains, migrating segments and epochs that
