@@ -182,8 +182,11 @@ Results
 
 Every row below was laid out from the RTL and port budgets of the commit
 given, with the layout scripts and constraints of that commit, and passes
-``syn/pnr/check.sh``. Commits 7d52da8 and d135788 have this tree's RTL,
-budgets, scripts and constraints. Cells are counted after
+``syn/pnr/check.sh``. Commits 7d52da8, d135788 and 25080b6 have the RTL of
+every unit below, and the scripts and constraints, of this tree. Their
+budgets are those of the linked run of 72ffba1, because this tree's RTL
+differs from theirs in ``imd_sched`` and ``make synth-budget`` has not been
+run on it. Cells are counted after
 routing, with the clock tree, buffers and hold cells, and without fillers
 and tap cells.
 
@@ -235,11 +238,20 @@ and tap cells.
      - 0
      - 260.7 / 143.0 ps
      - ``make pnr PNR_UNITS=imd_ingress_small``
+   * - ``imd_lane``
+     - reduced, two contexts
+     - 25080b6
+     - 54,687
+     - +43.5 / +332.0 ps
+     - +33.9 / +20.1 ps
+     - 0
+     - 250.5 / 142.8 ps
+     - ``make pnr PNR_UNITS=imd_lane_small``
 
 In every row, every signal net is routed and joins all its pins, no slew,
 capacitance or fanout limit is violated at either corner, and every port
 delay refers to one flop (1,790 in ``imd_dma``, 3,608 in ``imd_image``,
-1,392 in ``imd_cpl``, 5,496 in ``imd_ingress``). The image unit has no
+1,392 in ``imd_cpl``, 5,496 in ``imd_ingress``, 3,280 in ``imd_lane``). The image unit has no
 macros and 21,836 cells after the flow's synthesis. Its tree reaches 181.5 to 201.5 ps at WC and 100.7 to
 112.1 ps at BC. The completion unit's tree reaches 245.4 to 279.4 ps at WC
 and 134.2 to 156.0 ps at BC. The DMA took 10 minutes on two threads, the
@@ -248,13 +260,17 @@ of which detailed routing took 25 minutes with a peak of 8.6 GB. The
 ingress unit's tree reaches 248.6 to 271.7 ps at WC and 135.9 to 170.5 ps
 at BC. Its run was stopped for memory in detailed routing and resumed from
 global routing (``PNR_RESUME=1``) on six threads, where detailed routing
-took 25 minutes with a peak of 14.5 GB.
+took 25 minutes with a peak of 14.5 GB. The lane has no macros, because
+its two RAMs are flops at two contexts, and its tree reaches 235.4 to
+267.0 ps at WC and 133.7 to 151.7 ps at BC. It took two and a half hours on
+four threads, of which detailed routing took 1 hour 43 minutes with a peak
+of 16.6 GB.
 
 Units without a layout
 ----------------------
 
 Two units were laid out twice without a layout that passes the check, and
-five have no layout of this tree's RTL. Cell counts below are those of the
+four have no layout of this tree's RTL. Cell counts below are those of the
 flow's own synthesis unless a run gives its own.
 
 - ``imd_rulemem_small`` (16 macros) reached detailed routing twice and never
@@ -284,8 +300,7 @@ flow's own synthesis unless a run gives its own.
   left 7,010 violations after its first pass of 21 minutes, with a peak of
   13.7 GB, and the run was stopped for memory in its second pass, so it has
   no check. It has not been run on this tree.
-- ``imd_sched_small`` (about 53,000 cells and 12 macros),
-  ``imd_lane_small`` with two contexts (50,842 cells) and
+- ``imd_sched_small`` (about 53,000 cells and 12 macros) and
   ``imd_regs_small`` (47,529 cells and 40 macros) have not been laid out,
   because a run of their size needs the machine to itself for longer than
   the other layouts left.
@@ -295,5 +310,6 @@ flow's own synthesis unless a run gives its own.
 Detailed routing takes the most memory of the flow, and it grows with the
 die: 2.3 GB for ``imd_dma`` on two threads, 8.6 GB for ``imd_cpl_small`` on
 three, 12.1 GB for ``imd_report_small`` on three, 14.5 GB for
-``imd_ingress_small`` on six, 13.7 GB for ``imd_flowctx_small`` and 22.4 GB in the rule memory's first iteration on
-four. Two layouts fit beside each other until both reach detailed routing.
+``imd_ingress_small`` on six, 13.7 GB for ``imd_flowctx_small``, 16.6 GB
+for ``imd_lane_small`` on four and 22.4 GB in the rule memory's first
+iteration on four. Two layouts fit beside each other until both reach detailed routing.

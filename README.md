@@ -56,27 +56,28 @@ The ports, formats, registers and ordering rules are specified in
 
 ## Measured results
 
-Every figure below was measured on this tree's RTL, by the CI run of commit
-ab53386 (`make test` runs each test named) or by `make synth`, except where
-a row names another commit. Each top-level performance test and its
+Every figure below was measured on this tree's RTL, by a run of `.ci/run`
+on commit bc1b518 (`make test` runs each test named), except where a row
+names another commit. Each top-level performance test and its
 settings (tenants, weights, limits, text and windows) are described in
 `dv/top/tests.rst`. Timing is at the slow corner, 2.222 ns.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | node reads per cycle, rule-memory bench, uniform random lines, 192 contexts busy | 14 | 14.73 | `make test-rulemem_full` |
-| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, random text without the byte values of its one-byte patterns | 14 | 14.41 (12.80 bytes per cycle) | `make test-top_throughput` |
-| lowest share of weighted node reads beside a reads adversary, 20,000 cycles | 90% | 98.3% | `make test-top_isolation_reads` |
-| the same beside an adversary whose pieces read about 10,000 lines each | 90% | 99.3% | `make test-top_isolation_long_pieces` |
-| the same beside that adversary, all tenants fed at the stream with at most three segments waiting | 90% | 97.5% | `make test-top_isolation_long_feed` |
-| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,020 | `make test-top_latency` |
-| reports dropped by a failed and a disabled ring | exact counts | every count exact, 4.41 drops per cycle | `make test-top_ring_fail` |
+| node reads per cycle, whole block, 16 tenants on one 2,000-pattern image, random text without the byte values of its one-byte patterns | 14 | 14.38 (12.71 bytes per cycle) | `make test-top_throughput` |
+| lowest share of weighted node reads beside a reads adversary, 20,000 cycles | 90% | 94.4% | `make test-top_isolation_reads` |
+| the same beside an adversary whose pieces read about 10,000 lines each | 90% | 100.4% | `make test-top_isolation_long_pieces` |
+| the same beside that adversary, all tenants fed at the stream with at most three segments waiting | 90% | 99.1% | `make test-top_isolation_long_feed` |
+| the same beside that adversary, fed in fixed turns with tenant 0 on every fourth | 90% | 95.9% | `make test-top_isolation_long_turns` |
+| 99th percentile completion after the last beat, 1,500-byte segments, 70% load | 8,000 cycles | 5,025 | `make test-top_latency` |
+| reports dropped by a failed and a disabled ring | exact counts | every count exact, 2.76 drops per cycle | `make test-top_ring_fail` |
 | written and dropped counts of a segment of 73,728 reports, stall and truncate mode | exact | 73,728 dropped in the record and in `RegCntDropped` | `make test-top_count_exact`, `make test-top_count_exact_trunc` |
 | record length and flow offset of members of 18,955 and 65,600 bytes | exact, 65,535 when larger | 18,955 and 65,535, next members at offsets 19,218 and 85,138 | `make test-top_long_member` |
 | stream rate, TVALID high, 64-byte and one-beat segments, reduced and full size | one segment per 4 cycles | 4.00 per 64-byte segment with TREADY never low, 3.79 and 3.86 per one-beat segment | `make test-top_stream_rate`, `make test-top_stream_rate_full` |
-| stream rate of a tenant whose old image drains, 64-byte segments, TVALID high | 6 cycles per segment | 5.97, reduced and full size | `make test-top_stream_drain`, `make test-top_stream_drain_full` |
+| stream rate of a tenant whose old image drains, 64-byte segments, TVALID high | 6 cycles per segment | 4.97, reduced and full size | `make test-top_stream_drain`, `make test-top_stream_drain_full` |
 | TREADY low, whole-beat segments of 64 to 1,536 bytes at full rate | the bound of the interface's cut rule | 48 cycles of 659, bound 48 (14.83 bytes per cycle) | `make test-top_stream_mixed` |
-| read shares of the scheduler alone, four phases of weights | 90% | at least 96.0% | `make test-sched_share` |
+| read shares of the scheduler alone, four phases of weights | 90% | at least 95.0% | `make test-sched_share` |
 | ingress rate, segments of 512 and 1,500 bytes | 16 bytes per cycle | 16.0 and 15.96 | `make test-ingress_full` |
 | flow-store rate | one segment per 4 cycles | 3.99 cycles per segment | `make test-flowctx_rate` |
 | reports collected per tenant, three tenants of quanta 32, 16 and 8 on every lane | 90% of the weighted share | at least 98.9% | `make test-top_report_share_lanes` |
@@ -84,13 +85,13 @@ settings (tenants, weights, limits, text and windows) are described in
 | wait of a lane's oldest read, 4 and 16 lanes, against 8 x NumLanes + 3 | 35 and 131 cycles | 24 and 120 cycles | `make test-rulemem_starve`, `make test-rulemem_starve_full` |
 | image of 2,000 random patterns of 1 to 64 bytes | 200 KiB (3,200 lines) | 194,624 bytes (3,041 lines) | `make test-image_budget` |
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` |
-| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.6%, every cover point hit | `make coverage` |
-| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 54 rows, 45 killed, 7 proved equivalent, 2 waived | `make mutants` |
-| worst setup slack, whole block, unit netlists linked | 0 | +41.6 ps, no failing endpoint | `make synth` |
-| worst setup slack of a unit against its port budgets | 0 | +10.6 ps (`imd_ingress`), every unit meets | `make synth` |
+| line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.6%, every cover point hit, on commit ab53386 | `make coverage` |
+| planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 54 rows, 45 killed, 7 proved equivalent, 2 waived, on commit ab53386; the two rows added since (M75, M76) are killed, run alone | `make mutants` |
+| worst setup slack, whole block, unit netlists linked | 0 | +41.6 ps, no failing endpoint, on commit 72ffba1, whose RTL differs from this tree's in `imd_sched` | `make synth` |
+| worst setup slack of a unit against its port budgets | 0 | +10.6 ps (`imd_ingress`), every unit meets, on commit 72ffba1; this tree's `imd_sched` meets the same budgets at +13.4 ps | `make synth` |
 | worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps on commit e472e45, whose rule-memory, crossbar and lane RTL equal this tree's | `make synth-core` |
 | gate-level simulation of the reduced block, `top_single` and reset from X | pass | both pass on commit e472e45, not run on this tree's RTL | `make gls` |
-| port budgets | every unit port bit | 136,701 bits of 11 units | `make synth-budget` |
+| port budgets | every unit port bit | 136,701 bits of 11 units, from the linked run of commit 72ffba1 | `make synth-budget` |
 
 The synthesis figures of every unit, the paths from an input port straight
 to an output port (six, all in `imd_ingress` and `imd_cpl`), the budget
@@ -104,11 +105,12 @@ of CI are in `doc/ci.rst`.
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
 | throughput on random text | the block gives 7.90 node reads per cycle against the target of 14 with 16 tenants on uniformly random text (`make test-top_throughput_random`, long set), with 0.98 reports per cycle, and `matcher_throughput` fails the same way: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, so the contexts wait on it. The target is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
-| layouts | `imd_dma`, `imd_image`, `imd_cpl` and `imd_ingress` have layouts of this tree that pass. `imd_report` was laid out twice and misses hold at BC by 3.7 ps on this tree (16.2 ps on an earlier RTL), on the write data of one report-queue macro. `imd_rulemem` reached detailed routing twice and never finished it: on this tree its first iteration left 22,728 violations at a peak of 22.4 GB of the machine's 24 GB, after global routing without overflow at +10.6 ps setup. `imd_flowctx`, `imd_sched`, `imd_lane`, `imd_regs` and `imd_segbuf` have no layout of this tree (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
+| layouts | `imd_dma`, `imd_image`, `imd_cpl`, `imd_ingress` and `imd_lane` have layouts that pass, on their own RTL of this tree and the budgets of an earlier one, because `make synth` and `make synth-budget` have not been run on this tree's RTL. `imd_report` was laid out twice and misses hold at BC by 3.7 ps on this tree (16.2 ps on an earlier RTL), on the write data of one report-queue macro. `imd_rulemem` reached detailed routing twice and never finished it: on this tree its first iteration left 22,728 violations at a peak of 22.4 GB of the machine's 24 GB, after global routing without overflow at +10.6 ps setup. `imd_flowctx`, `imd_sched`, `imd_regs` and `imd_segbuf` have no layout of this tree (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
 | long set | `make test-long` was not run on this tree's RTL |
 | segments across a tenant reset | for a segment whose first beat comes before a tenant reset and whose header is taken after it, the interface does not settle the other refusals, a stop cleared by the reset, `open` with `close`, or the flow's offset and state after it, and the model and `top_tenant_reset_offers` read these cases their own way |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane (`make test-report_unit`) |
-| read isolation, other readings of the long-pieces feed | `top_isolation_long_feed_alternative` (long set), the unequal-weight feed with every other reading of its points at once, gives the tenant of quantum 128 89.3% of its weighted share at seed 77 and 96.2% and 95.4% at seeds 78 and 79. That tenant is offered little text and is seldom refused, so it may be short of work rather than served short |
+| turn feed at another seed | `top_isolation_long_turns_unequal` run at seed 84, outside the make targets, gives 93.9% but ends with tenant 3's members on flow 15 refused with `StNotOpen` where the model expects them accepted. The feed opens a flow only with its first segment there, and whether that segment was refused, and so which of model and RTL is right, has not been traced |
+| round wait | a round waits for a tenant that reads with more than seven quanta of credit, so a tenant that reads slower than one line per two cycles with that credit delays every round by up to two cycles per read of its quantum, and the tenants in debt wait for it while reads go unused |
 | read hold | a tenant more than eight quanta in debt stops reading while another tenant is active, but keeps its contexts, so a tenant at its maximum still narrows the pool, and reads go unused while the active tenants cannot fill the lanes |
 | drop cost | reports dropped for a hold, a failed ring or a tenant reset still cost the node reads of their list lines |
 | issued bursts across a tenant reset | a burst counts as issued when the report path commits it, so a burst of before a reset can raise AWVALID after it, and the interface gives no bound on that delay in port cycles |
@@ -183,8 +185,11 @@ comes from the unit's budget file and, after clock-tree synthesis, counts
 from the clock pin of the unit's flop at the median insertion delay
 (`syn/pnr/cts_ports.tcl`), so a port is charged for the skew of the unit's
 tree and not for the tree itself. The method, the floorplans and the units
-without a layout are in `doc/layout.rst`. Every row was laid out on this
-tree's RTL and budgets, and passes `syn/pnr/check.sh` at both corners.
+without a layout are in `doc/layout.rst`. Every row passes
+`syn/pnr/check.sh` at both corners. The rows were laid out on the RTL of
+this tree's units, with the budgets of the linked run of commit 72ffba1,
+because this tree differs from it in the RTL of `imd_sched` and
+`make synth-budget` has not been run on it.
 
 | Unit | Size | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -192,6 +197,7 @@ tree's RTL and budgets, and passes `syn/pnr/check.sh` at both corners.
 | `imd_image` | reduced | 24,178 | +279.1 / +391.7 ps | +15.8 / +15.1 ps | 0 | `make pnr PNR_UNITS=imd_image_small` |
 | `imd_cpl` | reduced | 24,657 | +71.8 / +349.5 ps | +36.0 / +12.8 ps | 0 | `make pnr PNR_UNITS=imd_cpl_small` |
 | `imd_ingress` | reduced | 44,202 | +39.4 / +299.7 ps | +22.3 / +3.8 ps | 0 | `make pnr PNR_UNITS=imd_ingress_small` |
+| `imd_lane` | reduced, two contexts | 54,687 | +43.5 / +332.0 ps | +33.9 / +20.1 ps | 0 | `make pnr PNR_UNITS=imd_lane_small` |
 
 ## Repository contents
 
