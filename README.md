@@ -87,7 +87,7 @@ settings (tenants, weights, limits, text and windows) are described in
 | node reads of one byte (`c` after 64 bytes of `a`) | at most 64 before the output | 64 | `make test-top_byte_reads` |
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.6%, every cover point hit, on commit ab53386 | `make coverage` |
 | planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 54 rows, 45 killed, 7 proved equivalent, 2 waived, on commit ab53386; the two rows added since (M75, M76) are killed, run alone | `make mutants` |
-| worst setup slack, whole block, unit netlists linked | 0 | +41.6 ps, no failing endpoint, on commit 72ffba1, whose RTL differs from this tree's in `imd_sched` | `make synth` |
+| worst setup slack, whole block, unit netlists linked | 0 | +43.4 ps, no failing endpoint (3,127,444 leaf cells) | `make synth` |
 | worst setup slack of a unit against its port budgets | 0 | +10.6 ps (`imd_ingress`), every unit meets, on commit 72ffba1; this tree's `imd_sched` meets the same budgets at +13.4 ps | `make synth` |
 | worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps on commit e472e45, whose rule-memory, crossbar and lane RTL equal this tree's | `make synth-core` |
 | gate-level simulation of the reduced block, `top_single` and reset from X | pass | both pass on commit e472e45, not run on this tree's RTL | `make gls` |
