@@ -88,10 +88,10 @@ settings (tenants, weights, limits, text and windows) are described in
 | line and branch coverage of `rtl/` over `make test`, cover points of the test plan | 90% | 98.6% and 97.6%, every cover point hit, on commit ab53386 | `make coverage` |
 | planted faults (deliberate test bugs) | killed, proved equivalent or at most two waived | 54 rows, 45 killed, 7 proved equivalent, 2 waived, on commit ab53386; the two rows added since (M75, M76) are killed, run alone | `make mutants` |
 | worst setup slack, whole block, unit netlists linked | 0 | +43.4 ps, no failing endpoint (3,127,444 leaf cells) | `make synth` |
-| worst setup slack of a unit against its port budgets | 0 | +10.6 ps (`imd_ingress`), every unit meets, on commit 72ffba1; this tree's `imd_sched` meets the same budgets at +13.4 ps | `make synth` |
+| worst setup slack of a unit against its port budgets | 0 | +10.6 ps (`imd_ingress`), every unit meets, against the budgets of commit 72ffba1 (`imd_sched` +13.4 ps); not yet timed against this tree's budgets | `make synth` |
 | worst setup slack, rule memory with crossbars and one lane | 0 | +181.8 ps on commit e472e45, whose rule-memory, crossbar and lane RTL equal this tree's | `make synth-core` |
 | gate-level simulation of the reduced block, `top_single` and reset from X | pass | both pass on commit e472e45, not run on this tree's RTL | `make gls` |
-| port budgets | every unit port bit | 136,701 bits of 11 units, from the linked run of commit 72ffba1 | `make synth-budget` |
+| port budgets | every unit port bit | 136,701 bits of 11 units | `make synth-budget` |
 
 The synthesis figures of every unit, the paths from an input port straight
 to an output port (six, all in `imd_ingress` and `imd_cpl`), the budget
@@ -105,7 +105,7 @@ of CI are in `doc/ci.rst`.
 | twelve contexts per lane (deviation) | the requirements allow at most eight, but the loop model gives 13.4 reads per cycle with eight in the eight-stage loop against the target of 14 (design review R1 and F12) |
 | throughput on random text | the block gives 7.90 node reads per cycle against the target of 14 with 16 tenants on uniformly random text (`make test-top_throughput_random`, long set), with 0.98 reports per cycle, and `matcher_throughput` fails the same way: random patterns of 1 to 64 bytes hold about 30 one-byte patterns that match about one byte in seven or eight, more reports than the report path takes at one per cycle, so the contexts wait on it. The target is met only on text without those byte values |
 | stream of mixed lengths at full size | `top_stream_mixed_full` (long set, not run on this tree's RTL) saw TREADY low in a few more cycles than the cut rule of the interface gives, which does not bound the cycles in which the piece channel is busy |
-| layouts | `imd_dma`, `imd_image`, `imd_cpl`, `imd_ingress` and `imd_lane` have layouts that pass, on their own RTL of this tree and the budgets of an earlier one, because `make synth` and `make synth-budget` have not been run on this tree's RTL. `imd_report` was laid out twice and misses hold at BC by 3.7 ps on this tree (16.2 ps on an earlier RTL), on the write data of one report-queue macro. `imd_rulemem` reached detailed routing twice and never finished it: on this tree its first iteration left 22,728 violations at a peak of 22.4 GB of the machine's 24 GB, after global routing without overflow at +10.6 ps setup. `imd_flowctx`, `imd_sched`, `imd_regs` and `imd_segbuf` have no layout of this tree (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
+| layouts | `imd_dma`, `imd_image`, `imd_cpl`, `imd_ingress` and `imd_lane` have layouts that pass, on their own RTL of this tree, but those of `imd_image`, `imd_ingress` and `imd_lane` with the budgets of an earlier tree, which differ from this tree's. `imd_report` was laid out twice and misses hold at BC by 3.7 ps on this tree (16.2 ps on an earlier RTL), on the write data of one report-queue macro. `imd_rulemem` reached detailed routing twice and never finished it: on this tree its first iteration left 22,728 violations at a peak of 22.4 GB of the machine's 24 GB, after global routing without overflow at +10.6 ps setup. `imd_flowctx`, `imd_sched`, `imd_regs` and `imd_segbuf` have no layout of this tree (`doc/layout.rst`). `imd_top` is far past what the flow can route here as a whole |
 | long set | `make test-long` was not run on this tree's RTL |
 | segments across a tenant reset | for a segment whose first beat comes before a tenant reset and whose header is taken after it, the interface does not settle the other refusals, a stop cleared by the reset, `open` with `close`, or the flow's offset and state after it, and the model and `top_tenant_reset_offers` read these cases their own way |
 | report share of a lone lane | a lane can be taken at most every second cycle, so a tenant whose reports all come from one lane gets 94.8% of its weighted share beside a tenant on every other lane (`make test-report_unit`) |
@@ -187,9 +187,10 @@ from the clock pin of the unit's flop at the median insertion delay
 tree and not for the tree itself. The method, the floorplans and the units
 without a layout are in `doc/layout.rst`. Every row passes
 `syn/pnr/check.sh` at both corners. The rows were laid out on the RTL of
-this tree's units, with the budgets of the linked run of commit 72ffba1,
-because this tree differs from it in the RTL of `imd_sched` and
-`make synth-budget` has not been run on it.
+this tree's units, with the budgets of the linked run of commit 72ffba1.
+This tree's budgets equal those for `imd_dma` and `imd_cpl` and differ for
+`imd_image`, `imd_ingress` and `imd_lane`, whose layouts are not yet of
+this tree's budgets.
 
 | Unit | Size | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
