@@ -184,12 +184,11 @@ Every row below was laid out from the RTL and port budgets of the commit
 given, with the layout scripts and constraints of that commit, and passes
 ``syn/pnr/check.sh``. Commits 7d52da8, d135788 and 25080b6 have the RTL of
 every unit below, and the scripts and constraints, of this tree. Their
-budgets are those of the linked run of 72ffba1. This tree's budgets
-equal those for
-``imd_dma`` and ``imd_cpl`` and differ for ``imd_image``, ``imd_ingress``
-and ``imd_lane``, whose rows are therefore not yet of this tree's budgets. Cells are counted after
-routing, with the clock tree, buffers and hold cells, and without fillers
-and tap cells.
+budgets are those of the linked run of 72ffba1. This tree's budgets equal
+those for ``imd_dma`` and ``imd_cpl`` and differ for ``imd_image``,
+``imd_ingress`` and ``imd_lane``, whose rows are therefore not yet of this
+tree's budgets. Cells are counted after routing, with the clock tree,
+buffers and hold cells, and without fillers and tap cells.
 
 .. list-table::
    :header-rows: 1
