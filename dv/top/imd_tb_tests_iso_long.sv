@@ -49,7 +49,7 @@
 
     // Every run but the longest is a dictionary suffix of the next, so the
     // builder keeps its IDs in list lines, and a^40 holds its own inline.
-    function int long_pieces_set();
+    virtual function int long_pieces_set();
       int s = env.new_set();
       string a = "";
       for (int k = 1; k <= AdvRuns; k++) begin

@@ -19,7 +19,7 @@
 
     // a to a^40 under six IDs each, with no ID inline, so that every
     // output reads its own list line first
-    function int listed_pieces_set();
+    virtual function int long_pieces_set();
       int s = env.new_set();
       string a = "";
       void'(imd_ref_set_inline(s, 0));
@@ -33,21 +33,6 @@
                            imd_ref_set_count(s, CountList), imd_ref_set_count(s, CountInline), AdvRuns));
       return s;
     endfunction
-
-    task setup_turn_images();
-      env.paths = 1;
-      big = big_set(100000, 300);
-      single_byte = '{default: 0};
-      adv_set = listed_pieces_set();
-      env.load(adv, 0, adv_set, alloc(env.set_lines[adv_set]));
-      env.activate(adv, 0);
-      env.load(1, 0, big, alloc(env.set_lines[big]));
-      env.activate(1, 0);
-      for (int t = 2; t < tenants_used; t++) begin
-        env.attach(t, 0, 1, 0);
-        env.activate(t, 0);
-      end
-    endtask
 
     // Context limits of the idle tenants, 0 to 6 with floors and caps left at 0
     task idle_contexts();
@@ -102,7 +87,7 @@
       env.axi.r_lat_max = 8;
       setup_long();
       idle_contexts();
-      setup_turn_images();
+      setup_long_images();
       for (int t = 0; t < tenants_used; t++) begin
         env.sb.loose[t] = 1;
         imd_model_tenant(t, 1, 0, t == adv ? 2 * AdvInFlight : VictimFlows, 1 << 20, 1 << 20);
